@@ -163,16 +163,22 @@ module imc_top
   // Decompressor
   logic dec_in_valid;
   dn_r_t dec_in;
-  logic dec_out_valid;
-  id_t dec_out_id;
-  data_t dec_out_data;
-  logic dec_out_error;
-  rd_ctx_t dec_out_ctx;
+  // Port 0 is the bypass for RAW, ZERO and failed lines, port 1 the expansion pipeline
+  logic [1:0] dec_out_valid;
+  id_t [1:0] dec_out_id;
+  data_t [1:0] dec_out_data;
+  logic [1:0] dec_out_error;
+  rd_ctx_t [1:0] dec_out_ctx;
   logic [BASE_IDX_W-1:0] dec_base_idx;
   data_t dec_base_data;
-  logic up_rd_valid;
-  logic up_rmw_valid;
-  logic mig_rd_valid;
+  logic [1:0] up_rd_valid;
+  logic [1:0] up_rmw_valid;
+  logic [1:0] mig_rd_valid;
+  logic [1:0] epoch_dec;
+  logic [1:0] epoch_dec_epoch;
+  logic [1:0] code_error;
+  logic [1:0][RTAG_W-1:0] dec_rtag;
+  logic [1:0][WTAG_W-1:0] dec_wtag;
 
   // Downstream requesters
   logic fg_ar_valid;
@@ -354,11 +360,11 @@ module imc_top
     .o_comp(up_comp),
     .i_comp_ready(up_comp_ready),
     .i_rd_valid(up_rd_valid),
-    .i_rd_tag(dec_out_id[RTAG_W-1:0]),
+    .i_rd_tag(dec_rtag),
     .i_rd_data(dec_out_data),
     .i_rd_error(dec_out_error),
     .i_rmw_valid(up_rmw_valid),
-    .i_rmw_wtag(dec_out_id[WTAG_W-1:0]),
+    .i_rmw_wtag(dec_wtag),
     .i_rmw_data(dec_out_data),
     .i_rmw_error(dec_out_error),
     .o_rd_line(cnt_pulse[CNT_RD_LINES]),
@@ -502,15 +508,23 @@ module imc_top
 
   // Steer expanded lines by downstream ID
   always_comb begin
-    up_rd_valid = 1'b0;
-    up_rmw_valid = 1'b0;
-    mig_rd_valid = 1'b0;
-    unique case (dn_rd_class(dec_out_id))
-      DNC_FG_READ:  up_rd_valid = dec_out_valid;
-      DNC_RMW_READ: up_rmw_valid = dec_out_valid;
-      DNC_MIG:      mig_rd_valid = dec_out_valid;
-      default:      ;
-    endcase
+    for (int port = 0; port < 2; port++) begin
+      up_rd_valid[port] = 1'b0;
+      up_rmw_valid[port] = 1'b0;
+      mig_rd_valid[port] = 1'b0;
+      dec_rtag[port] = dec_out_id[port][RTAG_W-1:0];
+      dec_wtag[port] = dec_out_id[port][WTAG_W-1:0];
+      epoch_dec[port] = dec_out_valid[port] && dec_out_ctx[port].counted;
+      epoch_dec_epoch[port] = dec_out_ctx[port].epoch;
+      code_error[port] = dec_out_valid[port] && dec_out_error[port]
+                         && !code_is_valid(dec_out_ctx[port].code);
+      unique case (dn_rd_class(dec_out_id[port]))
+        DNC_FG_READ:  up_rd_valid[port] = dec_out_valid[port];
+        DNC_RMW_READ: up_rmw_valid[port] = dec_out_valid[port];
+        DNC_MIG:      mig_rd_valid[port] = dec_out_valid[port];
+        default:      ;
+      endcase
+    end
   end
 
   // Chunk allocator
@@ -695,8 +709,8 @@ module imc_top
     .o_mig_b_valid(mig_b_valid),
     .o_mig_b(mig_b),
     .i_epoch_inc(epoch_inc),
-    .i_epoch_dec(dec_out_valid && dec_out_ctx.counted),
-    .i_epoch_dec_epoch(dec_out_ctx.epoch),
+    .i_epoch_dec(epoch_dec),
+    .i_epoch_dec_epoch(epoch_dec_epoch),
     .o_epoch(epoch),
     .o_epoch_gen(epoch_gen),
     .o_quiet(dn_quiet),
@@ -743,7 +757,7 @@ module imc_top
 
   // Decompressor errors on invalid codes
   assign err_report[4] = '{
-    valid: dec_out_valid && dec_out_error && !code_is_valid(dec_out_ctx.code),
+    valid: |code_error,
     kind: ERR_CODE,
     addr: '0
   };
