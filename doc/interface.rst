@@ -1,0 +1,822 @@
+Onehunga-IMC interface specification
+====================================
+
+Onehunga-IMC is an inline memory compression and tiering controller for one
+DDR5 channel. It sits between a coherent fabric, which sees a flat physical
+space of 4 KiB pages, and a DRAM controller. Behind the block every page is a
+set of up to eight 512-byte chunks taken from a pool in DRAM, and a 128-byte
+metadata entry per page says where each of its 64 lines lives and how it is
+encoded. An unpacked (hot) page holds eight chunks with every line raw in a
+fixed slot. A packed (cold) page holds zero to eight chunks, with each line
+compressed into a slot of 0 to 4 granules of 16 bytes.
+
+This document specifies everything that can be seen at the ports, in the
+registers and in DRAM. You can verify the block from it alone.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock, ``i_clk`` (425 MHz in the default build), and one
+synchronous active-low reset, ``i_rst_n``. Every output is a function of state
+clocked by ``i_clk``.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - META_ENTRIES
+     - 512
+     - 128 to 1024, power of two
+     - Metadata cache entries (4 ways)
+   * - READ_TRACKERS
+     - 96
+     - 32 to 96
+     - Read line operations in flight
+   * - WRITE_TRACKERS
+     - 48
+     - 16 to 48
+     - Write line operations in flight
+   * - BASE_ENTRIES
+     - 64
+     - 16 to 64
+     - Base-line cache entries
+   * - REGIONS
+     - 8
+     - 1 to 8
+     - Region table entries
+   * - PAGE_BITS
+     - 24
+     - 12 to 28
+     - Width of the page number, so the flat space is 2^(PAGE_BITS+12) bytes
+   * - DN_QUIET_CYCLES
+     - 512
+     - 16 and up
+     - Cycles after reset in which the downstream port is quiet
+
+Ports
+-----
+
+.. list-table:: Port groups
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Protocol
+   * - Clock and reset
+     - ``i_clk``, ``i_rst_n``
+     - one clock, synchronous active-low reset
+   * - Upstream
+     - ``i_up_aw*``, ``i_up_w*``, ``o_up_b*``, ``i_up_ar*``, ``o_up_r*`` and
+       the matching ready and valid signals
+     - AXI4 slave, 512-bit data, 40-bit address, 8-bit ID
+   * - Downstream
+     - ``o_dn_aw*``, ``o_dn_w*``, ``i_dn_b*``, ``o_dn_ar*``, ``i_dn_r*``
+     - AXI4 master, 512-bit data, 40-bit address, 8-bit ID
+   * - Registers
+     - ``i_apb_*``, ``o_apb_*``
+     - APB4 slave, 32-bit data, 12-bit address
+   * - Interrupt
+     - ``o_irq``
+     - level, active high
+
+The upstream AxLOCK, AxCACHE, AxPROT and AxQOS inputs are accepted and
+ignored. An exclusive access is handled as a normal one and gets OKAY, never
+EXOKAY. ``i_apb_pprot`` is ignored, and ``i_apb_pstrb`` must be all ones on a
+write (other values write the whole word).
+
+Upstream transactions
+---------------------
+
+Address decoding
+~~~~~~~~~~~~~~~~
+
+An upstream byte address splits into a page number (bits 39:12), a line
+(bits 11:6) and a byte within the line (bits 5:0). Every beat of a burst is
+handled as its own line operation on the line that holds the beat's address.
+Bursts of type INCR, WRAP and FIXED, every size from 1 to 64 bytes and every
+length from 1 to 256 beats are supported, with the beat addresses that AXI4
+defines. A burst may cross pages and lines.
+
+A read beat returns the whole 64-byte line that holds its address on all 64
+byte lanes, so the lanes that AXI4 defines for a narrow beat carry the right
+bytes. A write beat writes the bytes whose strobes are set.
+
+.. list-table:: Responses of a beat
+   :header-rows: 1
+
+   * - Condition, in priority order
+     - Read beat
+     - Write beat
+   * - ENABLE is 0
+     - SLVERR, data zero
+     - SLVERR, nothing written
+   * - Page number at or above PAGE_COUNT, or address at or above
+       2^(PAGE_BITS+12)
+     - DECERR, data zero
+     - DECERR, nothing written
+   * - The line is POISON (see Errors)
+     - SLVERR, data zero
+     - A write with every strobe set replaces the line and gets OKAY. A
+       partial write gets SLVERR and writes nothing.
+   * - A downstream error while the beat was served
+     - SLVERR, data zero
+     - SLVERR (see Errors for what the line holds afterwards)
+   * - Otherwise
+     - OKAY, the line's data
+     - OKAY
+
+The B response of a burst is DECERR if any beat got DECERR, otherwise SLVERR
+if any beat got SLVERR, otherwise OKAY. It is sent once every beat of the
+burst has finished. R beats and B responses are returned in AXI order for
+each ID. Responses for different IDs can come back in any order.
+
+Ordering of line operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read line operation is created when its AR beat is split off the burst. A
+write line operation is created when both its AW and its W beat have been
+accepted, so write line operations are created in the order of the W beats.
+The outcome wherever operations meet on one line is as follows.
+
+* Operations on one line take effect in the order in which they were created.
+  A read and a write created in the same cycle are ordered write first.
+* A read therefore returns, for every byte, the value of the last write to
+  that byte created before the read. Because the upstream read and write
+  channels are not ordered against each other, a testbench can only rely on
+  this for a read whose AR handshake follows the B of the write. For a read
+  that overlaps a write to the same bytes in time, either the old or the new
+  value is correct, and the line returned is never a mix of values that did
+  not exist.
+* Two writes to one byte leave the value of the write whose W beat was
+  accepted last.
+* Operations on different lines are not ordered against each other, apart
+  from the AXI response order per ID.
+
+Throughput and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block accepts one line operation per cycle. With a metadata hit, the read
+latency from the AR handshake to the first R beat is the downstream latency
+plus at most 6 cycles for a RAW line and 10 for a compressed line. A ZERO line
+is answered without a DRAM access, still in AXI order.
+
+Downstream transactions
+-----------------------
+
+The block issues single-beat 64-byte transfers (AxSIZE 6, INCR, AxLEN 0),
+except metadata fills and write-backs, which are two-beat bursts of 128 bytes
+(AxLEN 1). It uses IDs 0 to 255 and relies on the controller returning
+responses in order per ID only. It never sends a write beat with no strobe
+set. Foreground traffic and page operations share each channel: page
+operations take at most MIG_SHARE of every eight grants on a channel while
+foreground requests wait, and idle slots go to whoever asks.
+
+For DN_QUIET_CYCLES cycles after reset the block issues nothing downstream
+and accepts and drops every response. A response whose ID has nothing
+outstanding is accepted, dropped, counted in DN_DROPPED and reported in
+ERR_STATUS.
+
+DRAM layout
+-----------
+
+Firmware places three things in DRAM.
+
+* The metadata table, at META_BASE (a multiple of 128), holds one 128-byte
+  entry per page: page p at META_BASE + 128p.
+* The free ring, at RING_BASE (a multiple of 64), holds RING_ENTRIES 32-bit
+  chunk indices, little-endian, entry k at RING_BASE + 4k. RING_ENTRIES is a
+  multiple of 16.
+* The chunk pool. Chunk c is the 512 bytes at byte address 512c. Firmware
+  adds chunks with POOL_ADD and keeps them clear of the two tables.
+
+Metadata entry
+~~~~~~~~~~~~~~
+
+An entry is 1024 bits, stored little-endian (bit 0 is bit 0 of the byte at
+the entry's address).
+
+.. list-table:: Metadata entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 12L+11 : 12L, for L = 0 to 63
+     - Line L's field: code in bits 11:8, granule offset in bits 7:0
+   * - 768+28k+27 : 768+28k, for k = 0 to 7
+     - Chunk pointer k (a chunk index)
+   * - 992
+     - State: 0 PACKED, 1 UNPACKED
+   * - 996 : 993
+     - Chunk count, 0 to 8
+   * - 1002 : 997
+     - Base-line index
+   * - 1003
+     - Base valid
+   * - 1012 : 1004
+     - Bump: the next free granule, 0 to 256
+   * - 1021 : 1013
+     - Dead count: granules below the bump that no line owns
+   * - 1023 : 1022
+     - Reserved, zero
+
+An all-zero entry is a PACKED page with no chunks whose lines are all ZERO,
+so a zeroed table reads as zeroed memory.
+
+A line with offset o lives in chunk pointer o[7:5], at granule o[4:0] of that
+chunk, so its slot starts at byte address 512 * pointer + 16 * o[4:0]. A slot
+never crosses a 64-byte boundary. ZERO and POISON lines in a packed page own
+no space and have offset 0.
+
+These rules hold for every entry in DRAM after FLUSH:
+
+* UNPACKED: chunk count 8, every line RAW or POISON at offset 4L, bump 256,
+  dead 0, base valid 0.
+* PACKED: the sum of the slot sizes of all lines plus the dead count equals
+  the bump; the chunk count is the bump divided by 32, rounded up; every slot
+  lies below the bump; no two slots overlap; pointers at and above the chunk
+  count are zero or stale and are never used.
+* A page with no chunks holds no base.
+
+Line encodings
+--------------
+
+The code of a line implies its slot size, so the 12-bit field alone says how
+much space the line owns.
+
+.. list-table:: Codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Encoded bytes
+     - Slot (granules)
+   * - 0
+     - ZERO
+     - 0
+     - 0
+   * - 1
+     - REPEAT
+     - 8
+     - 1
+   * - 2
+     - B8D1
+     - 17
+     - 2
+   * - 3
+     - B8D2
+     - 25
+     - 2
+   * - 4
+     - B8D4
+     - 41
+     - 3
+   * - 5
+     - B4D1
+     - 22
+     - 2
+   * - 6
+     - B4D2
+     - 38
+     - 3
+   * - 7
+     - B2D1
+     - 38
+     - 3
+   * - 8
+     - BASE1
+     - 16
+     - 1
+   * - 9
+     - BASE2
+     - 32
+     - 2
+   * - 10
+     - BASE3
+     - 48
+     - 3
+   * - 11
+     - RAW
+     - 64
+     - 4
+   * - 12 to 14
+     - invalid
+     - none
+     - 0
+   * - 15
+     - POISON
+     - none
+     - 0
+
+Byte formats
+~~~~~~~~~~~~
+
+Byte j of a line is ``b[j]``. Multi-byte values are little-endian. The
+encoded bytes start at the first byte of the slot, and the slot's bytes past
+the encoded length are zero.
+
+ZERO
+   Every byte of the line is zero. Nothing is stored.
+
+REPEAT
+   The line is one 8-byte value repeated eight times. The encoding is that
+   value (``b[0..7]``).
+
+BkDd (B8D1, B8D2, B8D4, B4D1, B4D2, B2D1)
+   The line is n = 64/k elements of k bytes, e[i] = bytes ``b[ki .. ki+k-1]``.
+   The explicit base B is e[0]. Each element is coded against the implicit
+   zero base when e[i], read as a signed k-byte value, fits a signed d-byte
+   value, and then its mask bit is 1 and its delta is the low d bytes of e[i].
+   Otherwise it is coded against B: its mask bit is 0 and its delta is the low
+   d bytes of (e[i] - B) modulo 2^(8k), which must fit a signed d-byte value.
+   The code applies only when every element fits one of the two. The encoding
+   is B (k bytes), then the mask (n bits in ceil(n/8) bytes, bit i in byte
+   i/8 at bit i mod 8), then the n deltas of d bytes each in element order.
+   Decoding sign-extends each delta to k bytes and adds B where the mask bit
+   is 0, modulo 2^(8k).
+
+BASE1, BASE2, BASE3
+   These need the page's base line, a 64-byte line in the base-line cache.
+   Mask bit j is set when ``b[j]`` differs from byte j of the base line. The
+   encoding is the 64-bit mask (bytes 0 to 7, bit j in byte j/8 at bit j mod
+   8), then the differing bytes in increasing j. BASE1 holds up to 8
+   differing bytes, BASE2 up to 24 and BASE3 up to 40.
+
+RAW
+   The 64 bytes of the line.
+
+Selection
+~~~~~~~~~
+
+The compressor chooses, among the codes that apply to a line, the one with
+the smallest slot, and among equal slots the lowest code. BASE codes apply
+only when the page holds a valid base. RAW always applies.
+
+The default build chooses only ZERO and RAW at present. The other codes are
+specified here so that their byte formats are fixed, and the decoder rejects
+none of codes 0 to 11.
+
+Slot placement
+--------------
+
+A foreground write to a page places the new line as follows.
+
+UNPACKED page
+   The line is written RAW at granule offset 4L. The field changes only when
+   it was POISON, and then becomes RAW at 4L.
+
+PACKED page
+   Let g_new be the slot of the new code and g_old the slot the line owns now
+   (0 for ZERO and POISON).
+
+   1. If g_new <= g_old, the line is written in place at its old offset and
+      g_old - g_new granules are added to the dead count. A new ZERO line
+      writes no DRAM, and its field becomes ZERO at offset 0.
+   2. Otherwise the line is placed at the bump b. If b mod 4 + g_new > 4, the
+      bump first skips to the next multiple of 4 and the skipped granules are
+      added to the dead count. If the slot then starts in chunk b/32 equal to
+      the chunk count, a new chunk is taken from the pool and becomes that
+      pointer. The bump advances by g_new and g_old is added to the dead
+      count.
+   3. If the page already holds eight chunks and the slot does not fit, the
+      page is unpacked (see Page operations) and the write is then replayed
+      into the unpacked page.
+
+A foreground write may not take a chunk when the free count is at or below
+RESERVE. It then waits until chunks are added or freed.
+
+Page operations
+---------------
+
+Page operations run in the background, at most two at a time. Each claims
+every chunk it needs in one atomic step before it locks the page, waits until
+no foreground write is in progress on the page, does its work, writes the new
+entry in one step, unlocks the page and frees the old chunks. Foreground
+operations on a locked page wait and then continue on the new entry, so no
+data is lost or stale at any point. A page operation never aborts: a line
+whose read or write fails is stored as POISON and the error is recorded.
+
+INIT
+   Writes all-zero entries for a page range. It is refused while ENABLE is 1
+   or a base line is loaded. It drops every cached metadata entry.
+
+UNPACK
+   Moves a page into eight fresh chunks, line L RAW at offset 4L. Every line
+   is written, ZERO lines as zero beats, because fresh chunks hold another
+   page's old data. The old chunks return to the pool after a grace period
+   that outlasts every read which resolved an address before the switch. A
+   full page is unpacked when a write needs the room. Firmware can force one
+   with PAGE_OP.
+
+PACK and REPACK
+   Pack every line in line order with the placement rule into fresh chunks,
+   each 64-byte block written once. A page that ends with no chunks holds no
+   base. Not built yet.
+
+Every optional operation is admitted only when the free count minus the
+operation's need plus the page's present chunks stays at or above RESERVE, so
+the unpack of a full page, which may use the reserve, can always complete.
+
+Free-chunk accounting
+---------------------
+
+The allocator keeps free chunks in the ring, in an on-chip prefetch buffer
+and in a gather line. FREE_CHUNKS counts every chunk that can be allocated.
+POOL_CHUNKS counts every chunk added since reset. After FLUSH, with no
+traffic and no page operation running, the ring holds every free chunk: the
+FREE_CHUNKS entries starting at position RING_HEAD, wrapping at
+RING_ENTRIES, and RING_TAIL equals (RING_HEAD + FREE_CHUNKS) modulo
+RING_ENTRIES. Free chunks plus chunks referenced by pages (below each packed
+page's chunk count, and all eight of an unpacked page) equal POOL_CHUNKS, and
+no chunk is referenced twice.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. APB transfers complete with no
+wait state. An access to an unmapped address gets PSLVERR, reads zero and
+writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x494D4301
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Version
+   * - 0x008
+     - PARAMS0
+     - RO
+     - build
+     - 31:24 WRITE_TRACKERS, 23:16 READ_TRACKERS, 15:0 META_ENTRIES
+   * - 0x00C
+     - PARAMS1
+     - RO
+     - build
+     - 23:16 PAGE_BITS, 15:8 REGIONS, 7:0 BASE_ENTRIES
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - 0 ENABLE
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - 0 enabled, 1 pool low, 2 downstream quiet period running
+   * - 0x020
+     - META_BASE_LO
+     - RW
+     - 0
+     - Address bits 31:7 of the metadata table (bits 6:0 read zero)
+   * - 0x024
+     - META_BASE_HI
+     - RW
+     - 0
+     - 7:0 address bits 39:32
+   * - 0x028
+     - RING_BASE_LO
+     - RW
+     - 0
+     - Address bits 31:6 of the free ring (bits 5:0 read zero)
+   * - 0x02C
+     - RING_BASE_HI
+     - RW
+     - 0
+     - 7:0 address bits 39:32
+   * - 0x030
+     - RING_ENTRIES
+     - RW
+     - 0
+     - Ring size in entries, a multiple of 16 (bits 3:0 read zero)
+   * - 0x034
+     - PAGE_COUNT
+     - RW
+     - 0
+     - Pages of the flat space in use
+   * - 0x038
+     - RESERVE
+     - RW
+     - 8
+     - Chunks kept for page operations, at least 8 (smaller values store 8)
+   * - 0x03C
+     - MIG_SHARE
+     - RW
+     - 2
+     - 3:0 grants of every eight that page operations may take, 0 to 8
+   * - 0x040
+     - HOT_THRESHOLD
+     - RW
+     - 64
+     - 15:0 accesses that make a packed page of an adaptive region hot
+   * - 0x044
+     - COLD_THRESHOLD
+     - RW
+     - 4
+     - 15:0 accesses below which an evicted page is cold
+   * - 0x048
+     - DEAD_THRESHOLD
+     - RW
+     - 64
+     - 8:0 dead granules past which a page is repacked
+   * - 0x060
+     - CMD
+     - WO
+     - 0
+     - Command bits (table below). Writing 1 starts the command.
+   * - 0x064
+     - CMD_BUSY
+     - RO
+     - 0
+     - Command bits, 1 while the command runs
+   * - 0x068
+     - CMD_DONE
+     - W1C
+     - 0
+     - Command bits, set when the command completes
+   * - 0x06C
+     - CMD_ERROR
+     - W1C
+     - 0
+     - Command bits, set when the command is refused or fails
+   * - 0x080
+     - INIT_FIRST
+     - RW
+     - 0
+     - First page for INIT
+   * - 0x084
+     - INIT_COUNT
+     - RW
+     - 0
+     - Page count for INIT
+   * - 0x088
+     - POOL_BASE
+     - RW
+     - 0
+     - 27:0 first chunk index for POOL_ADD
+   * - 0x08C
+     - POOL_COUNT
+     - RW
+     - 0
+     - Chunk count for POOL_ADD
+   * - 0x090
+     - WALK_FIRST
+     - RW
+     - 0
+     - First page for WALK
+   * - 0x094
+     - WALK_COUNT
+     - RW
+     - 0
+     - Page count for WALK
+   * - 0x098
+     - PAGE_OP_PAGE
+     - RW
+     - 0
+     - Page for PAGE_OP
+   * - 0x09C
+     - PAGE_OP_KIND
+     - RW
+     - 0
+     - 2:0 operation: 2 PACK, 3 UNPACK, 4 REPACK
+   * - 0x0A0
+     - BASE_INDEX
+     - RW
+     - 0
+     - 5:0 base-line entry for BASE_LOAD and BASE_RETIRE
+   * - 0x0C0 to 0x0FC
+     - BASE_DATA0 to BASE_DATA15
+     - RW
+     - 0
+     - Base line for BASE_LOAD, word k holds bytes 4k to 4k+3
+   * - 0x100
+     - ERR_STATUS
+     - W1C
+     - 0
+     - One bit per error kind (table below)
+   * - 0x104
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the first error recorded while ERR_STATUS was 0
+   * - 0x108
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - 7:0 address bits 39:32 of that error
+   * - 0x110
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt sources, as IRQ_STATUS
+   * - 0x114
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 a command completed, 1 a command failed, 2 an error was recorded,
+       3 pool low (follows the pool-low state, not cleared by writing)
+   * - 0x180 + 4i
+     - Counters
+     - RO
+     - 0
+     - Counter i (table below)
+   * - 0x200 + 16r
+     - Shadow region r
+     - RW
+     - 0
+     - +0 FIRST_PAGE, +4 PAGE_COUNT, +8 MODE (1:0), +12 BASE (5:0 index,
+       8 enable)
+   * - 0x300 + 16r
+     - Active region r
+     - RO
+     - 0
+     - As the shadow region, copied by REGION_COMMIT
+
+``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Bit
+     - Command
+     - Effect
+   * - 0
+     - INIT
+     - Zero the entries of INIT_COUNT pages from INIT_FIRST. Refused while
+       ENABLE is 1 or a base line is loaded.
+   * - 1
+     - POOL_ADD
+     - Add chunks POOL_BASE to POOL_BASE + POOL_COUNT - 1 to the pool while
+       traffic runs. Refused when POOL_COUNT is 0 or when the chunks added
+       since reset plus POOL_COUNT would exceed RING_ENTRIES.
+   * - 2
+     - FLUSH
+     - Write back every dirty metadata entry and every buffered free chunk,
+       so the DRAM image alone describes every page and every free chunk.
+       Issue it with no upstream traffic and no page operation running.
+   * - 3
+     - REGION_COMMIT
+     - Copy every shadow region to the active table and walk the old and new
+       range of each changed region. Not built yet: refused.
+   * - 4
+     - WALK
+     - Bring every page of a range to its region's target. Not built yet:
+       refused.
+   * - 5
+     - PAGE_OP
+     - Run PAGE_OP_KIND on PAGE_OP_PAGE. UNPACK is built; other kinds are
+       refused.
+   * - 6
+     - BASE_LOAD
+     - Load BASE_DATA into base entry BASE_INDEX. Not built yet: refused.
+   * - 7
+     - BASE_RETIRE
+     - Retire base entry BASE_INDEX. Not built yet: refused.
+
+A command started while it is busy is refused. A refused command sets its
+CMD_ERROR bit and does nothing else. A command that completes sets its
+CMD_DONE bit, even if it recorded errors on the way.
+
+.. list-table:: Error kinds in ERR_STATUS
+   :header-rows: 1
+
+   * - Bit
+     - Error
+     - Address recorded
+   * - 0
+     - Downstream error on a foreground read
+     - DRAM address of the read
+   * - 1
+     - Downstream error on a foreground write
+     - Flat address of the line
+   * - 2
+     - Downstream error on a metadata fill
+     - DRAM address of the entry
+   * - 3
+     - Invalid code in an entry
+     - none (zero)
+   * - 4
+     - Downstream response that matches nothing outstanding
+     - none (zero)
+   * - 5
+     - Downstream error on a page operation's read
+     - Flat address of the line
+   * - 6
+     - Downstream error on a page operation's write
+     - Flat address of the line
+   * - 7
+     - Downstream error on a metadata write-back
+     - DRAM address of the entry
+   * - 8
+     - Downstream error on a free-ring access
+     - DRAM address of the ring line
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Index
+     - Counter
+   * - 0
+     - RD_LINES: read line operations completed
+   * - 1
+     - WR_LINES: write line operations completed
+   * - 2
+     - META_HIT: metadata lookups that hit
+   * - 3
+     - META_MISS: metadata lookups that missed
+   * - 4
+     - GROW: chunks taken by foreground writes
+   * - 5
+     - UNPACK: unpack operations completed
+   * - 6
+     - PACK: pack operations completed
+   * - 7
+     - REPACK: repack operations completed
+   * - 8
+     - FREE_CHUNKS: chunks that can be allocated now
+   * - 9
+     - POOL_CHUNKS: chunks added since reset
+   * - 10
+     - RING_HEAD: ring position of the next chunk to read
+   * - 11
+     - RING_TAIL: ring position of the next chunk to write
+   * - 12
+     - DN_DROPPED: downstream responses dropped
+
+Event counters count up from zero and wrap. Writes to counters are ignored.
+
+Bringing the block up
+---------------------
+
+After reset, program the geometry, then:
+
+1. Write INIT_FIRST and INIT_COUNT for the pages in use, start INIT and wait
+   for its CMD_DONE bit.
+2. Write POOL_BASE and POOL_COUNT, start POOL_ADD and wait for its CMD_DONE
+   bit. The pool must hold at least RESERVE + 8 chunks for a full page to be
+   unpacked.
+3. Set ENABLE.
+
+The geometry registers must not change while ENABLE is 1.
+
+Errors
+------
+
+.. list-table:: Error responses
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - Downstream error on a foreground read
+     - SLVERR on that beat, ERR_STATUS bit 0
+   * - Downstream error on a metadata fill
+     - SLVERR for every operation waiting on the fill, nothing cached, bit 2.
+       A later access to the page tries the fill again.
+   * - Downstream error on a foreground write
+     - SLVERR on the B. The line becomes POISON, so every later read of it
+       gets SLVERR until a full write replaces it. Bit 1.
+   * - Downstream error on the read of a partial write
+     - SLVERR on the B, nothing written, metadata unchanged. A read behind
+       the write fetches the line itself.
+   * - Invalid code in an entry
+     - SLVERR on that beat, bit 3
+   * - Downstream error in a page operation
+     - The line becomes POISON, the operation completes, bit 5 or 6
+   * - Unmatched downstream response
+     - Dropped, bit 4, DN_DROPPED counts it
+
+A POISON line in a packed page owns no space. It is replaced by the next full
+write of the line.
+
+Reset
+-----
+
+Reset clears the metadata cache, the allocator, the base lines, the
+registers and every command, and leaves the block disabled. While
+``i_rst_n`` is low no port accepts a transfer and no valid is driven. Every
+port accepts a transfer in the first cycle after reset ends. Upstream
+accesses are answered with SLVERR until firmware sets ENABLE.
+
+The content of the flat space is lost with the reset. Firmware starts again
+with INIT and POOL_ADD. The DRAM controller is not reset with the block, so
+responses to requests from before the reset can still arrive: the block
+drops them during the quiet period of DN_QUIET_CYCLES cycles, which must be
+longer than the controller's worst response time.
+
+A write whose address the controller accepted before reset, but whose data
+it had not yet accepted, is not completed after reset. The controller must
+therefore be reset together with the block, or the block must not be reset
+while a downstream write is half sent.
