@@ -1,0 +1,191 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and again later in a second reading. Each
+reviewer worked concrete cases through the plan: operations meeting on the
+same state, full queues, errors and resets in mid-operation, and the
+budgets. The tables below keep every fault that held, its severity, the fix
+and the test or run that covers it. A finding whose feature is not built yet
+says so in its last column.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A single-port header and pointer row is read by every lookup and
+       rewritten by every packed write that changes a slot size. At 0.9 lines
+       per cycle the port needs more than one access per cycle, which caps
+       throughput and delays RAW reads.
+     - missed target
+     - Page headers sit in flops beside the tags. Each chunk pointer has its
+       own RAM, written only on fill, page operation and chunk addition.
+       Field read-modify-writes give way to lookups.
+     - ``test_review.py::test_finding_01`` (RAW latency under concurrent
+       packed writes). The throughput target test needs the other encodings
+       and is not yet covered.
+   * - 2
+     - An UNPACK of a zero page into recycled chunks writes only non-ZERO
+       lines but marks every line RAW, so zero lines read the previous
+       owner's bytes.
+     - data corruption
+     - UNPACK writes every line, ZERO lines as zero beats. An assertion
+       checks every field of an unpacked entry is RAW or POISON at 4L.
+     - ``test_review.py::test_finding_02``
+   * - 3
+     - With the prefetch buffer full and the ring empty, frees gather in a
+       line that is written only when full. The free count is above the
+       reserve but nothing can be allocated and nothing wakes the waiters.
+     - hang
+     - The prefetch buffer refills straight from the gather line. Free count,
+       RESERVE and POOL_LOW count allocatable chunks only. Every refill wakes
+       chunk waiters.
+     - ``test_review.py::test_finding_03``. The formal no-leak proof is not
+       yet run.
+   * - 4
+     - Two page operations each claim part of their chunks and wait for the
+       rest, which the other holds.
+     - hang
+     - Claims are atomic and made one operation at a time, before the lock.
+     - ``test_review.py::test_finding_04`` (two concurrent inflations with the
+       pool at one operation's need)
+   * - 5
+     - A ninth miss finds every MSHR busy and parks with no wake event. A
+       read that parks in the cycle of the broadcast it waits for misses it.
+       Either blocks its AXI ID forever.
+     - hang
+     - Wake events for MSHR freed and victim way freed. A parking operation
+       also checks the events of that cycle and the one before.
+     - Message model in ``model/``, ``test_review.py::test_finding_05``
+   * - 6
+     - An UNPACK whose line read fails aborts and frees its new chunks while
+       its writes are still queued, and a persistent error makes the parked
+       write request the UNPACK forever.
+     - data corruption, hang
+     - Page operations never abort. A failed line is stored as POISON.
+       Unused chunks are freed only after every write has its B.
+     - ``test_review.py::test_finding_06``
+   * - 7
+     - A partial write whose internal read fails merges into garbage, stores
+       it under a valid code and forwards it with OKAY.
+     - data corruption
+     - The write ends with SLVERR, writes nothing, changes no metadata and
+       does not forward.
+     - ``test_review.py::test_finding_07``
+   * - 8
+     - FLUSH, reset and a restore of the ring pointers lose the base lines
+       and reference counts, so packed pages decode against a missing base.
+     - data corruption
+     - No warm restore. Reset loses the flat space and firmware starts again
+       with INIT.
+     - ``test_review.py::test_finding_08``
+   * - 9
+     - After a reset with a fill outstanding, the first fill reuses the ID
+       and takes the stale response as its own.
+     - data corruption
+     - For DN_QUIET_CYCLES after reset the downstream master issues nothing
+       and drops every response.
+     - ``test_review.py::test_finding_09``
+   * - 10
+     - A policy PACK queued before a commit to UNCOMPRESSED runs after the
+       walk and packs a page of the now uncompressed region.
+     - wrong outcome after a completion bit
+     - Every operation re-checks its page against the active region under
+       the lock. A commit discards queued policy requests for the regions it
+       changed.
+     - Not built yet (region table and policy)
+   * - 11
+     - Growing writes to packed pages of an uncompressed region park until
+       the walker unpacks the page, and foreground traffic collapses during a
+       switch.
+     - missed target
+     - Only a full page unpacks. Other growing writes use the bump.
+     - The placement rule is built. The migration target test is not built
+       yet.
+   * - 12
+     - Random data that changes size on most writes fills the test pages
+       quickly, and compaction then saturates the read channel.
+     - missed target
+     - PACK writes each 64-byte block once. The throughput test states its
+       data model and reports grow rate, compactions and unpacks.
+     - Not built yet (PACK and the throughput test)
+   * - 13
+     - An all-zero page packed with a base sits in a region switched to
+       uncompressed. The walker skips pages without chunks, so BASE_RETIRE
+       never completes.
+     - hang
+     - A page with no chunks holds no base. The walker repacks any page whose
+       base is retiring, in every mode.
+     - Not built yet (base-line cache and walker)
+   * - 14
+     - A commit walks only the new range of a changed region, so shrinking a
+       region completes with pages still in the old state.
+     - wrong outcome after a completion bit
+     - The commit walks the old and the new range of every changed region.
+     - Not built yet (region commit)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A PACK selects base b, whose reference count is still 0 because
+       counts move only when the entry is written. BASE_RETIRE b completes
+       while the PACK's writes are outstanding, BASE_LOAD replaces b, and the
+       PACK then writes an entry whose lines decode against the new bytes.
+     - data corruption
+     - The operation takes the reference in the cycle it selects the base,
+       together with the not-retiring check, and releases it if the finished
+       page does not use that base.
+     - Not built yet (base-line cache and PACK). The rule is in the
+       specification's plan for the base-line cache.
+   * - 16
+     - The block is reset after the controller accepted a downstream AW but
+       before its W beat. The controller pairs the next write's data with the
+       old address, and every later write lands one address off.
+     - data corruption
+     - Open. The fix needs downstream write state that survives a block
+       reset, which the single reset port cannot give. The specification
+       requires the controller to be reset with the block meanwhile.
+     - ``test_review.py::test_second_02`` (listed as a known issue)
+   * - 17
+     - Optional unpacks use up the reserve, so a full page that a write waits
+       on can never claim its eight chunks.
+     - hang
+     - An operation other than a full page's unpack is admitted only when the
+       free count minus its need plus the page's present chunks stays at or
+       above RESERVE. A waiting claim blocks no other claim.
+     - Allocator claim rule. Optional operations other than PAGE_OP UNPACK
+       are not built yet.
+   * - 18
+     - A foreground write whose downstream B fails still updates the field,
+       so the old bytes decode under the new code and read back as good data.
+     - data corruption
+     - On an error B the field becomes POISON before the pin is released,
+       and in a packed page the slot counts as dead.
+     - ``test_review.py::test_second_04``
+   * - 19
+     - POOL_ADD checks only the present free count, so the pool can later
+       hold more free chunks than the ring, and ordinary frees then overflow
+       it.
+     - data corruption, hang
+     - POOL_ADD is refused when the chunks added since reset plus the new
+       count would exceed RING_ENTRIES.
+     - ``test_review.py::test_second_05``
