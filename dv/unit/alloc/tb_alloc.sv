@@ -1,0 +1,468 @@
+// Chunk allocator testbench
+
+module tb_alloc;
+  import imc_pkg::*;
+
+  localparam addr_t RING_BASE = 40'h10_0000_0000;
+  localparam int unsigned RING_ENTRIES = 128;
+  localparam int unsigned RESERVE = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  logic clk;
+  logic rst_n;
+
+  logic fg_avail;
+  chunk_t fg_chunk;
+  logic fg_take;
+  logic claim_valid;
+  logic [COUNT_W-1:0] claim_count;
+  logic [COUNT_W-1:0] claim_present;
+  logic claim_full;
+  logic claim_gnt;
+  logic take;
+  logic take_valid;
+  chunk_t take_chunk;
+  logic release_valid;
+  logic [COUNT_W-1:0] release_count;
+  logic free_valid;
+  chunk_t free_chunk;
+  logic free_ready;
+  logic pool_add_start;
+  chunk_t pool_base;
+  logic [31:0] pool_count;
+  logic pool_add_busy;
+  logic pool_add_done;
+  logic pool_add_error;
+  logic flush_req;
+  logic flush_done;
+  logic [3:0] epoch_gen;
+  logic ar_valid;
+  dn_ar_t ar;
+  logic ar_ready;
+  logic r_valid;
+  dn_r_t r;
+  logic w_valid;
+  dn_w_t w;
+  logic w_ready;
+  logic b_valid;
+  dn_b_t b;
+  logic [31:0] free_count;
+  logic [31:0] pool_total;
+  logic [31:0] ring_head;
+  logic [31:0] ring_tail;
+  logic pool_low;
+  logic refill;
+  err_report_t err;
+
+  imc_alloc u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ring_base(RING_BASE),
+      .i_ring_entries(32'(RING_ENTRIES)),
+      .i_reserve(32'(RESERVE)),
+      .o_fg_avail(fg_avail),
+      .o_fg_chunk(fg_chunk),
+      .i_fg_take(fg_take),
+      .i_claim_valid(claim_valid),
+      .i_claim_count(claim_count),
+      .i_claim_present(claim_present),
+      .i_claim_full(claim_full),
+      .o_claim_gnt(claim_gnt),
+      .i_take(take),
+      .o_take_valid(take_valid),
+      .o_take_chunk(take_chunk),
+      .i_release_valid(release_valid),
+      .i_release_count(release_count),
+      .i_free_valid(free_valid),
+      .i_free_chunk(free_chunk),
+      .o_free_ready(free_ready),
+      .i_pool_add_start(pool_add_start),
+      .i_pool_base(pool_base),
+      .i_pool_count(pool_count),
+      .o_pool_add_busy(pool_add_busy),
+      .o_pool_add_done(pool_add_done),
+      .o_pool_add_error(pool_add_error),
+      .i_flush_req(flush_req),
+      .o_flush_done(flush_done),
+      .i_epoch_gen(epoch_gen),
+      .o_ar_valid(ar_valid),
+      .o_ar(ar),
+      .i_ar_ready(ar_ready),
+      .i_r_valid(r_valid),
+      .i_r(r),
+      .o_w_valid(w_valid),
+      .o_w(w),
+      .i_w_ready(w_ready),
+      .i_b_valid(b_valid),
+      .i_b(b),
+      .o_free_count(free_count),
+      .o_pool_count(pool_total),
+      .o_ring_head(ring_head),
+      .o_ring_tail(ring_tail),
+      .o_pool_low(pool_low),
+      .o_refill(refill),
+      .o_err(err)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // DRAM model of the ring
+  logic [DATA_W-1:0] dram[logic [ADDR_W-7:0]];
+  int read_delay;
+  addr_t read_addr;
+  int write_delay[$];
+  bit traffic_on;
+  bit backpressure;
+
+  always @(posedge clk) begin
+    ar_ready <= !backpressure || ($urandom_range(3) != 0);
+    w_ready  <= !backpressure || ($urandom_range(3) != 0);
+    r_valid  <= 1'b0;
+    b_valid  <= 1'b0;
+    if (!rst_n) begin
+      read_delay <= -1;
+      write_delay.delete();
+    end else begin
+      if (ar_valid && ar_ready) begin
+        if (ar.id != DNID_RING) $error("ring read with ID %h", ar.id);
+        if (ar.addr[5:0] != 0) $error("ring read not line aligned: %h", ar.addr);
+        read_addr  <= ar.addr;
+        read_delay <= $urandom_range(40, 4);
+      end else if (read_delay > 0) begin
+        read_delay <= read_delay - 1;
+      end else if (read_delay == 0) begin
+        read_delay <= -1;
+        r_valid <= 1'b1;
+        r <= '0;
+        r.id <= DNID_RING;
+        r.last <= 1'b1;
+        r.data <= dram.exists(read_addr[ADDR_W-1:6]) ? dram[read_addr[ADDR_W-1:6]] : '0;
+      end
+      if (w_valid && w_ready) begin
+        logic [DATA_W-1:0] line;
+        if (w.id != DNID_RING) $error("ring write with ID %h", w.id);
+        line = dram.exists(w.addr[ADDR_W-1:6]) ? dram[w.addr[ADDR_W-1:6]] : '0;
+        for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
+          if (w.strb[byte_index]) line[8*byte_index+:8] = w.data[8*byte_index+:8];
+        end
+        dram[w.addr[ADDR_W-1:6]] = line;
+        write_delay.push_back($urandom_range(30, 3));
+      end
+      foreach (write_delay[index]) write_delay[index]--;
+      if (write_delay.size() != 0 && write_delay[0] <= 0) begin
+        void'(write_delay.pop_front());
+        b_valid <= 1'b1;
+        b <= '{id: DNID_RING, resp: RESP_OKAY};
+      end
+    end
+  end
+
+  // Read epochs close at random intervals
+  int epoch_total;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_gen   <= '0;
+      epoch_total <= 0;
+    end else if ($urandom_range(15) == 0) begin
+      epoch_gen   <= epoch_gen + 1'b1;
+      epoch_total <= epoch_total + 1;
+    end
+  end
+
+  // Reference model of the pool
+  bit pool[chunk_t];
+  bit allocated[chunk_t];
+  chunk_t held[$];
+  int freed_epoch[chunk_t];
+  int claimed;
+  int handed;
+  int errors;
+
+  // Watchdog
+  int cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("free %0d claimed %0d want %0d held %0d flush %0d", free_count, claimed, want_take,
+               held.size(), u_dut.flush_state_r);
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  task automatic check_hand_out(chunk_t chunk, string who);
+    if (!pool.exists(chunk)) begin
+      $error("%s got chunk %0d that is not in the pool", who, chunk);
+      errors++;
+    end
+    if (allocated.exists(chunk)) begin
+      $error("%s got chunk %0d that is already allocated", who, chunk);
+      errors++;
+    end
+    if (freed_epoch.exists(chunk) && epoch_total - freed_epoch[chunk] < 2) begin
+      $error("%s got chunk %0d before its grace period ended", who, chunk);
+      errors++;
+    end
+    freed_epoch.delete(chunk);
+    allocated[chunk] = 1'b1;
+    held.push_back(chunk);
+    handed++;
+  endtask
+
+  // Paths taken, for the summary
+  int ring_reads;
+  int ring_writes;
+  int gather_refills;
+  always @(posedge clk) begin
+    if (ar_valid && ar_ready) ring_reads++;
+    if (w_valid && w_ready) ring_writes++;
+    if (u_dut.gather_pop) gather_refills++;
+  end
+
+  // Traffic generator and checks at each clock
+  int want_take;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fg_take && fg_avail) begin
+        if (free_count <= RESERVE) begin
+          $error("foreground took a chunk with %0d free", free_count);
+          errors++;
+        end
+        check_hand_out(fg_chunk, "foreground");
+      end
+      if (take && take_valid) begin
+        check_hand_out(take_chunk, "claim");
+        claimed--;
+        want_take--;
+      end
+      if (free_valid && free_ready) begin
+        allocated.delete(free_chunk);
+        freed_epoch[free_chunk] = epoch_total;
+      end
+      if (release_valid) claimed -= release_count;
+      if (claim_valid && claim_gnt) begin
+        claimed += claim_count;
+        if (traffic_on) want_take += $urandom_range(claim_count);
+      end
+      if (err.valid) begin
+        $error("unexpected error report kind %0d", err.kind);
+        errors++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fg_take <= 1'b0;
+      free_valid <= 1'b0;
+      release_valid <= 1'b0;
+      claim_valid <= 1'b0;
+      take <= 1'b0;
+      want_take <= 0;
+    end else begin
+      if (traffic_on) begin
+        fg_take <= ($urandom_range(3) == 0);
+
+        // Free a held chunk now and then
+        if (!free_valid || free_ready) begin
+          free_valid <= 1'b0;
+          if (held.size() > 8 && $urandom_range(2) == 0) begin
+            int pick;
+            pick = $urandom_range(held.size() - 1);
+            free_valid <= 1'b1;
+            free_chunk <= held[pick];
+            held.delete(pick);
+          end
+        end
+
+        // Start a claim now and then
+        if (claim_valid && claim_gnt) begin
+          claim_valid <= 1'b0;
+        end else if (!claim_valid && claimed == 0 && want_take == 0 && $urandom_range(
+                20
+            ) == 0) begin
+          claim_valid <= 1'b1;
+          claim_count <= COUNT_W'($urandom_range(8, 1));
+          claim_present <= COUNT_W'($urandom_range(8));
+          claim_full <= ($urandom_range(1) == 1);
+        end
+      end
+
+      // Take part of every claim and release the rest
+      take <= (want_take > 0) && !(take && take_valid && want_take == 1);
+      release_valid <= 1'b0;
+      if (claimed > 0 && want_take == 0 && !(take && take_valid) && !release_valid) begin
+        release_valid <= 1'b1;
+        release_count <= COUNT_W'(claimed);
+      end
+    end
+  end
+
+  task automatic pool_add(chunk_t base, int count, bit expect_error);
+    @(negedge clk);
+    pool_add_start = 1'b1;
+    pool_base = base;
+    pool_count = count;
+    @(negedge clk);
+    pool_add_start = 1'b0;
+    if (expect_error) begin
+      if (!pool_add_error) begin
+        $error("POOL_ADD of %0d at %0d was not refused", count, base);
+        errors++;
+      end
+      return;
+    end
+    if (pool_add_error) begin
+      $error("POOL_ADD of %0d at %0d was refused", count, base);
+      errors++;
+      return;
+    end
+    for (int index = 0; index < count; index++) pool[base+chunk_t'(index)] = 1'b1;
+    while (!pool_add_done) @(negedge clk);
+    $display("[%0d] pool add of %0d chunks at %0d done", cycle, count, base);
+  endtask
+
+  // Return every held chunk and claim, then FLUSH and check the ring image
+  task automatic drain_and_flush();
+    int ring_used;
+    bit seen[chunk_t];
+    traffic_on = 0;
+    @(negedge clk);
+    fg_take = 1'b0;
+    free_valid = 1'b0;
+    release_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    while (want_take > 0 || claimed > 0 || claim_valid) begin
+      if (claim_valid) claim_valid = 1'b0;
+      @(negedge clk);
+    end
+    while (held.size() != 0) begin
+      free_valid = 1'b1;
+      free_chunk = held.pop_front();
+      @(posedge clk);
+      while (!free_ready) @(posedge clk);
+      @(negedge clk);
+    end
+    free_valid = 1'b0;
+    flush_req  = 1'b1;
+    @(negedge clk);
+    flush_req = 1'b0;
+    while (!flush_done) @(negedge clk);
+    $display("[%0d] FLUSH done, head %0d tail %0d free %0d", cycle, ring_head, ring_tail,
+             free_count);
+
+    // Every pool chunk sits in the ring between head and tail
+    ring_used = (ring_tail + RING_ENTRIES - ring_head) % RING_ENTRIES;
+    if (ring_used == 0 && pool.size() != 0) ring_used = RING_ENTRIES;
+    if (ring_used != pool.size() || free_count != pool.size()) begin
+      $error("after FLUSH ring holds %0d entries, free count %0d, pool %0d", ring_used, free_count,
+             pool.size());
+      errors++;
+    end
+    for (int index = 0; index < ring_used; index++) begin
+      int entry;
+      addr_t addr;
+      chunk_t chunk;
+      entry = (ring_head + index) % RING_ENTRIES;
+      addr  = RING_BASE + addr_t'(entry / 16 * 64);
+      chunk = chunk_t'(dram[addr[ADDR_W-1:6]][32*(entry%16)+:32]);
+      if (!pool.exists(chunk) || seen.exists(chunk)) begin
+        $error("ring entry %0d holds chunk %0d, unknown or repeated", entry, chunk);
+        errors++;
+      end
+      seen[chunk] = 1'b1;
+    end
+    allocated.delete();
+  endtask
+
+  // Allocate every chunk above the reserve, then the reserve through a full claim
+  task automatic allocate_all();
+    int start_count;
+    start_count = handed;
+    while (free_count > RESERVE) begin
+      @(negedge clk);
+      fg_take = fg_avail;
+    end
+    @(negedge clk);
+    fg_take = 1'b0;
+    want_take = RESERVE;
+    claim_valid = 1'b1;
+    claim_count = COUNT_W'(RESERVE);
+    claim_present = '0;
+    claim_full = 1'b1;
+    @(posedge clk);
+    while (!claim_gnt) @(posedge clk);
+    @(negedge clk);
+    claim_valid = 1'b0;
+    while (want_take > 0) @(negedge clk);
+    if (handed - start_count != pool.size() || free_count != 0 || !pool_low) begin
+      $error("allocated %0d of %0d chunks, free count %0d", handed - start_count, pool.size(),
+             free_count);
+      errors++;
+    end
+    $display("[%0d] allocated all %0d chunks", cycle, handed - start_count);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    rst_n = 0;
+    traffic_on = 0;
+    backpressure = 1;
+    pool_add_start = 0;
+    pool_base = '0;
+    pool_count = '0;
+    flush_req = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+
+    $display("[%0d] POOL_ADD limits", cycle);
+    pool_add(chunk_t'(1000), 0, 1);
+    pool_add(chunk_t'(1000), RING_ENTRIES + 1, 1);
+    pool_add(chunk_t'(1000), 64, 0);
+    pool_add(chunk_t'(5000), RING_ENTRIES - 64 + 1, 1);
+    pool_add(chunk_t'(5000), 32, 0);
+
+    $display("[%0d] random traffic", cycle);
+    traffic_on = 1;
+    repeat (3000) @(negedge clk);
+    drain_and_flush();
+
+    $display("[%0d] traffic after FLUSH", cycle);
+    traffic_on = 1;
+    fork
+      pool_add(chunk_t'(9000), 20, 0);
+      repeat (3000) @(negedge clk);
+    join
+    drain_and_flush();
+
+    $display("[%0d] allocate the whole pool", cycle);
+    allocate_all();
+    drain_and_flush();
+
+    $display("[%0d] reset, then a pool that never reaches the ring", cycle);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    pool.delete();
+    allocated.delete();
+    freed_epoch.delete();
+    held.delete();
+    claimed = 0;
+    rst_n   = 1;
+    @(negedge clk);
+    pool_add(chunk_t'(20000), 40, 0);
+    allocate_all();
+    drain_and_flush();
+
+    $display("ring reads %0d, ring writes %0d, refills from the gather line %0d", ring_reads,
+             ring_writes, gather_refills);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("handed out %0d chunks", handed);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,71 @@
+// Chunk prefetch buffer
+
+module imc_alloc_prefetch
+  import imc_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned PTR_W = $clog2(DEPTH),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_push0,
+    input chunk_t i_chunk0,
+    input logic i_push1,
+    input chunk_t i_chunk1,
+    input logic i_pop,
+    output chunk_t o_chunk,
+    output logic o_empty,
+    output logic [CNT_W-1:0] o_count
+);
+
+  chunk_t mem_r[DEPTH];
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic [PTR_W-1:0] second_ptr;
+  logic [1:0] pushes;
+
+  assign o_chunk = mem_r[rd_ptr_r];
+  assign o_empty = (count_r == '0);
+  assign o_count = count_r;
+  assign pushes = {1'b0, i_push0} + {1'b0, i_push1};
+
+  // Port 1 lands behind port 0 when both push
+  assign second_ptr = i_push0 ? wr_ptr_r + 1'b1 : wr_ptr_r;
+
+  // Pointers and occupancy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_r + PTR_W'(pushes);
+      if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      count_r <= count_r + CNT_W'(pushes) - CNT_W'(i_pop);
+    end
+  end
+
+  // Storage needs no reset
+  always_ff @(posedge i_clk) begin
+    if (i_push0) mem_r[wr_ptr_r] <= i_chunk0;
+    if (i_push1) mem_r[second_ptr] <= i_chunk1;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH == (1 << PTR_W))
+    else $fatal(1, "prefetch depth must be a power of two");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(count_r) + 32'(pushes) - 32'(i_pop)) <= DEPTH)
+  else $error("push into a full prefetch buffer");
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  else $error("pop from an empty prefetch buffer");
+`endif
+
+endmodule
