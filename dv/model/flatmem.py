@@ -1,0 +1,284 @@
+# Flat memory reference model
+
+import itertools
+
+LINE_BYTES = 64
+PAGE_BYTES = 4096
+FULL_STROBE = (1 << LINE_BYTES) - 1
+
+OKAY = 0
+EXOKAY = 1
+SLVERR = 2
+DECERR = 3
+
+RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
+
+# Line states besides plain data
+POISONED = "poison"
+UNKNOWN = "unknown"
+
+ZERO_LINE = bytes(LINE_BYTES)
+
+
+def line_of(address):
+    return address - address % LINE_BYTES
+
+
+def worst_response(responses):
+    """Burst response from its beats: DECERR over SLVERR over OKAY."""
+    responses = set(responses)
+    for resp in (DECERR, SLVERR):
+        if resp in responses:
+            return resp
+    return OKAY
+
+
+class _Version:
+    __slots__ = ("state", "issued", "done")
+
+    def __init__(self, state, issued, done):
+        self.state = state
+        self.issued = issued
+        self.done = done
+
+
+class _Line:
+    """Successive states of one line, oldest first; versions[0] is settled."""
+
+    __slots__ = ("versions",)
+
+    def __init__(self, state):
+        self.versions = [_Version(state, -1, -1)]
+
+    def latest(self):
+        return self.versions[-1].state
+
+
+class WriteTicket:
+    def __init__(self, beats, versions, expected, issued):
+        self.beats = beats
+        self.versions = versions
+        self.expected = expected
+        self.issued = issued
+
+
+class ReadTicket:
+    def __init__(self, beats, issued):
+        self.beats = beats
+        self.issued = issued
+
+
+class FlatMemory:
+    """Golden data of the flat space and the responses the block may give.
+
+    Every operation is stamped from one sequence counter when it is issued and
+    when its response arrives, and a read is checked against every state of
+    its lines that lies between those two stamps.
+    """
+
+    def __init__(self, page_count=0, page_bits=24):
+        self.page_count = page_count
+        self.page_bits = page_bits
+        self.enabled = False
+        self.tolerate_errors = False
+        self.lines = {}
+        self.sequence = itertools.count()
+        self.open_reads = {}
+        self.reads_checked = 0
+        self.writes_checked = 0
+
+    # Configuration
+
+    def clear(self):
+        """Forget every line, as INIT of the whole page range or a reset does."""
+        self.lines = {}
+
+    def init_pages(self, first, count):
+        for line_address in [a for a in self.lines if first <= a // PAGE_BYTES < first + count]:
+            del self.lines[line_address]
+
+    def _stamp(self):
+        return next(self.sequence)
+
+    def in_range(self, address):
+        page = address // PAGE_BYTES
+        return page < self.page_count and address < 1 << (self.page_bits + 12)
+
+    def _line(self, line_address):
+        line = self.lines.get(line_address)
+        if line is None:
+            line = _Line(ZERO_LINE)
+            self.lines[line_address] = line
+        return line
+
+    def expected_beat_response(self, address):
+        if not self.enabled:
+            return SLVERR
+        if not self.in_range(address):
+            return DECERR
+        return None
+
+    # Writes
+
+    def begin_write(self, beats):
+        """Record a write burst when it is issued.
+
+        beats is a list of (address, strobe, data): strobe has bit j set for
+        byte j of the line and data is the 64-byte line image of the beat.
+        """
+        issued = self._stamp()
+        versions = []
+        expected = []
+        for address, strobe, data in beats:
+            fixed = self.expected_beat_response(address)
+            if fixed is not None:
+                expected.append(fixed)
+                continue
+            line = self._line(line_of(address))
+            previous = line.latest()
+            if strobe == FULL_STROBE:
+                state = bytes(data)
+                response = OKAY
+            elif previous is POISONED:
+                state = POISONED
+                response = SLVERR
+            elif previous is UNKNOWN:
+                state = UNKNOWN
+                response = None
+            else:
+                merged = bytearray(previous)
+                for index in range(LINE_BYTES):
+                    if (strobe >> index) & 1:
+                        merged[index] = data[index]
+                state = bytes(merged)
+                response = OKAY
+            version = _Version(state, issued, None)
+            line.versions.append(version)
+            versions.append((line_of(address), version))
+            expected.append(response)
+        return WriteTicket(beats, versions, expected, issued)
+
+    def end_write(self, ticket, response):
+        """Check a write burst's B and settle it. Returns a list of faults."""
+        done = self._stamp()
+        self.writes_checked += 1
+        for _, version in ticket.versions:
+            version.done = done
+        faults = []
+        if None in ticket.expected:
+            allowed = {OKAY, SLVERR, worst_response([r for r in ticket.expected if r is not None])}
+        else:
+            allowed = {worst_response(ticket.expected)}
+        if self.tolerate_errors:
+            allowed.add(SLVERR)
+        if response not in allowed:
+            names = "/".join(RESP_NAMES[r] for r in sorted(allowed))
+            faults.append(f"write at {ticket.beats[0][0]:#x}: B {RESP_NAMES.get(response, response)}, expected {names}")
+        if response == SLVERR and worst_response(r for r in ticket.expected if r is not None) == OKAY:
+            # A write error poisons the line, but the burst response does not say which beat failed.
+            for _, version in ticket.versions:
+                version.state = UNKNOWN
+        self._prune()
+        return faults
+
+    # Reads
+
+    def begin_read(self, beats):
+        """Record a read burst when it is issued; beats is a list of beat addresses."""
+        ticket = ReadTicket(beats, self._stamp())
+        self.open_reads[id(ticket)] = ticket.issued
+        return ticket
+
+    def _candidates(self, line_address, issued, done):
+        line = self.lines.get(line_address)
+        if line is None:
+            return [ZERO_LINE]
+        low = 0
+        high = 0
+        for index, version in enumerate(line.versions):
+            if version.done is not None and version.done < issued:
+                low = index
+            if version.issued < done:
+                high = index
+        return [version.state for version in line.versions[low:high + 1]]
+
+    def end_read(self, ticket, response, beat_bytes):
+        """Check a read burst.
+
+        beat_bytes gives, for each beat, the (first, last) byte lanes the
+        master returned and the bytes themselves. Returns a list of faults.
+        """
+        done = self._stamp()
+        self.open_reads.pop(id(ticket), None)
+        self.reads_checked += 1
+        faults = []
+        beat_responses = []
+        for address, (first, last, data) in zip(ticket.beats, beat_bytes):
+            zero = bytes(last - first)
+            fixed = self.expected_beat_response(address)
+            if fixed is not None:
+                beat_responses.append({fixed})
+                if data != zero:
+                    faults.append(f"read at {address:#x}: {RESP_NAMES[fixed]} beat with data {data.hex()}")
+                continue
+            states = self._candidates(line_of(address), ticket.issued, done)
+            allowed = set()
+            for state in states:
+                if state is UNKNOWN:
+                    allowed.update((OKAY, SLVERR))
+                elif state is POISONED:
+                    if data == zero:
+                        allowed.add(SLVERR)
+                elif state[first:last] == data:
+                    allowed.add(OKAY)
+            if self.tolerate_errors and data == zero:
+                allowed.add(SLVERR)
+            if not allowed:
+                shown = ", ".join(s if isinstance(s, str) else s[first:last].hex() for s in states)
+                faults.append(f"read at {address:#x} lanes {first}..{last - 1}: got {data.hex()}, expected one of [{shown}]")
+            beat_responses.append(allowed or {OKAY, SLVERR})
+        reachable = self.burst_responses(beat_responses)
+        if response not in reachable:
+            names = "/".join(RESP_NAMES[r] for r in sorted(reachable))
+            faults.append(f"read at {ticket.beats[0]:#x}: R {RESP_NAMES.get(response, response)}, expected {names}")
+        self._prune()
+        return faults
+
+    @staticmethod
+    def burst_responses(beat_responses):
+        """Burst responses reachable when each beat takes one of its allowed responses."""
+        reachable = set()
+        if any(DECERR in allowed for allowed in beat_responses):
+            reachable.add(DECERR)
+        if all(allowed - {DECERR} for allowed in beat_responses):
+            if any(SLVERR in allowed for allowed in beat_responses):
+                reachable.add(SLVERR)
+        if all(OKAY in allowed for allowed in beat_responses):
+            reachable.add(OKAY)
+        return reachable
+
+    # Maintenance
+
+    def _prune(self):
+        """Fold versions that no open or future read can see into the settled state."""
+        oldest = min(self.open_reads.values(), default=None)
+        for line in self.lines.values():
+            versions = line.versions
+            if len(versions) < 8:
+                continue
+            keep = 0
+            for index, version in enumerate(versions):
+                if version.done is not None and (oldest is None or version.done < oldest):
+                    keep = index
+            if keep:
+                del versions[:keep]
+
+    def final_state(self, line_address):
+        """Settled content of a line once every write has finished."""
+        line = self.lines.get(line_address)
+        if line is None:
+            return ZERO_LINE
+        return line.latest()
+
+    def written_lines(self):
+        return sorted(self.lines)
