@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Run one unit testbench in the simulator
+#
+# usage: run_unit.sh UNIT SEED OUTDIR
+# Writes OUTDIR/UNIT.sSEED.log and OUTDIR/UNIT.sSEED.result (pass or fail).
+set -u
+
+unit=$1
+seed=$2
+outdir=$3
+name="$unit.s$seed"
+log="$outdir/$name.log"
+result="$outdir/$name.result"
+tb_list="dv/unit/$unit/tb.f"
+time_limit=${UNIT_TIME_LIMIT:-600}
+
+mkdir -p "$outdir"
+rm -f "$result"
+echo "unit $unit seed $seed: running"
+
+# Fail at once when the file list is missing
+if [[ ! -f "$tb_list" ]]; then
+  echo "no file list $tb_list" > "$log"
+  echo fail > "$result"
+  echo "unit $unit seed $seed: FAIL (no file list)"
+  exit 1
+fi
+
+# Run the testbench, with a time limit
+timeout "$time_limit" poppy sim --timescale 1ns/1ps -f "$tb_list" \
+  --top "tb_$unit" --seed "$seed" > "$log" 2>&1
+status=$?
+
+# Pass only on a clean exit with a PASS line and no error report
+verdict=pass
+reason=""
+if [[ $status -ne 0 ]]; then
+  verdict=fail
+  reason="exit status $status"
+elif ! grep -Eq '^[[:space:]]*PASS[[:space:]]*$' "$log"; then
+  verdict=fail
+  reason="no PASS line"
+elif grep -Eq '^(ERROR|FATAL)' "$log"; then
+  verdict=fail
+  reason="error reported"
+fi
+echo "$verdict" > "$result"
+
+if [[ $verdict == pass ]]; then
+  echo "unit $unit seed $seed: PASS"
+else
+  echo "unit $unit seed $seed: FAIL ($reason), log in $log"
+  tail -n 20 "$log"
+  exit 1
+fi
