@@ -1,0 +1,6 @@
+// Lint options; every waiver carries its reason on the line above
+-Wextra
+-Werror
+--error-limit=100
+// A width cast in parameterized code is needed for some parameter values and redundant for others
+-Wno-useless-cast

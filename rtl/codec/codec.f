@@ -1,0 +1,2 @@
+rtl/codec/imc_comp.sv
+rtl/codec/imc_decomp.sv
