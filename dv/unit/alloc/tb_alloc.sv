@@ -405,9 +405,6 @@ module tb_alloc;
   endtask
 
   initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    process::self().srandom(seed);
     rst_n = 0;
     traffic_on = 0;
     backpressure = 1;
