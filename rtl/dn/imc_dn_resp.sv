@@ -1,0 +1,261 @@
+// Downstream response tracking and routing
+
+module imc_dn_resp
+  import imc_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_quiet,
+  input  logic i_rd_grant_valid,
+  // The burst length is not needed because a read retires on its last beat
+  // verilator lint_off UNUSEDSIGNAL
+  input  dn_ar_t i_rd_grant,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic i_wr_grant_valid,
+  input  id_t i_wr_grant_id,
+  input  id_t i_rid,
+  input  data_t i_rdata,
+  input  logic [1:0] i_rresp,
+  input  logic i_rlast,
+  input  logic i_rvalid,
+  input  id_t i_bid,
+  input  logic [1:0] i_bresp,
+  input  logic i_bvalid,
+  output logic o_dec_valid,
+  output dn_r_t o_dec,
+  output logic o_fill_r_valid,
+  output dn_r_t o_fill_r,
+  output logic o_ring_r_valid,
+  output dn_r_t o_ring_r,
+  output logic o_meta_b_valid,
+  output dn_b_t o_meta_b,
+  output logic o_ring_b_valid,
+  output dn_b_t o_ring_b,
+  output logic o_mig_b_valid,
+  output dn_b_t o_mig_b,
+  output logic o_dropped,
+  output err_report_t o_err
+);
+
+  localparam int unsigned IDS = 2 ** ID_W;
+  localparam int unsigned WR_IDS = IDS / 2;
+  localparam int unsigned WR_COUNT_W = 8;
+  localparam int unsigned DROP_W = 4;
+
+  typedef struct packed {
+    rd_ctx_t ctx;
+    addr_t addr;
+  } rd_entry_t;
+
+  // Read and write outstanding state per ID
+  logic [IDS-1:0] rd_busy_r;
+  logic [WR_IDS-1:0][WR_COUNT_W-1:0] wr_count_r;
+
+  // Response input registers
+  logic r_valid_r;
+  id_t r_id_r;
+  data_t r_data_r;
+  logic [1:0] r_resp_r;
+  logic r_last_r;
+  rd_entry_t r_entry;
+  logic b_valid_r;
+  id_t b_id_r;
+  logic [1:0] b_resp_r;
+
+  // Matching and routing
+  dn_class_e r_class;
+  dn_class_e b_class;
+  logic r_hit;
+  logic r_drop;
+  logic b_hit;
+  logic b_drop;
+  logic r_fg_error;
+  dn_r_t r_beat;
+  dn_b_t b_beat;
+  logic [DROP_W-1:0] drop_pending_r;
+  logic unmatched_pending_r;
+  err_report_t err_r;
+  logic [6:0] b_slot;
+  logic [6:0] grant_slot;
+
+  // Register responses, dropping all of them in the quiet period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_rvalid && !i_quiet;
+      b_valid_r <= i_bvalid && !i_quiet;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rvalid) begin
+      r_id_r <= i_rid;
+      r_data_r <= i_rdata;
+      r_resp_r <= i_rresp;
+      r_last_r <= i_rlast;
+    end
+    if (i_bvalid) begin
+      b_id_r <= i_bid;
+      b_resp_r <= i_bresp;
+    end
+  end
+
+  // Read context per ID, looked up with the incoming ID so it lines up with the R register
+  imc_ram_1r1w #(
+    .WIDTH($bits(rd_entry_t)),
+    .DEPTH(IDS)
+  ) u_rd_table (
+    .i_clk(i_clk),
+    .i_re(i_rvalid),
+    .i_raddr(i_rid),
+    .o_rdata(r_entry),
+    .i_we(i_rd_grant_valid),
+    .i_waddr(i_rd_grant.id),
+    .i_wdata({i_rd_grant.ctx, i_rd_grant.addr})
+  );
+
+  // Match responses
+  assign r_class = dn_rd_class(r_id_r);
+  assign b_class = dn_wr_class(b_id_r);
+  assign b_slot = b_id_r[6:0];
+  assign grant_slot = i_wr_grant_id[6:0];
+  assign r_hit = r_valid_r && rd_busy_r[r_id_r] && (r_class != DNC_NONE);
+  assign r_drop = r_valid_r && !r_hit;
+  assign b_hit = b_valid_r && b_id_r[ID_W-1] && (wr_count_r[b_slot] != '0) && (b_class != DNC_NONE);
+  assign b_drop = b_valid_r && !b_hit;
+  assign r_fg_error = r_hit && (r_class == DNC_FG_READ) && r_resp_r[1];
+
+  // Route read data by ID class
+  always_comb begin
+    r_beat.id = r_id_r;
+    r_beat.data = r_data_r;
+    r_beat.resp = r_resp_r;
+    r_beat.last = r_last_r;
+    r_beat.ctx = r_entry.ctx;
+    o_dec_valid = 1'b0;
+    o_fill_r_valid = 1'b0;
+    o_ring_r_valid = 1'b0;
+    case (r_class)
+      DNC_FG_READ, DNC_RMW_READ, DNC_MIG: o_dec_valid = r_hit;
+      DNC_META: o_fill_r_valid = r_hit;
+      DNC_RING: o_ring_r_valid = r_hit;
+      default: ;
+    endcase
+  end
+
+  assign o_dec = r_beat;
+  assign o_fill_r = r_beat;
+  assign o_ring_r = r_beat;
+
+  // Route write responses by ID class
+  always_comb begin
+    b_beat.id = b_id_r;
+    b_beat.resp = b_resp_r;
+    o_meta_b_valid = 1'b0;
+    o_ring_b_valid = 1'b0;
+    o_mig_b_valid = 1'b0;
+    case (b_class)
+      DNC_FG_WRITE, DNC_META: o_meta_b_valid = b_hit;
+      DNC_RING: o_ring_b_valid = b_hit;
+      DNC_MIG: o_mig_b_valid = b_hit;
+      default: ;
+    endcase
+  end
+
+  assign o_meta_b = b_beat;
+  assign o_ring_b = b_beat;
+  assign o_mig_b = b_beat;
+
+  // Mark reads outstanding at grant and retire them on the last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r <= '0;
+    end else begin
+      if (r_hit && r_last_r) rd_busy_r[r_id_r] <= 1'b0;
+      if (i_rd_grant_valid) rd_busy_r[i_rd_grant.id] <= 1'b1;
+    end
+  end
+
+  // Count writes outstanding per ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_count_r <= '0;
+    end else begin
+      for (int slot = 0; slot < WR_IDS; slot++) begin
+        case ({
+          i_wr_grant_valid && (grant_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
+        })
+          2'b10: wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
+          2'b01: wr_count_r[slot] <= wr_count_r[slot] - 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Spread drops of both channels over cycles so every one is counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_pending_r <= '0;
+    end else begin
+      drop_pending_r <= drop_pending_r + DROP_W'(r_drop) + DROP_W'(b_drop)
+                        - DROP_W'(drop_pending_r != '0);
+    end
+  end
+
+  assign o_dropped = (drop_pending_r != '0);
+
+  // Report one error per cycle, foreground read errors first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+      unmatched_pending_r <= 1'b0;
+    end else begin
+      err_r <= '0;
+      if (r_fg_error) begin
+        err_r.valid <= 1'b1;
+        err_r.kind <= ERR_FG_READ;
+        err_r.addr <= r_entry.addr;
+        unmatched_pending_r <= unmatched_pending_r || r_drop || b_drop;
+      end else if (unmatched_pending_r || r_drop || b_drop) begin
+        err_r.valid <= 1'b1;
+        err_r.kind <= ERR_UNMATCHED;
+        unmatched_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_err = err_r;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_rd_id_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_grant_valid |-> !rd_busy_r[i_rd_grant.id] || (r_hit && r_last_r && r_id_r == i_rd_grant.id))
+    else $error("read ID %0h reused while outstanding", i_rd_grant.id);
+  a_wr_id_upper: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_grant_valid |-> i_wr_grant_id[ID_W-1] && dn_wr_class(i_wr_grant_id) != DNC_NONE)
+    else $error("write ID %0h outside the write ID map", i_wr_grant_id);
+  a_rd_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_grant_valid |-> dn_rd_class(i_rd_grant.id) != DNC_NONE)
+    else $error("read ID %0h outside the read ID map", i_rd_grant.id);
+  a_wr_count_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_grant_valid |-> wr_count_r[grant_slot] != '1)
+    else $error("write ID %0h count overflow", i_wr_grant_id);
+  a_r_routed_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_valid || o_fill_r_valid || o_ring_r_valid |-> rd_busy_r[r_id_r])
+    else $error("read response routed to an idle ID %0h", r_id_r);
+  a_b_routed_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_meta_b_valid || o_ring_b_valid || o_mig_b_valid |-> wr_count_r[b_slot] != '0)
+    else $error("write response routed to an idle ID %0h", b_id_r);
+  a_r_one_route: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_dec_valid, o_fill_r_valid, o_ring_r_valid}))
+    else $error("read response routed twice");
+  a_drop_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_pending_r != '1)
+    else $error("dropped-response backlog overflowed");
+`endif
+  // verilog_format: on
+
+endmodule
