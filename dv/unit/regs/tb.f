@@ -1,0 +1,4 @@
+rtl/imc_pkg.sv
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,496 @@
+// Register block unit testbench
+
+module tb_regs;
+  import imc_pkg::*;
+
+  localparam int unsigned REGIONS = 8;
+  localparam int unsigned ERR_SOURCES = 5;
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  cfg_t cfg;
+  cmd_args_t cmd_args;
+  region_t [REGIONS-1:0] active_regions;
+  logic [CMD_COUNT-1:0] cmd_start;
+  logic [CMD_COUNT-1:0] cmd_busy;
+  logic [CMD_COUNT-1:0] cmd_done;
+  logic [CMD_COUNT-1:0] cmd_error;
+  err_report_t [ERR_SOURCES-1:0] err;
+  logic [CNT_COUNT-1:0] cnt_pulse;
+  logic [31:0] free_chunks;
+  logic [31:0] pool_chunks;
+  logic [31:0] ring_head;
+  logic [31:0] ring_tail;
+  logic pool_low;
+  logic dn_quiet;
+  logic irq;
+
+  imc_regs #(
+    .META_ENTRIES(512),
+    .READ_TRACKERS(96),
+    .WRITE_TRACKERS(48),
+    .BASE_ENTRIES(64),
+    .REGIONS(REGIONS),
+    .PAGE_BITS(24),
+    .ERR_SOURCES(ERR_SOURCES)
+  ) u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_apb_psel(psel),
+    .i_apb_penable(penable),
+    .i_apb_pwrite(pwrite),
+    .i_apb_paddr(paddr),
+    .i_apb_pwdata(pwdata),
+    .i_apb_pstrb(pstrb),
+    .i_apb_pprot(3'b000),
+    .o_apb_prdata(prdata),
+    .o_apb_pready(pready),
+    .o_apb_pslverr(pslverr),
+    .o_cfg(cfg),
+    .o_cmd_args(cmd_args),
+    .o_active_regions(active_regions),
+    .o_cmd_start(cmd_start),
+    .i_cmd_busy(cmd_busy),
+    .i_cmd_done(cmd_done),
+    .i_cmd_error(cmd_error),
+    .i_err(err),
+    .i_cnt_pulse(cnt_pulse),
+    .i_free_chunks(free_chunks),
+    .i_pool_chunks(pool_chunks),
+    .i_ring_head(ring_head),
+    .i_ring_tail(ring_tail),
+    .i_pool_low(pool_low),
+    .i_dn_quiet(dn_quiet),
+    .o_irq(irq)
+  );
+
+  always #1 clk = !clk;
+
+  int errors;
+  longint cycle;
+  logic [CMD_COUNT-1:0] starts_seen;
+
+  // Count cycles and command start pulses
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
+    if (rst_n) starts_seen |= cmd_start;
+  end
+
+  // Report a mismatch
+  function automatic void fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // One APB transfer with zero wait states
+  task automatic apb(input logic is_write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobes, output logic [31:0] read_value, output logic error);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= is_write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= is_write ? strobes : 4'b0000;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    if (!pready) fail("pready low in the access phase");
+    read_value = prdata;
+    error = pslverr;
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused_value;
+    logic error;
+    apb(1'b1, address, data, 4'hF, unused_value, error);
+    if (error) fail($sformatf("write to %03h got PSLVERR", address));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] address, input logic [31:0] expected);
+    logic [31:0] value;
+    logic error;
+    apb(1'b0, address, '0, 4'h0, value, error);
+    if (error) fail($sformatf("read of %03h got PSLVERR", address));
+    if (value !== expected)
+      fail($sformatf("register %03h reads %08h, expected %08h", address, value, expected));
+  endtask
+
+  task automatic expect_unmapped(input logic [11:0] address);
+    logic [31:0] value;
+    logic error;
+    apb(1'b1, address, 32'hFFFF_FFFF, 4'hF, value, error);
+    if (!error) fail($sformatf("write to unmapped %03h got no PSLVERR", address));
+    apb(1'b0, address, '0, 4'h0, value, error);
+    if (!error) fail($sformatf("read of unmapped %03h got no PSLVERR", address));
+    if (value !== '0) fail($sformatf("read of unmapped %03h is not zero", address));
+  endtask
+
+  // Reset values
+  task automatic check_reset_values();
+    expect_reg(REG_ID, 32'h494D_4301);
+    expect_reg(REG_VERSION, 32'h0001_0000);
+    expect_reg(REG_PARAMS0, {8'd48, 8'd96, 16'd512});
+    expect_reg(REG_PARAMS1, {8'd0, 8'd24, 8'd8, 8'd64});
+    expect_reg(REG_CTRL, 0);
+    expect_reg(REG_RESERVE, 8);
+    expect_reg(REG_MIG_SHARE, 2);
+    expect_reg(REG_HOT_THRESH, 64);
+    expect_reg(REG_COLD_THRESH, 4);
+    expect_reg(REG_DEAD_THRESH, 64);
+    expect_reg(REG_META_BASE_LO, 0);
+    expect_reg(REG_RING_ENTRIES, 0);
+    expect_reg(REG_CMD_DONE, 0);
+    expect_reg(REG_CMD_ERROR, 0);
+    expect_reg(REG_ERR_STATUS, 0);
+    expect_reg(REG_IRQ_ENABLE, 0);
+    expect_reg(REG_IRQ_STATUS, 0);
+    expect_reg(REG_CNT_BASE + 4 * CNT_RD_LINES, 0);
+    expect_reg(REG_SHADOW_BASE + 12'h10 * 3 + 4, 0);
+    expect_reg(REG_ACTIVE_BASE + 12'h10 * 7 + 12, 0);
+    if (cfg.reserve !== 8 || cfg.mig_share !== 2 || cfg.enable !== 1'b0)
+      fail("configuration reset values wrong");
+  endtask
+
+  // Read-write registers, alignment bits and clamps
+  task automatic check_config();
+    logic [31:0] value;
+    logic error;
+    write_reg(REG_META_BASE_LO, 32'hDEAD_BEEF);
+    write_reg(REG_META_BASE_HI, 32'h1234_56A5);
+    expect_reg(REG_META_BASE_LO, 32'hDEAD_BE80);
+    expect_reg(REG_META_BASE_HI, 32'h0000_00A5);
+    if (cfg.meta_base !== 40'hA5_DEAD_BE80) fail($sformatf("meta base %h", cfg.meta_base));
+    write_reg(REG_RING_BASE_LO, 32'h1357_9BDF);
+    write_reg(REG_RING_BASE_HI, 32'h0000_0003);
+    expect_reg(REG_RING_BASE_LO, 32'h1357_9BC0);
+    if (cfg.ring_base !== 40'h03_1357_9BC0) fail($sformatf("ring base %h", cfg.ring_base));
+    write_reg(REG_RING_ENTRIES, 32'h0001_0007);
+    expect_reg(REG_RING_ENTRIES, 32'h0001_0000);
+    if (cfg.ring_entries !== 32'h0001_0000) fail("ring entries output");
+    write_reg(REG_PAGE_COUNT, 32'h0000_4000);
+    expect_reg(REG_PAGE_COUNT, 32'h0000_4000);
+    if (cfg.page_count !== 32'h4000) fail("page count output");
+    write_reg(REG_RESERVE, 3);
+    expect_reg(REG_RESERVE, 8);
+    write_reg(REG_RESERVE, 100);
+    expect_reg(REG_RESERVE, 100);
+    if (cfg.reserve !== 100) fail("reserve output");
+    write_reg(REG_MIG_SHARE, 9);
+    expect_reg(REG_MIG_SHARE, 8);
+    write_reg(REG_MIG_SHARE, 5);
+    expect_reg(REG_MIG_SHARE, 5);
+    if (cfg.mig_share !== 5) fail("share output");
+    write_reg(REG_HOT_THRESH, 32'h0001_0200);
+    expect_reg(REG_HOT_THRESH, 32'h0000_0200);
+    write_reg(REG_COLD_THRESH, 7);
+    write_reg(REG_DEAD_THRESH, 32'h0000_0FFF);
+    expect_reg(REG_DEAD_THRESH, 32'h0000_01FF);
+    if (cfg.hot_threshold !== 16'h200 || cfg.cold_threshold !== 16'd7 || cfg.dead_threshold !== 9'h1FF) begin
+      fail("threshold outputs");
+    end
+
+    // Byte strobes
+    apb(1'b1, REG_PAGE_COUNT, 32'hAABB_CCDD, 4'b0101, value, error);
+    expect_reg(REG_PAGE_COUNT, 32'h00BB_40DD);
+
+    // Command arguments
+    write_reg(REG_INIT_FIRST, 32'hFFFF_FFFF);
+    expect_reg(REG_INIT_FIRST, 32'h0FFF_FFFF);
+    write_reg(REG_INIT_COUNT, 32'h8000_0001);
+    write_reg(REG_POOL_BASE, 32'hF123_4567);
+    expect_reg(REG_POOL_BASE, 32'h0123_4567);
+    write_reg(REG_POOL_COUNT, 77);
+    write_reg(REG_WALK_FIRST, 12);
+    write_reg(REG_WALK_COUNT, 34);
+    write_reg(REG_PAGE_OP_PAGE, 56);
+    write_reg(REG_PAGE_OP_KIND, 32'hF);
+    expect_reg(REG_PAGE_OP_KIND, 7);
+    write_reg(REG_BASE_INDEX, 32'h7F);
+    expect_reg(REG_BASE_INDEX, 32'h3F);
+    for (int word = 0; word < 16; word++)
+      write_reg(REG_BASE_DATA + 12'(4 * word), 32'h0302_0100 + 32'h0404_0404 * word);
+    for (int word = 0; word < 16; word++)
+      expect_reg(REG_BASE_DATA + 12'(4 * word), 32'h0302_0100 + 32'h0404_0404 * word);
+    for (int byte_index = 0; byte_index < 64; byte_index++) begin
+      if (cmd_args.base_data[byte_index*8+:8] !== 8'(byte_index))
+        fail($sformatf("base data byte %0d", byte_index));
+    end
+    if (cmd_args.init_first !== 28'hFFF_FFFF || cmd_args.init_count !== 32'h8000_0001
+        || cmd_args.pool_base !== 28'h123_4567 || cmd_args.pool_count !== 77 || cmd_args.walk_first !== 12
+        || cmd_args.walk_count !== 34 || cmd_args.op_page !== 56 || cmd_args.op_kind !== 3'd7
+        || cmd_args.base_index !== 6'h3F) begin
+      fail("command argument outputs");
+    end
+
+    // Read-only registers ignore writes
+    write_reg(REG_ID, 0);
+    expect_reg(REG_ID, 32'h494D_4301);
+    write_reg(REG_CTRL, 1);
+    expect_reg(REG_CTRL, 1);
+    if (!cfg.enable) fail("enable output");
+    expect_reg(REG_STATUS, 32'h1);
+    pool_low <= 1'b1;
+    dn_quiet <= 1'b1;
+    expect_reg(REG_STATUS, 32'h7);
+    pool_low <= 1'b0;
+    dn_quiet <= 1'b0;
+    write_reg(REG_CTRL, 0);
+  endtask
+
+  // Unmapped and unaligned addresses
+  task automatic check_unmapped();
+    logic [31:0] page_count;
+    expect_unmapped(12'h018);
+    expect_unmapped(12'h04C);
+    expect_unmapped(12'h0A4);
+    expect_unmapped(REG_CNT_BASE + 4 * CNT_COUNT);
+    expect_unmapped(REG_SHADOW_BASE + 12'h10 * REGIONS);
+    expect_unmapped(REG_ACTIVE_BASE + 12'h10 * REGIONS);
+    expect_unmapped(12'h3FC);
+    expect_unmapped(REG_PAGE_COUNT + 1);
+    expect_reg(REG_PAGE_COUNT, 32'h00BB_40DD);
+  endtask
+
+  // Commands: start, refusal, completion and error bits
+  task automatic check_commands();
+    starts_seen = '0;
+    write_reg(REG_CMD, 32'h0000_0005);
+    repeat (2) @(posedge clk);
+    if (starts_seen !== 8'h05) fail($sformatf("start pulses %02h", starts_seen));
+    expect_reg(REG_CMD, 0);
+    cmd_busy <= 8'h02;
+    expect_reg(REG_CMD_BUSY, 8'h02);
+    starts_seen = '0;
+    write_reg(REG_CMD, 32'h0000_0003);
+    repeat (2) @(posedge clk);
+    if (starts_seen !== 8'h01) fail($sformatf("start pulses %02h with POOL_ADD busy", starts_seen));
+    expect_reg(REG_CMD_ERROR, 8'h02);
+    cmd_busy <= 8'h00;
+    @(posedge clk);
+    cmd_done <= 8'h10;
+    cmd_error <= 8'h40;
+    @(posedge clk);
+    cmd_done <= 8'h00;
+    cmd_error <= 8'h00;
+    expect_reg(REG_CMD_DONE, 8'h10);
+    expect_reg(REG_CMD_ERROR, 8'h42);
+    write_reg(REG_CMD_ERROR, 8'h02);
+    expect_reg(REG_CMD_ERROR, 8'h40);
+    write_reg(REG_CMD_DONE, 8'hFF);
+    write_reg(REG_CMD_ERROR, 8'hFF);
+    expect_reg(REG_CMD_DONE, 0);
+    expect_reg(REG_CMD_ERROR, 0);
+  endtask
+
+  // Shadow and active region tables
+  task automatic check_regions();
+    for (int region = 0; region < REGIONS; region++) begin
+      write_reg(REG_SHADOW_BASE + 12'(16 * region), 32'h100 * region + 1);
+      write_reg(REG_SHADOW_BASE + 12'(16 * region) + 4, 32'h40 + region);
+      write_reg(REG_SHADOW_BASE + 12'(16 * region) + 8, 32'hFFFF_FFFC | region);
+      write_reg(REG_SHADOW_BASE + 12'(16 * region) + 12, 32'h0000_0100 | (32'hC0 + region));
+    end
+    for (int region = 0; region < REGIONS; region++) begin
+      expect_reg(REG_SHADOW_BASE + 12'(16 * region), 32'h100 * region + 1);
+      expect_reg(REG_SHADOW_BASE + 12'(16 * region) + 8, region % 4);
+      expect_reg(REG_SHADOW_BASE + 12'(16 * region) + 12, 32'h0000_0100 | region);
+      expect_reg(REG_ACTIVE_BASE + 12'(16 * region), 0);
+    end
+    if (active_regions !== '0) fail("active table changed before the commit");
+    write_reg(REG_ACTIVE_BASE, 32'h55);
+    expect_reg(REG_ACTIVE_BASE, 0);
+    write_reg(REG_CMD, 1 << CMD_REGION_COMMIT);
+    for (int region = 0; region < REGIONS; region++) begin
+      expect_reg(REG_ACTIVE_BASE + 12'(16 * region), 32'h100 * region + 1);
+      expect_reg(REG_ACTIVE_BASE + 12'(16 * region) + 4, 32'h40 + region);
+      expect_reg(REG_ACTIVE_BASE + 12'(16 * region) + 8, region % 4);
+      expect_reg(REG_ACTIVE_BASE + 12'(16 * region) + 12, 32'h0000_0100 | region);
+      if (active_regions[region].first !== 28'(32'h100 * region + 1) || active_regions[region].count !== 28'(32'h40 + region)
+          || active_regions[region].mode !== 2'(region) || active_regions[region].base_enable !== 1'b1
+          || active_regions[region].base_idx !== 6'(region)) begin
+        fail($sformatf("active region %0d output", region));
+      end
+    end
+
+    // A refused commit leaves the active table alone
+    write_reg(REG_SHADOW_BASE, 32'h999);
+    cmd_busy <= 1 << CMD_REGION_COMMIT;
+    write_reg(REG_CMD, 1 << CMD_REGION_COMMIT);
+    cmd_busy <= '0;
+    expect_reg(REG_ACTIVE_BASE, 1);
+    write_reg(REG_CMD_ERROR, 8'hFF);
+  endtask
+
+  // Error status, its address and the interrupt
+  task automatic check_errors();
+    write_reg(REG_IRQ_STATUS, 32'hF);
+    err <= '0;
+    err[1] <= '{valid: 1'b1, kind: ERR_FILL, addr: 40'h12_3456_7880};
+    err[3] <= '{valid: 1'b1, kind: ERR_UNMATCHED, addr: 40'h0};
+    @(posedge clk);
+    err <= '0;
+    err[0] <= '{valid: 1'b1, kind: ERR_FG_READ, addr: 40'h99_9999_9999};
+    @(posedge clk);
+    err <= '0;
+    expect_reg(REG_ERR_STATUS, (1 << ERR_FILL) | (1 << ERR_UNMATCHED) | (1 << ERR_FG_READ));
+    expect_reg(REG_ERR_ADDR_LO, 32'h3456_7880);
+    expect_reg(REG_ERR_ADDR_HI, 32'h12);
+    expect_reg(REG_IRQ_STATUS, 32'h4);
+    if (irq) fail("interrupt raised while disabled");
+    write_reg(REG_IRQ_ENABLE, 32'hF);
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised for an error");
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_STATUS, 32'h4);
+    @(posedge clk);
+    if (irq) fail("interrupt still high after clearing");
+    err[4] <= '{valid: 1'b1, kind: ERR_CODE, addr: 40'h0};
+    @(posedge clk);
+    err <= '0;
+    expect_reg(REG_ERR_STATUS, 1 << ERR_CODE);
+    expect_reg(REG_ERR_ADDR_LO, 0);
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_STATUS, 32'hF);
+
+    // Command completion, refusal and pool low
+    cmd_done <= 8'h01;
+    @(posedge clk);
+    cmd_done <= 8'h00;
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised for a completion");
+    expect_reg(REG_IRQ_STATUS, 32'h1);
+    write_reg(REG_IRQ_STATUS, 32'h1);
+    cmd_busy <= 8'h04;
+    write_reg(REG_CMD, 8'h04);
+    cmd_busy <= 8'h00;
+    expect_reg(REG_IRQ_STATUS, 32'h2);
+    write_reg(REG_IRQ_STATUS, 32'h2);
+    write_reg(REG_CMD_ERROR, 32'hFF);
+    @(posedge clk);
+    if (irq) fail("interrupt high with nothing pending");
+    pool_low <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (!irq) fail("interrupt not raised for pool low");
+    write_reg(REG_IRQ_STATUS, 32'h8);
+    expect_reg(REG_IRQ_STATUS, 32'h8);
+    write_reg(REG_IRQ_ENABLE, 32'h7);
+    @(posedge clk);
+    if (irq) fail("pool low raised the interrupt while masked");
+    pool_low <= 1'b0;
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Event counters and live values
+  task automatic check_counters();
+    int pulses[CNT_COUNT];
+    for (int index = 0; index < CNT_COUNT; index++) pulses[index] = 0;
+    for (int step = 0; step < 200; step++) begin
+      logic [CNT_COUNT-1:0] pattern;
+      pattern = CNT_COUNT'($urandom());
+      cnt_pulse <= pattern;
+      @(posedge clk);
+      for (int index = 0; index < CNT_COUNT; index++) pulses[index] += pattern[index];
+    end
+    cnt_pulse <= '0;
+    free_chunks <= 32'h1111_0001;
+    pool_chunks <= 32'h2222_0002;
+    ring_head <= 32'h3333_0003;
+    ring_tail <= 32'h4444_0004;
+    @(posedge clk);
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      logic [31:0] expected;
+      unique case (index)
+        CNT_FREE_CHUNKS: expected = 32'h1111_0001;
+        CNT_POOL_CHUNKS: expected = 32'h2222_0002;
+        CNT_RING_HEAD: expected = 32'h3333_0003;
+        CNT_RING_TAIL: expected = 32'h4444_0004;
+        default: expected = pulses[index];
+      endcase
+      expect_reg(REG_CNT_BASE + 12'(4 * index), expected);
+    end
+    write_reg(REG_CNT_BASE, 0);
+    expect_reg(REG_CNT_BASE, pulses[0]);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    starts_seen = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    cmd_busy = '0;
+    cmd_done = '0;
+    cmd_error = '0;
+    err = '0;
+    cnt_pulse = '0;
+    free_chunks = '0;
+    pool_chunks = '0;
+    ring_head = '0;
+    ring_tail = '0;
+    pool_low = 1'b0;
+    dn_quiet = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+
+    // Set up the first transfer so that its access phase is the first cycle after reset
+    psel <= 1'b1;
+    pwrite <= 1'b0;
+    paddr <= REG_ID;
+    @(negedge clk);
+    if (pready) fail("pready high in reset");
+    @(posedge clk);
+    rst_n <= 1'b1;
+    penable <= 1'b1;
+    @(negedge clk);
+    if (!pready || prdata !== 32'h494D_4301)
+      fail("register not readable in the first cycle after reset");
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+
+    $display("reset values");
+    check_reset_values();
+    $display("configuration and arguments");
+    check_config();
+    $display("unmapped addresses");
+    check_unmapped();
+    $display("commands");
+    check_commands();
+    $display("region tables");
+    check_regions();
+    $display("errors and interrupts");
+    check_errors();
+    $display("counters");
+    check_counters();
+
+    $display("reset clears the registers");
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_reset_values();
+
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "%0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,483 @@
+// APB register block
+
+module imc_regs
+  import imc_pkg::*;
+#(
+  parameter int unsigned META_ENTRIES = 512,
+  parameter int unsigned READ_TRACKERS = 96,
+  parameter int unsigned WRITE_TRACKERS = 48,
+  parameter int unsigned BASE_ENTRIES = 64,
+  parameter int unsigned REGIONS = 8,
+  parameter int unsigned PAGE_BITS = 24,
+  parameter int unsigned ERR_SOURCES = 5
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  // APB4 slave
+  input  logic i_apb_psel,
+  input  logic i_apb_penable,
+  input  logic i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+  input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
+  // Protection attributes do not restrict any register
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [2:0] i_apb_pprot,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic [APB_DATA_W-1:0] o_apb_prdata,
+  output logic o_apb_pready,
+  output logic o_apb_pslverr,
+
+  // Configuration and commands
+  output cfg_t o_cfg,
+  output cmd_args_t o_cmd_args,
+  output region_t [REGIONS-1:0] o_active_regions,
+  output logic [CMD_COUNT-1:0] o_cmd_start,
+  input  logic [CMD_COUNT-1:0] i_cmd_busy,
+  input  logic [CMD_COUNT-1:0] i_cmd_done,
+  input  logic [CMD_COUNT-1:0] i_cmd_error,
+
+  // Status sources
+  input  err_report_t [ERR_SOURCES-1:0] i_err,
+  // Live-value indexes have no pulse
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [CNT_COUNT-1:0] i_cnt_pulse,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [31:0] i_free_chunks,
+  input  logic [31:0] i_pool_chunks,
+  input  logic [31:0] i_ring_head,
+  input  logic [31:0] i_ring_tail,
+  input  logic i_pool_low,
+  input  logic i_dn_quiet,
+
+  output logic o_irq
+);
+
+  localparam int unsigned WORD_W = APB_DATA_W;
+  localparam int unsigned REGION_WORDS = 4;
+  localparam int unsigned REGION_STRIDE = 4 * REGION_WORDS;
+  localparam int unsigned BASE_WORDS = LINE_BYTES / 4;
+  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_CMD_ERROR = 1;
+  localparam int unsigned IRQ_ERROR = 2;
+  localparam int unsigned IRQ_POOL_LOW = 3;
+  localparam int unsigned META_ALIGN_BITS = $clog2(ENTRY_BYTES);
+  localparam int unsigned RING_ALIGN_BITS = $clog2(LINE_BYTES);
+  localparam int unsigned RING_ENTRY_ALIGN_BITS = 4;
+  localparam int unsigned ADDR_HI_W = ADDR_W - 32;
+  localparam logic [31:0] RESERVE_MIN = 32'd8;
+  localparam logic [31:0] RESERVE_RESET = 32'd8;
+  localparam logic [31:0] MIG_SHARE_MAX = 32'd8;
+  localparam logic [3:0] MIG_SHARE_RESET = 4'd2;
+  localparam logic [15:0] HOT_RESET = 16'd64;
+  localparam logic [15:0] COLD_RESET = 16'd4;
+  localparam logic [DEAD_W-1:0] DEAD_RESET = DEAD_W'(64);
+  localparam logic [11:0] REG_SHADOW_END = REG_SHADOW_BASE + 12'(REGION_STRIDE * REGIONS);
+  localparam logic [11:0] REG_ACTIVE_END = REG_ACTIVE_BASE + 12'(REGION_STRIDE * REGIONS);
+  localparam logic [11:0] REG_BASE_DATA_END = REG_BASE_DATA + 12'(4 * BASE_WORDS);
+  localparam logic [11:0] REG_CNT_END = REG_CNT_BASE + 12'(4 * CNT_COUNT);
+
+  // Counters that count pulses; the rest show live values
+  localparam logic [CNT_COUNT-1:0] CNT_EVENT_MASK = CNT_COUNT'(
+    (1 << CNT_RD_LINES) | (1 << CNT_WR_LINES) | (1 << CNT_META_HIT) | (1 << CNT_META_MISS)
+    | (1 << CNT_GROW) | (1 << CNT_UNPACK) | (1 << CNT_PACK) | (1 << CNT_REPACK)
+    | (1 << CNT_DN_DROPPED));
+
+  // Build constants
+  localparam logic [31:0] PARAMS0 = {8'(WRITE_TRACKERS), 8'(READ_TRACKERS), 16'(META_ENTRIES)};
+  localparam logic [31:0] PARAMS1 = {8'd0, 8'(PAGE_BITS), 8'(REGIONS), 8'(BASE_ENTRIES)};
+
+  // APB access decode
+  logic access;
+  logic write;
+  logic [11:0] addr;
+  logic [WORD_W-1:0] write_mask;
+  logic [ERR_KINDS-1:0] write_bits;
+  logic mapped;
+  logic [WORD_W-1:0] read_data;
+  logic in_base_data;
+  logic in_counters;
+  logic in_shadow;
+  logic in_active;
+  logic [$clog2(BASE_WORDS)-1:0] base_word;
+  logic [3:0] counter_index;
+  logic [3:0] region_index;
+  logic [1:0] region_word;
+
+  // Configuration registers
+  logic enable_r;
+  logic [31-META_ALIGN_BITS:0] meta_base_lo_r;
+  logic [ADDR_HI_W-1:0] meta_base_hi_r;
+  logic [31-RING_ALIGN_BITS:0] ring_base_lo_r;
+  logic [ADDR_HI_W-1:0] ring_base_hi_r;
+  logic [31-RING_ENTRY_ALIGN_BITS:0] ring_entries_r;
+  logic [31:0] page_count_r;
+  logic [31:0] reserve_r;
+  logic [3:0] mig_share_r;
+  logic [15:0] hot_threshold_r;
+  logic [15:0] cold_threshold_r;
+  logic [DEAD_W-1:0] dead_threshold_r;
+
+  // Command arguments
+  page_t init_first_r;
+  logic [31:0] init_count_r;
+  chunk_t pool_base_r;
+  logic [31:0] pool_count_r;
+  page_t walk_first_r;
+  logic [31:0] walk_count_r;
+  page_t op_page_r;
+  logic [2:0] op_kind_r;
+  logic [BASE_IDX_W-1:0] base_index_r;
+  logic [BASE_WORDS-1:0][WORD_W-1:0] base_data_r;
+
+  // Commands, errors, interrupts and counters
+  logic [CMD_COUNT-1:0] cmd_start_r;
+  logic [CMD_COUNT-1:0] cmd_done_r;
+  logic [CMD_COUNT-1:0] cmd_error_r;
+  logic [CMD_COUNT-1:0] cmd_request;
+  logic [CMD_COUNT-1:0] cmd_accept;
+  logic [CMD_COUNT-1:0] cmd_refuse;
+  logic [ERR_KINDS-1:0] err_status_r;
+  logic [ERR_KINDS-1:0] err_status_nxt;
+  logic [ERR_KINDS-1:0] err_seen;
+  logic err_any;
+  addr_t err_first_addr;
+  addr_t err_addr_r;
+  logic [IRQ_BITS-1:0] irq_enable_r;
+  logic [IRQ_BITS-1:0] irq_enable_nxt;
+  logic [IRQ_POOL_LOW-1:0] irq_status_r;
+  logic [IRQ_POOL_LOW-1:0] irq_status_nxt;
+  logic irq_r;
+  logic [CNT_COUNT-1:0][31:0] counter_r;
+  region_t [REGIONS-1:0] shadow_r;
+  region_t [REGIONS-1:0] active_r;
+
+  // Merge the strobed bytes of a write into a register value
+  function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old_value);
+    merge = (old_value & ~write_mask) | (i_apb_pwdata & write_mask);
+  endfunction
+
+  // Decode the access phase
+  assign access = i_apb_psel && i_apb_penable && i_rst_n;
+  assign write = access && i_apb_pwrite && mapped;
+  assign addr = i_apb_paddr;
+  assign o_apb_pready = i_rst_n;
+  always_comb begin
+    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      write_mask[lane*8+:8] = {8{i_apb_pstrb[lane]}};
+    end
+  end
+  assign write_bits = ERR_KINDS'(i_apb_pwdata & write_mask);
+
+  // Decode the address ranges
+  assign in_base_data = (addr >= REG_BASE_DATA) && (addr < REG_BASE_DATA_END);
+  assign in_counters = (addr >= REG_CNT_BASE) && (addr < REG_CNT_END);
+  assign in_shadow = (addr >= REG_SHADOW_BASE) && (addr < REG_SHADOW_END);
+  assign in_active = (addr >= REG_ACTIVE_BASE) && (addr < REG_ACTIVE_END);
+  assign base_word = addr[2+:$clog2(BASE_WORDS)];
+  assign counter_index = 4'((addr - REG_CNT_BASE) >> 2);
+  assign region_index = addr[7:4];
+  assign region_word = addr[3:2];
+
+  // Read mux and map check
+  always_comb begin
+    read_data = '0;
+    mapped = 1'b1;
+    if (addr[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (in_base_data) begin
+      read_data = base_data_r[base_word];
+    end else if (in_counters) begin
+      case (int'(counter_index))
+        CNT_FREE_CHUNKS: read_data = i_free_chunks;
+        CNT_POOL_CHUNKS: read_data = i_pool_chunks;
+        CNT_RING_HEAD: read_data = i_ring_head;
+        CNT_RING_TAIL: read_data = i_ring_tail;
+        default: read_data = counter_r[counter_index];
+      endcase
+    end else if (in_shadow || in_active) begin
+      read_data =
+        region_word_value(in_shadow ? shadow_r[region_index] : active_r[region_index], region_word);
+    end else begin
+      case (addr)
+        REG_ID: read_data = IMC_ID;
+        REG_VERSION: read_data = IMC_VERSION;
+        REG_PARAMS0: read_data = PARAMS0;
+        REG_PARAMS1: read_data = PARAMS1;
+        REG_CTRL: read_data = 32'(enable_r);
+        REG_STATUS: read_data = {29'd0, i_dn_quiet, i_pool_low, enable_r};
+        REG_META_BASE_LO: read_data = {meta_base_lo_r, META_ALIGN_BITS'(0)};
+        REG_META_BASE_HI: read_data = 32'(meta_base_hi_r);
+        REG_RING_BASE_LO: read_data = {ring_base_lo_r, RING_ALIGN_BITS'(0)};
+        REG_RING_BASE_HI: read_data = 32'(ring_base_hi_r);
+        REG_RING_ENTRIES: read_data = {ring_entries_r, RING_ENTRY_ALIGN_BITS'(0)};
+        REG_PAGE_COUNT: read_data = page_count_r;
+        REG_RESERVE: read_data = reserve_r;
+        REG_MIG_SHARE: read_data = 32'(mig_share_r);
+        REG_HOT_THRESH: read_data = 32'(hot_threshold_r);
+        REG_COLD_THRESH: read_data = 32'(cold_threshold_r);
+        REG_DEAD_THRESH: read_data = 32'(dead_threshold_r);
+        REG_CMD: read_data = '0;
+        REG_CMD_BUSY: read_data = 32'(i_cmd_busy);
+        REG_CMD_DONE: read_data = 32'(cmd_done_r);
+        REG_CMD_ERROR: read_data = 32'(cmd_error_r);
+        REG_INIT_FIRST: read_data = 32'(init_first_r);
+        REG_INIT_COUNT: read_data = init_count_r;
+        REG_POOL_BASE: read_data = 32'(pool_base_r);
+        REG_POOL_COUNT: read_data = pool_count_r;
+        REG_WALK_FIRST: read_data = 32'(walk_first_r);
+        REG_WALK_COUNT: read_data = walk_count_r;
+        REG_PAGE_OP_PAGE: read_data = 32'(op_page_r);
+        REG_PAGE_OP_KIND: read_data = 32'(op_kind_r);
+        REG_BASE_INDEX: read_data = 32'(base_index_r);
+        REG_ERR_STATUS: read_data = 32'(err_status_r);
+        REG_ERR_ADDR_LO: read_data = err_addr_r[31:0];
+        REG_ERR_ADDR_HI: read_data = 32'(err_addr_r[ADDR_W-1:32]);
+        REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
+        REG_IRQ_STATUS: read_data = {28'd0, i_pool_low, irq_status_r};
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  assign o_apb_prdata = (access && !i_apb_pwrite && mapped) ? read_data : '0;
+  assign o_apb_pslverr = access && !mapped;
+
+  // One word of a region entry
+  function automatic logic [WORD_W-1:0] region_word_value(region_t region, logic [1:0] word);
+    case (word)
+      2'd0: region_word_value = 32'(region.first);
+      2'd1: region_word_value = 32'(region.count);
+      2'd2: region_word_value = 32'(region.mode);
+      default: region_word_value = {23'd0, region.base_enable, 2'd0, region.base_idx};
+    endcase
+  endfunction
+
+  // Configuration and argument writes
+  always_ff @(posedge i_clk) begin
+    logic [WORD_W-1:0] value;
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      meta_base_lo_r <= '0;
+      meta_base_hi_r <= '0;
+      ring_base_lo_r <= '0;
+      ring_base_hi_r <= '0;
+      ring_entries_r <= '0;
+      page_count_r <= '0;
+      reserve_r <= RESERVE_RESET;
+      mig_share_r <= MIG_SHARE_RESET;
+      hot_threshold_r <= HOT_RESET;
+      cold_threshold_r <= COLD_RESET;
+      dead_threshold_r <= DEAD_RESET;
+      init_first_r <= '0;
+      init_count_r <= '0;
+      pool_base_r <= '0;
+      pool_count_r <= '0;
+      walk_first_r <= '0;
+      walk_count_r <= '0;
+      op_page_r <= '0;
+      op_kind_r <= '0;
+      base_index_r <= '0;
+      base_data_r <= '0;
+    end else if (write) begin
+      if (in_base_data) base_data_r[base_word] <= merge(base_data_r[base_word]);
+      case (addr)
+        REG_CTRL: begin
+          value = merge(32'(enable_r));
+          enable_r <= value[0];
+        end
+        REG_META_BASE_LO: begin
+          value = merge({meta_base_lo_r, META_ALIGN_BITS'(0)});
+          meta_base_lo_r <= value[31:META_ALIGN_BITS];
+        end
+        REG_META_BASE_HI: meta_base_hi_r <= ADDR_HI_W'(merge(32'(meta_base_hi_r)));
+        REG_RING_BASE_LO: begin
+          value = merge({ring_base_lo_r, RING_ALIGN_BITS'(0)});
+          ring_base_lo_r <= value[31:RING_ALIGN_BITS];
+        end
+        REG_RING_BASE_HI: ring_base_hi_r <= ADDR_HI_W'(merge(32'(ring_base_hi_r)));
+        REG_RING_ENTRIES: begin
+          value = merge({ring_entries_r, RING_ENTRY_ALIGN_BITS'(0)});
+          ring_entries_r <= value[31:RING_ENTRY_ALIGN_BITS];
+        end
+        REG_PAGE_COUNT: page_count_r <= merge(page_count_r);
+        REG_RESERVE: begin
+          value = merge(reserve_r);
+          reserve_r <= (value < RESERVE_MIN) ? RESERVE_MIN : value;
+        end
+        REG_MIG_SHARE: begin
+          value = merge(32'(mig_share_r));
+          mig_share_r <= (value > MIG_SHARE_MAX) ? 4'(MIG_SHARE_MAX) : value[3:0];
+        end
+        REG_HOT_THRESH: hot_threshold_r <= 16'(merge(32'(hot_threshold_r)));
+        REG_COLD_THRESH: cold_threshold_r <= 16'(merge(32'(cold_threshold_r)));
+        REG_DEAD_THRESH: dead_threshold_r <= DEAD_W'(merge(32'(dead_threshold_r)));
+        REG_INIT_FIRST: init_first_r <= PAGE_W'(merge(32'(init_first_r)));
+        REG_INIT_COUNT: init_count_r <= merge(init_count_r);
+        REG_POOL_BASE: pool_base_r <= CHUNK_W'(merge(32'(pool_base_r)));
+        REG_POOL_COUNT: pool_count_r <= merge(pool_count_r);
+        REG_WALK_FIRST: walk_first_r <= PAGE_W'(merge(32'(walk_first_r)));
+        REG_WALK_COUNT: walk_count_r <= merge(walk_count_r);
+        REG_PAGE_OP_PAGE: op_page_r <= PAGE_W'(merge(32'(op_page_r)));
+        REG_PAGE_OP_KIND: op_kind_r <= 3'(merge(32'(op_kind_r)));
+        REG_BASE_INDEX: base_index_r <= BASE_IDX_W'(merge(32'(base_index_r)));
+        default: ;
+      endcase
+    end
+  end
+
+  // Start a command unless it is busy or was started in the previous cycle
+  assign cmd_request = (write && addr == REG_CMD) ? CMD_COUNT'(write_bits) : '0;
+  assign cmd_refuse = cmd_request & (i_cmd_busy | cmd_start_r);
+  assign cmd_accept = cmd_request & ~cmd_refuse;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_start_r <= '0;
+      cmd_done_r <= '0;
+      cmd_error_r <= '0;
+    end else begin
+      cmd_start_r <= cmd_accept;
+      cmd_done_r <= (cmd_done_r & ~((write && addr == REG_CMD_DONE) ? CMD_COUNT'(write_bits) : '0))
+                    | i_cmd_done;
+      cmd_error_r <= (cmd_error_r & ~((write && addr == REG_CMD_ERROR) ? CMD_COUNT'(write_bits) : '0))
+                     | i_cmd_error | cmd_refuse;
+    end
+  end
+
+  assign o_cmd_start = cmd_start_r;
+
+  // Copy the shadow regions in the cycle the commit is accepted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+      active_r <= '0;
+    end else begin
+      if (write && in_shadow) begin
+        case (region_word)
+          2'd0: shadow_r[region_index].first <= PAGE_W'(merge(32'(shadow_r[region_index].first)));
+          2'd1: shadow_r[region_index].count <= PAGE_W'(merge(32'(shadow_r[region_index].count)));
+          2'd2: shadow_r[region_index].mode <= 2'(merge(32'(shadow_r[region_index].mode)));
+          default: begin
+            shadow_r[region_index].base_idx <= BASE_IDX_W'(merge(
+              32'(shadow_r[region_index].base_idx)
+            ));
+            shadow_r[region_index].base_enable <= i_apb_pstrb[1] ? i_apb_pwdata[8]
+                                                                  : shadow_r[region_index].base_enable;
+          end
+        endcase
+      end
+      if (cmd_accept[CMD_REGION_COMMIT]) active_r <= shadow_r;
+    end
+  end
+
+  // Collect error reports of this cycle
+  always_comb begin
+    err_seen = '0;
+    err_any = 1'b0;
+    err_first_addr = '0;
+    for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+      if (i_err[source].valid && int'(i_err[source].kind) < ERR_KINDS) begin
+        err_seen[i_err[source].kind] = 1'b1;
+        err_any = 1'b1;
+        err_first_addr = i_err[source].addr;
+      end
+    end
+  end
+
+  assign err_status_nxt = (err_status_r & ~((write && addr == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0))
+                          | err_seen;
+
+  // Sticky error status and the address of the first error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_status_r <= '0;
+      err_addr_r <= '0;
+    end else begin
+      err_status_r <= err_status_nxt;
+      if (err_any && err_status_r == '0) err_addr_r <= err_first_addr;
+    end
+  end
+
+  // Interrupt status and the registered interrupt line
+  always_comb begin
+    irq_enable_nxt = irq_enable_r;
+    if (write && addr == REG_IRQ_ENABLE) irq_enable_nxt = IRQ_BITS'(merge(32'(irq_enable_r)));
+    irq_status_nxt = irq_status_r;
+    if (write && addr == REG_IRQ_STATUS)
+      irq_status_nxt = irq_status_nxt & ~IRQ_POOL_LOW'(write_bits);
+    if (i_cmd_done != '0) irq_status_nxt[IRQ_DONE] = 1'b1;
+    if (i_cmd_error != '0 || cmd_refuse != '0) irq_status_nxt[IRQ_CMD_ERROR] = 1'b1;
+    if (err_any) irq_status_nxt[IRQ_ERROR] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_enable_r <= '0;
+      irq_status_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      irq_enable_r <= irq_enable_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_r <= |({i_pool_low, irq_status_nxt} & irq_enable_nxt);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // Event counters wrap at 32 bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_r <= '0;
+    end else begin
+      for (int index = 0; index < CNT_COUNT; index++) begin
+        if (CNT_EVENT_MASK[index] && i_cnt_pulse[index])
+          counter_r[index] <= counter_r[index] + 1'b1;
+      end
+    end
+  end
+
+  // Configuration outputs
+  always_comb begin
+    o_cfg.enable = enable_r;
+    o_cfg.meta_base = {meta_base_hi_r, meta_base_lo_r, META_ALIGN_BITS'(0)};
+    o_cfg.ring_base = {ring_base_hi_r, ring_base_lo_r, RING_ALIGN_BITS'(0)};
+    o_cfg.ring_entries = {ring_entries_r, RING_ENTRY_ALIGN_BITS'(0)};
+    o_cfg.page_count = page_count_r;
+    o_cfg.reserve = reserve_r;
+    o_cfg.mig_share = mig_share_r;
+    o_cfg.hot_threshold = hot_threshold_r;
+    o_cfg.cold_threshold = cold_threshold_r;
+    o_cfg.dead_threshold = dead_threshold_r;
+    o_cmd_args.init_first = init_first_r;
+    o_cmd_args.init_count = init_count_r;
+    o_cmd_args.pool_base = pool_base_r;
+    o_cmd_args.pool_count = pool_count_r;
+    o_cmd_args.walk_first = walk_first_r;
+    o_cmd_args.walk_count = walk_count_r;
+    o_cmd_args.op_page = op_page_r;
+    o_cmd_args.op_kind = op_kind_r;
+    o_cmd_args.base_index = base_index_r;
+    o_cmd_args.base_data = base_data_r;
+  end
+
+  assign o_active_regions = active_r;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_share_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mig_share_r <= 4'(MIG_SHARE_MAX))
+    else $error("MIG_SHARE above its limit");
+  a_reserve_min: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserve_r >= RESERVE_MIN)
+    else $error("RESERVE below its minimum");
+  a_apb_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable
+                                     && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
+    else $error("APB setup phase not followed by its access phase");
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/regs/imc_regs.sv
