@@ -1,0 +1,207 @@
+// Line decompressor
+
+module imc_decomp
+  import imc_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_valid,
+  input dn_r_t i_r,
+  output logic [BASE_IDX_W-1:0] o_base_idx,
+  input data_t i_base_data,
+  output logic [1:0] o_valid,
+  output id_t [1:0] o_id,
+  output data_t [1:0] o_data,
+  output logic [1:0] o_error,
+  output rd_ctx_t [1:0] o_ctx
+);
+
+  localparam int unsigned GRANULE_BITS = GRANULE_BYTES * 8;
+  localparam int unsigned BASE_MASK_BITS = LINE_BYTES;
+  localparam int unsigned BASE_PAYLOAD_BYTES = 40;
+  localparam int unsigned BASE_COUNT_W = $clog2(LINE_BYTES);
+
+  // Delta variants in code order from B8D1: base bytes and delta bytes
+  localparam int unsigned DELTA_VARIANTS = 6;
+  localparam int unsigned VARIANT_BASE_BYTES[DELTA_VARIANTS] = '{8, 8, 8, 4, 4, 2};
+  localparam int unsigned VARIANT_DELTA_BYTES[DELTA_VARIANTS] = '{1, 2, 4, 1, 2, 1};
+
+  logic [3:0] code;
+  logic response_error;
+  logic bypass;
+  logic bypass_error;
+  logic unused_last;
+
+  // Stage 1: slot shifted to byte 0
+  logic s1_valid_r;
+  id_t s1_id_r;
+  rd_ctx_t s1_ctx_r;
+  data_t s1_slot_r;
+  logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] s1_rank_r;
+  data_t slot;
+  logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] rank;
+  logic [BASE_COUNT_W-1:0] group_start;
+  logic [BASE_COUNT_W-1:0] within_group;
+
+  // Stage 2: expanded line
+  logic s2_valid_r;
+  id_t s2_id_r;
+  rd_ctx_t s2_ctx_r;
+  data_t s2_data_r;
+  logic s2_error_r;
+  data_t [DELTA_VARIANTS-1:0] delta_line;
+  data_t base_line;
+  data_t expanded;
+  logic expand_error;
+
+  // Sort the beat: RAW, ZERO and failed lines take the bypass
+  assign code = i_r.ctx.code;
+  assign response_error = i_r.resp[1];
+  assign bypass_error = response_error || !code_is_valid(code) || code == CODE_POISON;
+  assign bypass = bypass_error || code == CODE_RAW || code == CODE_ZERO;
+  assign unused_last = i_r.last;
+
+  // Bypass port, no register
+  assign o_valid[0] = i_rst_n && i_valid && bypass;
+  assign o_id[0] = i_r.id;
+  assign o_data[0] = (!bypass_error && code == CODE_RAW) ? i_r.data : '0;
+  assign o_error[0] = bypass_error;
+  assign o_ctx[0] = i_r.ctx;
+
+  // Shift the slot down by its granule offset
+  always_comb begin
+    unique case (i_r.ctx.gran)
+      2'd0: slot = i_r.data;
+      2'd1: slot = {GRANULE_BITS'(0), i_r.data[DATA_W-1:GRANULE_BITS]};
+      2'd2: slot = {(2 * GRANULE_BITS)'(0), i_r.data[DATA_W-1:2*GRANULE_BITS]};
+      default: slot = {(3 * GRANULE_BITS)'(0), i_r.data[DATA_W-1:3*GRANULE_BITS]};
+    endcase
+  end
+
+  // Rank each byte among the differing bytes of a BASE mask, eight mask bits at a time
+  always_comb begin
+    group_start = '0;
+    for (int group = 0; group < BASE_MASK_BITS / 8; group++) begin
+      within_group = '0;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        rank[group*8+bit_index] = group_start + within_group;
+        within_group = within_group + BASE_COUNT_W'(slot[group*8+bit_index]);
+      end
+      group_start = group_start + within_group;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else s1_valid_r <= i_valid && !bypass;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && !bypass) begin
+      s1_id_r   <= i_r.id;
+      s1_ctx_r  <= i_r.ctx;
+      s1_slot_r <= slot;
+      s1_rank_r <= rank;
+    end
+  end
+
+  // The base line is read for the line in stage 1 and used by the expansion.
+  assign o_base_idx = s1_ctx_r.base_idx;
+
+  // Expand the base-plus-delta codes
+  for (genvar variant = 0; variant < DELTA_VARIANTS; variant++) begin : g_delta
+    localparam int unsigned ELEMENT_W = VARIANT_BASE_BYTES[variant] * 8;
+    localparam int unsigned DELTA_W = VARIANT_DELTA_BYTES[variant] * 8;
+    localparam int unsigned ELEMENTS = LINE_BYTES / VARIANT_BASE_BYTES[variant];
+    localparam int unsigned DELTAS_AT = ELEMENT_W + ELEMENTS;
+
+    logic [ELEMENT_W-1:0] base;
+    logic [ ELEMENTS-1:0] zero_base;
+
+    assign base = s1_slot_r[ELEMENT_W-1:0];
+    assign zero_base = s1_slot_r[ELEMENT_W+:ELEMENTS];
+
+    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
+      logic [DELTA_W-1:0] delta;
+
+      assign delta = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
+      assign delta_line[variant][element*ELEMENT_W+:ELEMENT_W] =
+          {{(ELEMENT_W - DELTA_W) {delta[DELTA_W-1]}}, delta}
+          + (zero_base[element] ? ELEMENT_W'(0) : base);
+    end
+  end
+
+  // Expand the BASE codes against the page's base line
+  always_comb begin
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      base_line[byte_index*8+:8] = i_base_data[byte_index*8+:8];
+      if (s1_slot_r[byte_index]) begin
+        base_line[byte_index*8+:8] = '0;
+        for (int payload = 0; payload < BASE_PAYLOAD_BYTES; payload++) begin
+          if (s1_rank_r[byte_index] == BASE_COUNT_W'(payload)) begin
+            base_line[byte_index*8+:8] = s1_slot_r[(BASE_MASK_BITS/8+payload)*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the expansion of the line's code
+  always_comb begin
+    expanded = '0;
+    expand_error = 1'b0;
+    unique case (s1_ctx_r.code)
+      CODE_REPEAT: expanded = {(LINE_BYTES / 8) {s1_slot_r[63:0]}};
+      CODE_B8D1: expanded = delta_line[0];
+      CODE_B8D2: expanded = delta_line[1];
+      CODE_B8D4: expanded = delta_line[2];
+      CODE_B4D1: expanded = delta_line[3];
+      CODE_B4D2: expanded = delta_line[4];
+      CODE_B2D1: expanded = delta_line[5];
+      CODE_BASE1, CODE_BASE2, CODE_BASE3: begin
+        if (s1_ctx_r.base_valid) expanded = base_line;
+        else expand_error = 1'b1;
+      end
+      default: expand_error = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s2_valid_r <= 1'b0;
+    else s2_valid_r <= s1_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_id_r <= s1_id_r;
+      s2_ctx_r <= s1_ctx_r;
+      s2_data_r <= expanded;
+      s2_error_r <= expand_error;
+    end
+  end
+
+  // Expansion port
+  assign o_valid[1] = s2_valid_r;
+  assign o_id[1] = s2_id_r;
+  assign o_data[1] = s2_data_r;
+  assign o_error[1] = s2_error_r;
+  assign o_ctx[1] = s2_ctx_r;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_valid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_valid))
+    else $error("output valid unknown");
+  a_raw_aligned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !bypass_error && code == CODE_RAW |-> i_r.ctx.gran == '0)
+    else $error("RAW line at granule %0d", i_r.ctx.gran);
+  a_slot_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !bypass |-> 3'(i_r.ctx.gran) + code_granules(code) <= 3'(LINE_GRANULES))
+    else $error("slot of code %0d at granule %0d crosses the block", code, i_r.ctx.gran);
+  a_two_cycles: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !bypass |-> ##2 o_valid[1])
+    else $error("expansion port lost a line");
+`endif
+  // verilog_format: on
+
+endmodule
