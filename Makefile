@@ -8,6 +8,8 @@ BUILD_DIR ?= build
 TEST_DIR := $(BUILD_DIR)/test
 SEEDS ?= 1 2 3
 SV_SOURCES = $(shell find rtl dv -name '*.sv')
+FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
+	--named_parameter_indentation=indent --formal_parameters_indentation=indent
 
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
@@ -62,7 +64,7 @@ model:
 	$(MAKE) -C model
 
 format:
-	verible-verilog-format --inplace $(SV_SOURCES)
+	verible-verilog-format $(FORMAT_FLAGS) --inplace $(SV_SOURCES)
 
 clean:
 	rm -rf $(BUILD_DIR)

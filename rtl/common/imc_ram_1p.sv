@@ -1,15 +1,15 @@
 // Single-port RAM wrapper
 
 module imc_ram_1p #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 64,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic i_clk,
-  input  logic i_en,
-  input  logic i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0] i_wdata,
+  input logic i_clk,
+  input logic i_en,
+  input logic i_we,
+  input logic [ADDR_W-1:0] i_addr,
+  input logic [WIDTH-1:0] i_wdata,
   output logic [WIDTH-1:0] o_rdata
 );
 
@@ -43,7 +43,7 @@ module imc_ram_1p #(
   endfunction
 
   if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
-    logic [WIDTH-1:0] mem_r [DEPTH];
+    logic [WIDTH-1:0] mem_r[DEPTH];
 
     // Read data follows the access by one cycle
     always_ff @(posedge i_clk) begin
@@ -70,7 +70,7 @@ module imc_ram_1p #(
     logic unused_padding;
 
     // Split the address into macro row and macro address
-    assign macro_addr = MACRO_ADDR_W'(i_addr);
+    assign macro_addr   = MACRO_ADDR_W'(i_addr);
     assign wdata_padded = PADDED_W'(i_wdata);
 
     if (ROWS > 1) begin : g_rows

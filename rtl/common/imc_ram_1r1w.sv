@@ -1,17 +1,17 @@
 // One-read one-write RAM wrapper
 
 module imc_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 64,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic i_clk,
-  input  logic i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
+  input logic i_clk,
+  input logic i_re,
+  input logic [ADDR_W-1:0] i_raddr,
   output logic [WIDTH-1:0] o_rdata,
-  input  logic i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0] i_wdata
+  input logic i_we,
+  input logic [ADDR_W-1:0] i_waddr,
+  input logic [WIDTH-1:0] i_wdata
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
@@ -44,7 +44,7 @@ module imc_ram_1r1w #(
   endfunction
 
   if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
-    logic [WIDTH-1:0] mem_r [DEPTH];
+    logic [WIDTH-1:0] mem_r[DEPTH];
 
     // A read of the row written in the same cycle returns the old data
     always_ff @(posedge i_clk) begin
@@ -71,8 +71,8 @@ module imc_ram_1r1w #(
     logic unused_padding;
 
     // Split the addresses into macro row and macro address
-    assign macro_raddr = MACRO_ADDR_W'(i_raddr);
-    assign macro_waddr = MACRO_ADDR_W'(i_waddr);
+    assign macro_raddr  = MACRO_ADDR_W'(i_raddr);
+    assign macro_waddr  = MACRO_ADDR_W'(i_waddr);
     assign wdata_padded = PADDED_W'(i_wdata);
 
     if (ROWS > 1) begin : g_rows
@@ -80,7 +80,7 @@ module imc_ram_1r1w #(
       logic [ROW_W-1:0] write_row;
       logic [ROW_W-1:0] read_row_r;
 
-      assign read_row = ROW_W'(i_raddr >> MACRO_ADDR_W);
+      assign read_row  = ROW_W'(i_raddr >> MACRO_ADDR_W);
       assign write_row = ROW_W'(i_waddr >> MACRO_ADDR_W);
 
       // Remember the row of the last read for the output select

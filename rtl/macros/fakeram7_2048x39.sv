@@ -1,15 +1,15 @@
 // Simulation model of the ASAP7 fakeram7_2048x39
 
 module fakeram7_2048x39 (
-  input  logic clk,
-  input  logic ce_in,
-  input  logic we_in,
-  input  logic [10:0] addr_in,
-  input  logic [38:0] wd_in,
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [10:0] addr_in,
+  input logic [38:0] wd_in,
   output logic [38:0] rd_out
 );
 
-  logic [38:0] mem_r [2048];
+  logic [38:0] mem_r[2048];
 
   // Write or read a row, holding read data between reads
   always_ff @(posedge clk) begin

@@ -1,15 +1,15 @@
 // Simulation model of the ASAP7 fakeram7_256x32
 
 module fakeram7_256x32 (
-  input  logic clk,
-  input  logic ce_in,
-  input  logic we_in,
-  input  logic [7:0] addr_in,
-  input  logic [31:0] wd_in,
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [7:0] addr_in,
+  input logic [31:0] wd_in,
   output logic [31:0] rd_out
 );
 
-  logic [31:0] mem_r [256];
+  logic [31:0] mem_r[256];
 
   // Write or read a row, holding read data between reads
   always_ff @(posedge clk) begin

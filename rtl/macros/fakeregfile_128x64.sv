@@ -1,18 +1,18 @@
 // Simulation model of the ASAP7 fakeregfile_128x64
 
 module fakeregfile_128x64 (
-  input  logic rclk,
-  input  logic ren_in,
-  input  logic [6:0] raddr_in,
+  input logic rclk,
+  input logic ren_in,
+  input logic [6:0] raddr_in,
   output logic [63:0] rdata_out,
-  input  logic wclk,
-  input  logic wen_in,
-  input  logic [6:0] waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in
+  input logic wclk,
+  input logic wen_in,
+  input logic [6:0] waddr_in,
+  input logic [63:0] wdata_in,
+  input logic [63:0] wmask_in
 );
 
-  logic [63:0] mem_r [128];
+  logic [63:0] mem_r[128];
 
   // Read a row, old data when it is written in the same cycle
   always_ff @(posedge rclk) begin

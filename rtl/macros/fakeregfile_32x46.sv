@@ -1,18 +1,18 @@
 // Simulation model of the ASAP7 fakeregfile_32x46
 
 module fakeregfile_32x46 (
-  input  logic rclk,
-  input  logic ren_in,
-  input  logic [4:0] raddr_in,
+  input logic rclk,
+  input logic ren_in,
+  input logic [4:0] raddr_in,
   output logic [45:0] rdata_out,
-  input  logic wclk,
-  input  logic wen_in,
-  input  logic [4:0] waddr_in,
-  input  logic [45:0] wdata_in,
-  input  logic [45:0] wmask_in
+  input logic wclk,
+  input logic wen_in,
+  input logic [4:0] waddr_in,
+  input logic [45:0] wdata_in,
+  input logic [45:0] wmask_in
 );
 
-  logic [45:0] mem_r [32];
+  logic [45:0] mem_r[32];
 
   // Read a row, old data when it is written in the same cycle
   always_ff @(posedge rclk) begin
