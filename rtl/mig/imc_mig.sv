@@ -1,0 +1,688 @@
+// Migration and compaction engine
+
+module imc_mig
+  import imc_pkg::*;
+  import imc_mig_pkg::*;
+#(
+    parameter int unsigned REGIONS   = 8,
+    parameter int unsigned PAGE_BITS = 24
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // The region table, policy events and compressor serve PACK, REPACK and the walker,
+    // which this engine does not run yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    input cmd_args_t i_cmd_args,
+    input region_t [REGIONS-1:0] i_active_regions,
+
+    // Commands
+    input  logic i_init_start,
+    output logic o_init_busy,
+    output logic o_init_done,
+    output logic o_init_error,
+    input  logic i_walk_start,
+    output logic o_walk_busy,
+    output logic o_walk_done,
+    output logic o_walk_error,
+    input  logic i_commit_start,
+    output logic o_commit_busy,
+    output logic o_commit_done,
+    output logic o_commit_error,
+    input  logic i_page_op_start,
+    output logic o_page_op_busy,
+    output logic o_page_op_done,
+    output logic o_page_op_error,
+
+    // Requests from the metadata cache
+    input logic i_unpack_valid,
+    input page_t i_unpack_page,
+    output logic o_unpack_ready,
+    input logic i_evict_valid,
+    input page_t i_evict_page,
+    input header_t i_evict_header,
+    input logic [15:0] i_evict_access,
+    input logic i_hot_valid,
+    input page_t i_hot_page,
+
+    // Page locks
+    output logic   o_lock_req_valid,
+    output logic   o_lock_req_slot,
+    output page_t  o_lock_req_page,
+    input  logic   i_lock_req_ready,
+    input  logic   i_lock_gnt_valid,
+    input  logic   i_lock_gnt_slot,
+    input  entry_t i_lock_gnt_entry,
+    output logic   o_unlock_valid,
+    output logic   o_unlock_slot,
+    output page_t  o_unlock_page,
+    output logic   o_unlock_write,
+    output entry_t o_unlock_entry,
+    input  logic   i_unlock_ready,
+    output logic   o_inval_req,
+    input  logic   i_inval_done,
+
+    // Chunk allocator
+    output logic o_claim_valid,
+    output logic [COUNT_W-1:0] o_claim_count,
+    output logic [COUNT_W-1:0] o_claim_present,
+    output logic o_claim_full,
+    input logic i_claim_gnt,
+    output logic o_take,
+    input logic i_take_valid,
+    input chunk_t i_take_chunk,
+    output logic o_release_valid,
+    output logic [COUNT_W-1:0] o_release_count,
+    output logic o_free_valid,
+    output chunk_t o_free_chunk,
+    input logic i_free_ready,
+
+    // Compressor
+    output logic o_comp_valid,
+    output comp_req_t o_comp,
+    input logic i_comp_ready,
+    input logic i_comp_rsp_valid,
+    input comp_rsp_t i_comp_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic o_comp_rsp_ready,
+
+    // Downstream
+    output logic o_ar_valid,
+    output dn_ar_t o_ar,
+    input logic i_ar_ready,
+    input logic [1:0] i_r_valid,
+    input id_t [1:0] i_r_id,
+    input data_t [1:0] i_r_data,
+    input logic [1:0] i_r_error,
+    output logic o_w_valid,
+    output dn_w_t o_w,
+    input logic i_w_ready,
+    input logic i_b_valid,
+    input dn_b_t i_b,
+
+    // Reports
+    output err_report_t o_err,
+    output logic o_unpack,
+    output logic o_pack,
+    output logic o_repack
+);
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Slot signals
+  logic [SLOTS-1:0] slot_start;
+  mig_req_t start_req;
+  logic [SLOTS-1:0] slot_merge_full;
+  logic [SLOTS-1:0] slot_merge_cmd;
+  logic [SLOTS-1:0] slot_active;
+  mig_req_t [SLOTS-1:0] slot_req;
+  logic [SLOTS-1:0] slot_done;
+  logic [SLOTS-1:0] slot_unpacked;
+  logic [SLOTS-1:0] slot_claim_req;
+  logic [SLOTS-1:0] slot_claim_turn;
+  logic [SLOTS-1:0] slot_claim_valid;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_count;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_present;
+  logic [SLOTS-1:0] slot_claim_full;
+  logic [SLOTS-1:0] slot_take;
+  logic [SLOTS-1:0] slot_lock_req;
+  logic [SLOTS-1:0] slot_lock_ready;
+  logic [SLOTS-1:0] slot_lock_gnt;
+  logic [SLOTS-1:0] slot_unlock_valid;
+  logic [SLOTS-1:0] slot_unlock_write;
+  entry_t [SLOTS-1:0] slot_unlock_entry;
+  logic [SLOTS-1:0] slot_unlock_ready;
+  logic [SLOTS-1:0] slot_ar_valid;
+  dn_ar_t [SLOTS-1:0] slot_ar;
+  logic [SLOTS-1:0] slot_ar_ready;
+  line_t [SLOTS-1:0] slot_ret_line;
+  addr_t [SLOTS-1:0] slot_ret_addr;
+  logic [SLOTS-1:0] slot_ret_write;
+  logic [SLOTS-1:0] slot_ret_drop;
+  logic [SLOTS-1:0] slot_zero_valid;
+  addr_t [SLOTS-1:0] slot_zero_addr;
+  logic [SLOTS-1:0] slot_zero_ready;
+  logic [SLOTS-1:0] slot_b_valid;
+  line_t [SLOTS-1:0] slot_b_line;
+  logic [SLOTS-1:0] slot_free_valid;
+  chunk_t [SLOTS-1:0] slot_free_chunk;
+  logic [SLOTS-1:0] slot_free_ready;
+
+  // Request queue
+  mig_req_t queue_r[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queue_valid_r;
+  logic [QUEUE_PTR_W-1:0] queue_head_r;
+  logic [QUEUE_PTR_W-1:0] queue_tail_r;
+  logic [QUEUE_CNT_W-1:0] queue_count_r;
+  logic queue_full;
+  logic queue_empty;
+  logic in_valid;
+  mig_req_t in_req;
+  logic in_from_unpack;
+  logic [QUEUE_DEPTH-1:0] match_queue;
+  logic [SLOTS-1:0] match_slot;
+  logic in_merge;
+  logic in_accept;
+  logic queue_push;
+  logic queue_pop;
+  mig_req_t head_req;
+  logic head_blocked;
+  logic dispatch_slot;
+
+  // Commands
+  logic op_pending_r;
+  logic op_busy_r;
+  page_t op_page_r;
+  logic [2:0] op_kind_r;
+  logic op_done_r;
+  logic op_error_r;
+  logic op_refuse;
+  logic init_error_r;
+  logic engine_idle;
+  logic init_start;
+  logic init_busy;
+  logic init_w_valid;
+  addr_t init_w_addr;
+  logic init_w_ready;
+  logic init_err_valid;
+  addr_t init_err_addr;
+
+  // Shared ports
+  logic claim_owner_valid_r;
+  logic claim_owner_r;
+  logic lock_last_r;
+  logic unlock_last_r;
+  logic free_last_r;
+  logic ar_last_r;
+  logic zero_last_r;
+  logic lock_pick;
+  logic unlock_pick;
+  logic free_pick;
+  logic ar_pick;
+  logic zero_pick;
+  logic ar_valid_r;
+  dn_ar_t ar_r;
+  logic ar_load;
+  logic w_valid_r;
+  dn_w_t w_r;
+  logic w_load;
+  logic buf_valid;
+  logic buf_slot;
+  logic [READ_ID_W-1:0] buf_id;
+  logic buf_error;
+  data_t buf_data;
+  logic buf_pop;
+  logic buf_write;
+  logic buf_drop;
+  logic b_slot;
+  logic b_error;
+  logic b_to_init;
+  err_report_t err_r;
+
+  // Pick between two requesters, turn about when both ask
+  function automatic logic pick_of_two(logic [1:0] request, logic last);
+    pick_of_two = request[1] && (!request[0] || !last);
+  endfunction
+
+  // Requests and merging
+  always_comb begin
+    in_valid = 1'b0;
+    in_req = '0;
+    in_from_unpack = 1'b0;
+    if (i_unpack_valid) begin
+      in_valid = 1'b1;
+      in_from_unpack = 1'b1;
+      in_req.page = i_unpack_page;
+      in_req.kind = OP_UNPACK;
+      in_req.full = 1'b1;
+    end else if (op_pending_r) begin
+      in_valid = 1'b1;
+      in_req.page = op_page_r;
+      in_req.kind = op_kind_r;
+      in_req.cmd = 1'b1;
+    end
+  end
+
+  // A request for a page already queued or running with the same kind joins it
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      match_queue[entry] = queue_valid_r[entry] && (queue_r[entry].page == in_req.page)
+                           && (queue_r[entry].kind == in_req.kind);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      match_slot[slot] = slot_active[slot] && (slot_req[slot].page == in_req.page)
+                         && (slot_req[slot].kind == in_req.kind);
+    end
+  end
+
+  assign in_merge = (match_queue != '0) || (match_slot != '0);
+  assign queue_full = (queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH));
+  assign queue_empty = (queue_count_r == '0);
+  assign in_accept = in_valid && (in_merge || !queue_full);
+  assign queue_push = in_accept && !in_merge;
+  assign o_unpack_ready = in_from_unpack && in_accept;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge
+    assign slot_merge_full[slot] = in_accept && match_slot[slot] && in_req.full;
+    assign slot_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req.cmd;
+  end
+
+  // Head of the queue goes to an idle slot once no slot works on its page
+  always_comb begin
+    head_req = queue_r[queue_head_r];
+    if (in_accept && match_queue[queue_head_r]) begin
+      head_req.full = head_req.full || in_req.full;
+      head_req.cmd  = head_req.cmd || in_req.cmd;
+    end
+    head_blocked = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_active[slot] && (slot_req[slot].page == head_req.page)) head_blocked = 1'b1;
+    end
+  end
+
+  assign dispatch_slot = slot_active[0];
+  assign queue_pop = !queue_empty && !head_blocked && (slot_active != '1) && !init_busy;
+  assign start_req = head_req;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_start
+    assign slot_start[slot] = queue_pop && (dispatch_slot == 1'(slot));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_valid_r[queue_tail_r] <= 1'b1;
+        queue_tail_r <= queue_tail_r + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_valid_r[queue_head_r] <= 1'b0;
+        queue_head_r <= queue_head_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_pop);
+    end
+  end
+
+  // Queue entries need no reset
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (in_accept && match_queue[entry]) begin
+        queue_r[entry].full <= queue_r[entry].full || in_req.full;
+        queue_r[entry].cmd  <= queue_r[entry].cmd || in_req.cmd;
+      end
+    end
+    if (queue_push) queue_r[queue_tail_r] <= in_req;
+  end
+
+  // PAGE_OP takes one page at a time
+  assign op_refuse = op_busy_r || init_busy || !kind_supported(
+      i_cmd_args.op_kind
+  ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) || ((i_cmd_args.op_page >> PAGE_BITS) != '0);
+
+  assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_pending_r <= 1'b0;
+      op_busy_r <= 1'b0;
+      op_page_r <= '0;
+      op_kind_r <= '0;
+      op_done_r <= 1'b0;
+      op_error_r <= 1'b0;
+      init_error_r <= 1'b0;
+    end else begin
+      op_done_r <= 1'b0;
+      op_error_r <= 1'b0;
+      init_error_r <= 1'b0;
+      if (i_page_op_start) begin
+        if (op_refuse) begin
+          op_error_r <= 1'b1;
+        end else begin
+          op_pending_r <= 1'b1;
+          op_busy_r <= 1'b1;
+          op_page_r <= i_cmd_args.op_page;
+          op_kind_r <= i_cmd_args.op_kind;
+        end
+      end else if (op_pending_r && in_accept && !in_from_unpack) begin
+        op_pending_r <= 1'b0;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_done[slot] && slot_req[slot].cmd) begin
+          op_busy_r <= 1'b0;
+          op_done_r <= 1'b1;
+        end
+      end
+      if (i_init_start && (i_cfg.enable || !engine_idle)) init_error_r <= 1'b1;
+    end
+  end
+
+  assign o_page_op_busy = op_busy_r;
+  assign o_page_op_done = op_done_r;
+  assign o_page_op_error = op_error_r;
+
+  // INIT runs alone, while the block is disabled
+  assign init_start = i_init_start && !i_cfg.enable && engine_idle;
+
+  imc_mig_init u_init (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(init_start),
+      .i_meta_base(i_cfg.meta_base),
+      .i_first(i_cmd_args.init_first),
+      .i_count(i_cmd_args.init_count),
+      .o_busy(init_busy),
+      .o_done(o_init_done),
+      .o_inval_req(o_inval_req),
+      .i_inval_done(i_inval_done),
+      .o_w_valid(init_w_valid),
+      .o_w_addr(init_w_addr),
+      .i_w_ready(init_w_ready),
+      .i_b_valid(i_b_valid && b_to_init),
+      .i_b_error(b_error),
+      .o_err_valid(init_err_valid),
+      .o_err_addr(init_err_addr)
+  );
+
+  assign o_init_busy = init_busy;
+  assign o_init_error = init_error_r;
+
+  // The walker and region commits are not built, so both are refused
+  assign o_walk_busy = 1'b0;
+  assign o_walk_done = 1'b0;
+  assign o_walk_error = i_walk_start;
+  assign o_commit_busy = 1'b0;
+  assign o_commit_done = 1'b0;
+  assign o_commit_error = i_commit_start;
+
+  // Operation slots
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    imc_mig_slot #(
+        .SLOT(1'(slot))
+    ) u_slot (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start(slot_start[slot]),
+        .i_req(start_req),
+        .i_merge_full(slot_merge_full[slot]),
+        .i_merge_cmd(slot_merge_cmd[slot]),
+        .o_active(slot_active[slot]),
+        .o_req(slot_req[slot]),
+        .o_done(slot_done[slot]),
+        .o_unpacked(slot_unpacked[slot]),
+        .o_claim_req(slot_claim_req[slot]),
+        .i_claim_turn(slot_claim_turn[slot]),
+        .o_claim_valid(slot_claim_valid[slot]),
+        .o_claim_count(slot_claim_count[slot]),
+        .o_claim_present(slot_claim_present[slot]),
+        .o_claim_full(slot_claim_full[slot]),
+        .i_claim_gnt(i_claim_gnt && slot_claim_turn[slot]),
+        .o_take(slot_take[slot]),
+        .i_take_valid(i_take_valid && slot_claim_turn[slot]),
+        .i_take_chunk(i_take_chunk),
+        .o_lock_req_valid(slot_lock_req[slot]),
+        .i_lock_req_ready(slot_lock_ready[slot]),
+        .i_lock_gnt_valid(slot_lock_gnt[slot]),
+        .i_lock_gnt_entry(i_lock_gnt_entry),
+        .o_unlock_valid(slot_unlock_valid[slot]),
+        .o_unlock_write(slot_unlock_write[slot]),
+        .o_unlock_entry(slot_unlock_entry[slot]),
+        .i_unlock_ready(slot_unlock_ready[slot]),
+        .o_ar_valid(slot_ar_valid[slot]),
+        .o_ar(slot_ar[slot]),
+        .i_ar_ready(slot_ar_ready[slot]),
+        .i_ret_id(buf_id),
+        .o_ret_line(slot_ret_line[slot]),
+        .o_ret_addr(slot_ret_addr[slot]),
+        .i_ret_write(slot_ret_write[slot]),
+        .i_ret_drop(slot_ret_drop[slot]),
+        .o_zero_valid(slot_zero_valid[slot]),
+        .o_zero_addr(slot_zero_addr[slot]),
+        .i_zero_ready(slot_zero_ready[slot]),
+        .i_b_valid(slot_b_valid[slot]),
+        .i_b_error(b_error),
+        .o_b_line(slot_b_line[slot]),
+        .o_free_valid(slot_free_valid[slot]),
+        .o_free_chunk(slot_free_chunk[slot]),
+        .i_free_ready(slot_free_ready[slot])
+    );
+  end
+
+  // One slot at a time claims and takes its chunks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_owner_valid_r <= 1'b0;
+      claim_owner_r <= 1'b0;
+    end else if (!claim_owner_valid_r || !slot_claim_req[claim_owner_r]) begin
+      claim_owner_valid_r <= (slot_claim_req != '0);
+      claim_owner_r <= pick_of_two(slot_claim_req, claim_owner_r);
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_turn
+    assign slot_claim_turn[slot] = claim_owner_valid_r && (claim_owner_r == 1'(slot))
+                                   && slot_claim_req[slot];
+  end
+
+  assign o_claim_valid = slot_claim_valid[claim_owner_r] && slot_claim_turn[claim_owner_r];
+  assign o_claim_count = slot_claim_count[claim_owner_r];
+  assign o_claim_present = slot_claim_present[claim_owner_r];
+  assign o_claim_full = slot_claim_full[claim_owner_r];
+  assign o_take = slot_take[claim_owner_r] && slot_claim_turn[claim_owner_r];
+
+  // Every claimed chunk of an unpack is used, so none is released
+  assign o_release_valid = 1'b0;
+  assign o_release_count = '0;
+
+  // Lock requests
+  assign lock_pick = pick_of_two(slot_lock_req, lock_last_r);
+  assign o_lock_req_valid = slot_lock_req != '0;
+  assign o_lock_req_slot = lock_pick;
+  assign o_lock_req_page = slot_req[lock_pick].page;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lock
+    assign slot_lock_ready[slot] = i_lock_req_ready && slot_lock_req[slot]
+                                   && (lock_pick == 1'(slot));
+    assign slot_lock_gnt[slot] = i_lock_gnt_valid && (i_lock_gnt_slot == 1'(slot));
+    assign slot_unlock_ready[slot] = i_unlock_ready && slot_unlock_valid[slot]
+                                     && (unlock_pick == 1'(slot));
+    assign slot_free_ready[slot] = i_free_ready && slot_free_valid[slot] && (free_pick == 1'(slot));
+  end
+
+  // Unlocks
+  assign unlock_pick = pick_of_two(slot_unlock_valid, unlock_last_r);
+  assign o_unlock_valid = slot_unlock_valid != '0;
+  assign o_unlock_slot = unlock_pick;
+  assign o_unlock_page = slot_req[unlock_pick].page;
+  assign o_unlock_write = slot_unlock_write[unlock_pick];
+  assign o_unlock_entry = slot_unlock_entry[unlock_pick];
+
+  // Frees of old chunks
+  assign free_pick = pick_of_two(slot_free_valid, free_last_r);
+  assign o_free_valid = slot_free_valid != '0;
+  assign o_free_chunk = slot_free_chunk[free_pick];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_last_r   <= 1'b0;
+      unlock_last_r <= 1'b0;
+      free_last_r   <= 1'b0;
+    end else begin
+      if (o_lock_req_valid && i_lock_req_ready) lock_last_r <= lock_pick;
+      if (o_unlock_valid && i_unlock_ready) unlock_last_r <= unlock_pick;
+      if (o_free_valid && i_free_ready) free_last_r <= free_pick;
+    end
+  end
+
+  // Line reads, through one output register
+  assign ar_load = !ar_valid_r || i_ar_ready;
+  assign ar_pick = pick_of_two(slot_ar_valid, ar_last_r);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ar
+    assign slot_ar_ready[slot] = ar_load && slot_ar_valid[slot] && (ar_pick == 1'(slot));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      ar_r <= '0;
+      ar_last_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= slot_ar_valid != '0;
+      ar_r <= slot_ar[ar_pick];
+      if (slot_ar_valid != '0) ar_last_r <= ar_pick;
+    end
+  end
+
+  assign o_ar_valid = ar_valid_r;
+  assign o_ar = ar_r;
+
+  // Returned lines wait in the line buffer until their write goes out
+  imc_mig_linebuf u_linebuf (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_r_valid),
+      .i_id(i_r_id),
+      .i_data(i_r_data),
+      .i_error(i_r_error),
+      .o_valid(buf_valid),
+      .o_slot(buf_slot),
+      .o_id(buf_id),
+      .o_error(buf_error),
+      .o_data(buf_data),
+      .i_pop(buf_pop)
+  );
+
+  // A failed line is dropped and reported, but not in the cycle of a failed write
+  assign w_load = !w_valid_r || i_w_ready;
+  assign buf_drop = buf_valid && buf_error && !(i_b_valid && b_error);
+  assign buf_write = buf_valid && !buf_error && w_load && !init_busy;
+  assign buf_pop = buf_drop || buf_write;
+  assign zero_pick = pick_of_two(slot_zero_valid, zero_last_r);
+  assign init_w_ready = w_load && init_busy;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ret
+    assign slot_ret_write[slot] = buf_write && (buf_slot == 1'(slot));
+    assign slot_ret_drop[slot] = buf_drop && (buf_slot == 1'(slot));
+    assign slot_zero_ready[slot] = w_load && !init_busy && !buf_write && slot_zero_valid[slot]
+                                   && (zero_pick == 1'(slot));
+  end
+
+  // Writes: INIT, then returned lines, then zero lines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+      w_r <= '0;
+      zero_last_r <= 1'b0;
+    end else if (w_load) begin
+      w_valid_r <= 1'b0;
+      w_r.len   <= '0;
+      w_r.strb  <= '1;
+      w_r.last  <= 1'b1;
+      if (init_w_ready && init_w_valid) begin
+        w_valid_r <= 1'b1;
+        w_r.addr <= init_w_addr;
+        w_r.id <= DNID_MIG_WR_BASE;
+        w_r.data <= '0;
+      end else if (buf_write) begin
+        w_valid_r <= 1'b1;
+        w_r.addr <= slot_ret_addr[buf_slot];
+        w_r.id <= DNID_MIG_WR_BASE | id_t'(buf_slot);
+        w_r.data <= buf_data;
+      end else if (slot_zero_ready != '0) begin
+        w_valid_r <= 1'b1;
+        w_r.addr <= slot_zero_addr[zero_pick];
+        w_r.id <= DNID_MIG_WR_BASE | id_t'(zero_pick);
+        w_r.data <= '0;
+        zero_last_r <= zero_pick;
+      end
+    end
+  end
+
+  assign o_w_valid = w_valid_r;
+  assign o_w = w_r;
+
+  // Write responses go back to their slot by ID
+  assign b_slot = i_b.id[0];
+  assign b_error = i_b.resp[1];
+  assign b_to_init = init_busy && !b_slot;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_b
+    assign slot_b_valid[slot] = i_b_valid && !b_to_init && (b_slot == 1'(slot));
+  end
+
+  // Errors, one a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= '0;
+      if (i_b_valid && b_error) begin
+        err_r.valid <= 1'b1;
+        err_r.kind <= ERR_MIG_WRITE;
+        err_r.addr <= init_err_valid ? init_err_addr : flat_addr(
+            slot_req[b_slot].page, slot_b_line[b_slot]
+        );
+      end else if (buf_drop) begin
+        err_r.valid <= 1'b1;
+        err_r.kind  <= ERR_MIG_READ;
+        err_r.addr  <= flat_addr(slot_req[buf_slot].page, slot_ret_line[buf_slot]);
+      end
+    end
+  end
+
+  assign o_err = err_r;
+  assign o_unpack = slot_unpacked != '0;
+  assign o_pack = 1'b0;
+  assign o_repack = 1'b0;
+
+  // Compressor is used by PACK and REPACK only
+  assign o_comp_valid = 1'b0;
+  assign o_comp = '0;
+  assign o_comp_rsp_ready = 1'b1;
+
+`ifndef SYNTHESIS
+  a_one_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_claim_valid | slot_take))
+  else $error("two slots claim or take at once");
+  a_one_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_active == '1 |-> slot_req[0].page != slot_req[1].page)
+  else $error("both slots work on one page");
+  a_queue_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
+  else $error("push into a full request queue");
+  a_unpack_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_unpack_valid && !o_unpack_ready |=> i_unpack_valid && $stable(
+      i_unpack_page
+  ))
+  else $error("unpack request changed while stalled");
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+      o_ar
+  ))
+  else $error("migration read changed while stalled");
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w
+  ))
+  else $error("migration write changed while stalled");
+  a_lock_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid)
+  else $error("lock request dropped while stalled");
+  a_unlock_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unlock_valid && !i_unlock_ready |=> o_unlock_valid)
+  else $error("unlock dropped while stalled");
+`endif
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/mig/imc_mig_pkg.sv
+rtl/mig/imc_mig_linebuf.sv
+rtl/mig/imc_mig_init.sv
+rtl/mig/imc_mig_slot.sv
+rtl/mig/imc_mig.sv
