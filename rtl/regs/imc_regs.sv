@@ -104,6 +104,9 @@ module imc_regs
   logic [$clog2(BASE_WORDS)-1:0] base_word;
   logic [3:0] counter_index;
   logic [3:0] region_index;
+  logic [WORD_W-1:0] counter_value;
+  region_t shadow_region;
+  region_t active_region;
   logic [1:0] region_word;
 
   // Configuration registers
@@ -181,6 +184,22 @@ module imc_regs
   assign region_index = addr[7:4];
   assign region_word = addr[3:2];
 
+  // Select the addressed counter and regions without reading past the arrays
+  always_comb begin
+    counter_value = '0;
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      if (counter_index == 4'(index)) counter_value = counter_r[index];
+    end
+    shadow_region = '0;
+    active_region = '0;
+    for (int region = 0; region < REGIONS; region++) begin
+      if (region_index == 4'(region)) begin
+        shadow_region = shadow_r[region];
+        active_region = active_r[region];
+      end
+    end
+  end
+
   // Read mux and map check
   always_comb begin
     read_data = '0;
@@ -195,11 +214,10 @@ module imc_regs
         CNT_POOL_CHUNKS: read_data = i_pool_chunks;
         CNT_RING_HEAD: read_data = i_ring_head;
         CNT_RING_TAIL: read_data = i_ring_tail;
-        default: read_data = counter_r[counter_index];
+        default: read_data = counter_value;
       endcase
     end else if (in_shadow || in_active) begin
-      read_data =
-        region_word_value(in_shadow ? shadow_r[region_index] : active_r[region_index], region_word);
+      read_data = region_word_value(in_shadow ? shadow_region : active_region, region_word);
     end else begin
       case (addr)
         REG_ID: read_data = IMC_ID;
@@ -355,19 +373,18 @@ module imc_regs
       shadow_r <= '0;
       active_r <= '0;
     end else begin
-      if (write && in_shadow) begin
-        case (region_word)
-          2'd0: shadow_r[region_index].first <= PAGE_W'(merge(32'(shadow_r[region_index].first)));
-          2'd1: shadow_r[region_index].count <= PAGE_W'(merge(32'(shadow_r[region_index].count)));
-          2'd2: shadow_r[region_index].mode <= 2'(merge(32'(shadow_r[region_index].mode)));
-          default: begin
-            shadow_r[region_index].base_idx <= BASE_IDX_W'(merge(
-              32'(shadow_r[region_index].base_idx)
-            ));
-            shadow_r[region_index].base_enable <= i_apb_pstrb[1] ? i_apb_pwdata[8]
-                                                                  : shadow_r[region_index].base_enable;
-          end
-        endcase
+      for (int region = 0; region < REGIONS; region++) begin
+        if (write && in_shadow && region_index == 4'(region)) begin
+          case (region_word)
+            2'd0: shadow_r[region].first <= PAGE_W'(merge(32'(shadow_r[region].first)));
+            2'd1: shadow_r[region].count <= PAGE_W'(merge(32'(shadow_r[region].count)));
+            2'd2: shadow_r[region].mode <= 2'(merge(32'(shadow_r[region].mode)));
+            default: begin
+              shadow_r[region].base_idx <= BASE_IDX_W'(merge(32'(shadow_r[region].base_idx)));
+              if (i_apb_pstrb[1]) shadow_r[region].base_enable <= i_apb_pwdata[8];
+            end
+          endcase
+        end
       end
       if (cmd_accept[CMD_REGION_COMMIT]) active_r <= shadow_r;
     end
