@@ -3,68 +3,68 @@
 module imc_alloc
   import imc_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input addr_t i_ring_base,
-    input logic [31:0] i_ring_entries,
-    input logic [31:0] i_reserve,
+  input logic i_clk,
+  input logic i_rst_n,
+  input addr_t i_ring_base,
+  input logic [31:0] i_ring_entries,
+  input logic [31:0] i_reserve,
 
-    // Foreground allocation
-    output logic   o_fg_avail,
-    output chunk_t o_fg_chunk,
-    input  logic   i_fg_take,
+  // Foreground allocation
+  output logic   o_fg_avail,
+  output chunk_t o_fg_chunk,
+  input  logic   i_fg_take,
 
-    // Claims from page operations
-    input logic i_claim_valid,
-    input logic [COUNT_W-1:0] i_claim_count,
-    input logic [COUNT_W-1:0] i_claim_present,
-    input logic i_claim_full,
-    output logic o_claim_gnt,
-    input logic i_take,
-    output logic o_take_valid,
-    output chunk_t o_take_chunk,
-    input logic i_release_valid,
-    input logic [COUNT_W-1:0] i_release_count,
+  // Claims from page operations
+  input logic i_claim_valid,
+  input logic [COUNT_W-1:0] i_claim_count,
+  input logic [COUNT_W-1:0] i_claim_present,
+  input logic i_claim_full,
+  output logic o_claim_gnt,
+  input logic i_take,
+  output logic o_take_valid,
+  output chunk_t o_take_chunk,
+  input logic i_release_valid,
+  input logic [COUNT_W-1:0] i_release_count,
 
-    // Frees
-    input  logic   i_free_valid,
-    input  chunk_t i_free_chunk,
-    output logic   o_free_ready,
+  // Frees
+  input  logic   i_free_valid,
+  input  chunk_t i_free_chunk,
+  output logic   o_free_ready,
 
-    // Commands
-    input logic i_pool_add_start,
-    input chunk_t i_pool_base,
-    input logic [31:0] i_pool_count,
-    output logic o_pool_add_busy,
-    output logic o_pool_add_done,
-    output logic o_pool_add_error,
-    input logic i_flush_req,
-    output logic o_flush_done,
-    input logic [3:0] i_epoch_gen,
+  // Commands
+  input logic i_pool_add_start,
+  input chunk_t i_pool_base,
+  input logic [31:0] i_pool_count,
+  output logic o_pool_add_busy,
+  output logic o_pool_add_done,
+  output logic o_pool_add_error,
+  input logic i_flush_req,
+  output logic o_flush_done,
+  input logic [3:0] i_epoch_gen,
 
-    // Free ring in DRAM
-    output logic   o_ar_valid,
-    output dn_ar_t o_ar,
-    input  logic   i_ar_ready,
-    input  logic   i_r_valid,
-    // Ring responses are routed here by ID, so the ID and read context go unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  dn_r_t  i_r,
-    output logic   o_w_valid,
-    output dn_w_t  o_w,
-    input  logic   i_w_ready,
-    input  logic   i_b_valid,
-    input  dn_b_t  i_b,
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Free ring in DRAM
+  output logic   o_ar_valid,
+  output dn_ar_t o_ar,
+  input  logic   i_ar_ready,
+  input  logic   i_r_valid,
+  // Ring responses are routed here by ID, so the ID and read context go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  dn_r_t  i_r,
+  output logic   o_w_valid,
+  output dn_w_t  o_w,
+  input  logic   i_w_ready,
+  input  logic   i_b_valid,
+  input  dn_b_t  i_b,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // Status
-    output logic [31:0] o_free_count,
-    output logic [31:0] o_pool_count,
-    output logic [31:0] o_ring_head,
-    output logic [31:0] o_ring_tail,
-    output logic o_pool_low,
-    output logic o_refill,
-    output err_report_t o_err
+  // Status
+  output logic [31:0] o_free_count,
+  output logic [31:0] o_pool_count,
+  output logic [31:0] o_ring_head,
+  output logic [31:0] o_ring_tail,
+  output logic o_pool_low,
+  output logic o_refill,
+  output err_report_t o_err
 );
 
   localparam int unsigned PREFETCH_DEPTH = 32;
@@ -188,18 +188,18 @@ module imc_alloc
 
   // Grace list
   imc_alloc_grace #(
-      .DEPTH(GRACE_DEPTH)
+    .DEPTH(GRACE_DEPTH)
   ) u_grace (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_free_valid(i_free_valid),
-      .i_free_chunk(i_free_chunk),
-      .o_free_ready(o_free_ready),
-      .i_epoch_gen(i_epoch_gen),
-      .o_valid(grace_valid),
-      .o_chunk(grace_chunk),
-      .i_pop(grace_pop),
-      .o_empty(grace_empty)
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_free_valid(i_free_valid),
+    .i_free_chunk(i_free_chunk),
+    .o_free_ready(o_free_ready),
+    .i_epoch_gen(i_epoch_gen),
+    .o_valid(grace_valid),
+    .o_chunk(grace_chunk),
+    .i_pop(grace_pop),
+    .o_empty(grace_empty)
   );
 
   // Pick the next chunk of the free path, grace list first
@@ -244,18 +244,18 @@ module imc_alloc
   assign pf_pop = take_pop || fg_pop || flush_pop;
 
   imc_alloc_prefetch #(
-      .DEPTH(PREFETCH_DEPTH)
+    .DEPTH(PREFETCH_DEPTH)
   ) u_prefetch (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push0(pf_push0),
-      .i_chunk0(stage_chunk),
-      .i_push1(pf_push1),
-      .i_chunk1(pf_chunk1),
-      .i_pop(pf_pop),
-      .o_chunk(pf_chunk),
-      .o_empty(pf_empty),
-      .o_count(pf_count)
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push0(pf_push0),
+    .i_chunk0(stage_chunk),
+    .i_push1(pf_push1),
+    .i_chunk1(pf_chunk1),
+    .i_pop(pf_pop),
+    .o_chunk(pf_chunk),
+    .o_empty(pf_empty),
+    .o_count(pf_count)
   );
 
   // Foreground and claimed chunks
@@ -483,21 +483,21 @@ module imc_alloc
 
   // Entries of every ring write wait here for their B
   imc_fifo #(
-      .WIDTH(ENTRY_CNT_W),
-      .DEPTH(WRITE_DEPTH)
+    .WIDTH(ENTRY_CNT_W),
+    .DEPTH(WRITE_DEPTH)
   ) u_write_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (gather_write),
-      .i_data (gather_count_r),
-      .o_full (write_queue_full),
-      .i_pop  (i_b_valid && !write_queue_empty),
-      .o_data (acked_count),
-      .o_empty(write_queue_empty),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (gather_write),
+    .i_data (gather_count_r),
+    .o_full (write_queue_full),
+    .i_pop  (i_b_valid && !write_queue_empty),
+    .o_data (acked_count),
+    .o_empty(write_queue_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Head, tail and the entries between them

@@ -3,19 +3,19 @@
 module imc_alloc_grace
   import imc_pkg::*;
 #(
-    parameter int unsigned DEPTH   = 32,
-    parameter int unsigned EPOCH_W = 4
+  parameter int unsigned DEPTH   = 32,
+  parameter int unsigned EPOCH_W = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_free_valid,
-    input chunk_t i_free_chunk,
-    output logic o_free_ready,
-    input logic [EPOCH_W-1:0] i_epoch_gen,
-    output logic o_valid,
-    output chunk_t o_chunk,
-    input logic i_pop,
-    output logic o_empty
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_free_valid,
+  input chunk_t i_free_chunk,
+  output logic o_free_ready,
+  input logic [EPOCH_W-1:0] i_epoch_gen,
+  output logic o_valid,
+  output chunk_t o_chunk,
+  input logic i_pop,
+  output logic o_empty
 );
 
   localparam int unsigned ENTRY_W = EPOCH_W + CHUNK_W;
@@ -35,21 +35,21 @@ module imc_alloc_grace
 
   // Frees arrive in tag order, so only the head needs a check
   imc_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH)
+    .WIDTH(ENTRY_W),
+    .DEPTH(DEPTH)
   ) u_list (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_free_valid && !full),
-      .i_data ({i_epoch_gen, i_free_chunk}),
-      .o_full (full),
-      .i_pop  (i_pop),
-      .o_data (head),
-      .o_empty(o_empty),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_free_valid && !full),
+    .i_data ({i_epoch_gen, i_free_chunk}),
+    .o_full (full),
+    .i_pop  (i_pop),
+    .o_data (head),
+    .o_empty(o_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
 `ifndef SYNTHESIS

@@ -3,20 +3,20 @@
 module imc_alloc_prefetch
   import imc_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 32,
-    localparam int unsigned PTR_W = $clog2(DEPTH),
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+  parameter  int unsigned DEPTH = 32,
+  localparam int unsigned PTR_W = $clog2(DEPTH),
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_push0,
-    input chunk_t i_chunk0,
-    input logic i_push1,
-    input chunk_t i_chunk1,
-    input logic i_pop,
-    output chunk_t o_chunk,
-    output logic o_empty,
-    output logic [CNT_W-1:0] o_count
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_push0,
+  input chunk_t i_chunk0,
+  input logic i_push1,
+  input chunk_t i_chunk1,
+  input logic i_pop,
+  output chunk_t o_chunk,
+  output logic o_empty,
+  output logic [CNT_W-1:0] o_count
 );
 
   chunk_t mem_r[DEPTH];

@@ -3,27 +3,27 @@
 module imc_mig_init
   import imc_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_start,
-    input addr_t i_meta_base,
-    input page_t i_first,
-    input logic [31:0] i_count,
-    output logic o_busy,
-    output logic o_done,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_start,
+  input addr_t i_meta_base,
+  input page_t i_first,
+  input logic [31:0] i_count,
+  output logic o_busy,
+  output logic o_done,
 
-    // Cached entries are dropped first
-    output logic o_inval_req,
-    input  logic i_inval_done,
+  // Cached entries are dropped first
+  output logic o_inval_req,
+  input  logic i_inval_done,
 
-    // Zero beats
-    output logic  o_w_valid,
-    output addr_t o_w_addr,
-    input  logic  i_w_ready,
-    input  logic  i_b_valid,
-    input  logic  i_b_error,
-    output logic  o_err_valid,
-    output addr_t o_err_addr
+  // Zero beats
+  output logic  o_w_valid,
+  output addr_t o_w_addr,
+  input  logic  i_w_ready,
+  input  logic  i_b_valid,
+  input  logic  i_b_error,
+  output logic  o_err_valid,
+  output addr_t o_err_addr
 );
 
   localparam int unsigned ACK_DEPTH = 16;
@@ -95,21 +95,21 @@ module imc_mig_init
 
   // Addresses wait for their B, for the error report
   imc_fifo #(
-      .WIDTH(ADDR_W),
-      .DEPTH(ACK_DEPTH)
+    .WIDTH(ADDR_W),
+    .DEPTH(ACK_DEPTH)
   ) u_ack (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (w_fire),
-      .i_data (o_w_addr),
-      .o_full (ack_full),
-      .i_pop  (i_b_valid && !ack_empty),
-      .o_data (o_err_addr),
-      .o_empty(ack_empty),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (w_fire),
+    .i_data (o_w_addr),
+    .o_full (ack_full),
+    .i_pop  (i_b_valid && !ack_empty),
+    .o_data (o_err_addr),
+    .o_empty(ack_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_err_valid = i_b_valid && i_b_error && !ack_empty;

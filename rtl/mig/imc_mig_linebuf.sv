@@ -4,28 +4,28 @@ module imc_mig_linebuf
   import imc_pkg::*;
   import imc_mig_pkg::*;
 #(
-    parameter int unsigned DEPTH = SLOTS * READ_IDS,
-    parameter int unsigned STAGE_DEPTH = 4
+  parameter int unsigned DEPTH = SLOTS * READ_IDS,
+  parameter int unsigned STAGE_DEPTH = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Expanded lines from both decompressor ports
-    input logic  [1:0] i_valid,
-    // Only the slot and read ID bits of a migration ID vary
-    /* verilator lint_off UNUSEDSIGNAL */
-    input id_t   [1:0] i_id,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input data_t [1:0] i_data,
-    input logic  [1:0] i_error,
+  // Expanded lines from both decompressor ports
+  input logic  [1:0] i_valid,
+  // Only the slot and read ID bits of a migration ID vary
+  /* verilator lint_off UNUSEDSIGNAL */
+  input id_t   [1:0] i_id,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input data_t [1:0] i_data,
+  input logic  [1:0] i_error,
 
-    // Oldest line
-    output logic o_valid,
-    output logic o_slot,
-    output logic [READ_ID_W-1:0] o_id,
-    output logic o_error,
-    output data_t o_data,
-    input logic i_pop
+  // Oldest line
+  output logic o_valid,
+  output logic o_slot,
+  output logic [READ_ID_W-1:0] o_id,
+  output logic o_error,
+  output data_t o_data,
+  input logic i_pop
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -129,16 +129,16 @@ module imc_mig_linebuf
   // A line written last cycle is read at the earliest this cycle, so the RAM never
   // reads a row in the cycle it is written
   imc_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(DEPTH)
+    .WIDTH(DATA_W),
+    .DEPTH(DEPTH)
   ) u_ram (
-      .i_clk(i_clk),
-      .i_re(ram_read),
-      .i_raddr(rd_ptr_r),
-      .o_rdata(o_data),
-      .i_we(stage_pop),
-      .i_waddr(wr_ptr_r),
-      .i_wdata(stage_data_r[stage_rd_r])
+    .i_clk(i_clk),
+    .i_re(ram_read),
+    .i_raddr(rd_ptr_r),
+    .o_rdata(o_data),
+    .i_we(stage_pop),
+    .i_waddr(wr_ptr_r),
+    .i_wdata(stage_data_r[stage_rd_r])
   );
 
   assign o_valid = head_valid_r;

@@ -4,67 +4,67 @@ module imc_mig_slot
   import imc_pkg::*;
   import imc_mig_pkg::*;
 #(
-    parameter logic SLOT = 1'b0
+  parameter logic SLOT = 1'b0
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Request
-    input logic i_start,
-    input mig_req_t i_req,
-    input logic i_merge_full,
-    input logic i_merge_cmd,
-    output logic o_active,
-    output mig_req_t o_req,
-    output logic o_done,
-    output logic o_unpacked,
+  // Request
+  input logic i_start,
+  input mig_req_t i_req,
+  input logic i_merge_full,
+  input logic i_merge_cmd,
+  output logic o_active,
+  output mig_req_t o_req,
+  output logic o_done,
+  output logic o_unpacked,
 
-    // Claim and takes
-    output logic o_claim_req,
-    input logic i_claim_turn,
-    output logic o_claim_valid,
-    output logic [COUNT_W-1:0] o_claim_count,
-    output logic [COUNT_W-1:0] o_claim_present,
-    output logic o_claim_full,
-    input logic i_claim_gnt,
-    output logic o_take,
-    input logic i_take_valid,
-    input chunk_t i_take_chunk,
+  // Claim and takes
+  output logic o_claim_req,
+  input logic i_claim_turn,
+  output logic o_claim_valid,
+  output logic [COUNT_W-1:0] o_claim_count,
+  output logic [COUNT_W-1:0] o_claim_present,
+  output logic o_claim_full,
+  input logic i_claim_gnt,
+  output logic o_take,
+  input logic i_take_valid,
+  input chunk_t i_take_chunk,
 
-    // Page lock
-    output logic   o_lock_req_valid,
-    input  logic   i_lock_req_ready,
-    input  logic   i_lock_gnt_valid,
-    input  entry_t i_lock_gnt_entry,
-    output logic   o_unlock_valid,
-    output logic   o_unlock_write,
-    output entry_t o_unlock_entry,
-    input  logic   i_unlock_ready,
+  // Page lock
+  output logic   o_lock_req_valid,
+  input  logic   i_lock_req_ready,
+  input  logic   i_lock_gnt_valid,
+  input  entry_t i_lock_gnt_entry,
+  output logic   o_unlock_valid,
+  output logic   o_unlock_write,
+  output entry_t o_unlock_entry,
+  input  logic   i_unlock_ready,
 
-    // Line reads and their return
-    output logic o_ar_valid,
-    output dn_ar_t o_ar,
-    input logic i_ar_ready,
-    input logic [READ_ID_W-1:0] i_ret_id,
-    output line_t o_ret_line,
-    output addr_t o_ret_addr,
-    input logic i_ret_write,
-    input logic i_ret_drop,
+  // Line reads and their return
+  output logic o_ar_valid,
+  output dn_ar_t o_ar,
+  input logic i_ar_ready,
+  input logic [READ_ID_W-1:0] i_ret_id,
+  output line_t o_ret_line,
+  output addr_t o_ret_addr,
+  input logic i_ret_write,
+  input logic i_ret_drop,
 
-    // Zero-line writes
-    output logic  o_zero_valid,
-    output addr_t o_zero_addr,
-    input  logic  i_zero_ready,
+  // Zero-line writes
+  output logic  o_zero_valid,
+  output addr_t o_zero_addr,
+  input  logic  i_zero_ready,
 
-    // Write responses
-    input  logic  i_b_valid,
-    input  logic  i_b_error,
-    output line_t o_b_line,
+  // Write responses
+  input  logic  i_b_valid,
+  input  logic  i_b_error,
+  output line_t o_b_line,
 
-    // Frees of old or unused chunks
-    output logic   o_free_valid,
-    output chunk_t o_free_chunk,
-    input  logic   i_free_ready
+  // Frees of old or unused chunks
+  output logic   o_free_valid,
+  output chunk_t o_free_chunk,
+  input  logic   i_free_ready
 );
 
   localparam int unsigned LINE_CNT_W = LINE_W + 1;
@@ -177,21 +177,21 @@ module imc_mig_slot
   assign write_line = zero_fire ? line : o_ret_line;
 
   imc_fifo #(
-      .WIDTH(LINE_W),
-      .DEPTH(PAGE_LINES)
+    .WIDTH(LINE_W),
+    .DEPTH(PAGE_LINES)
   ) u_write_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (write_push),
-      .i_data (write_line),
-      .o_full (write_queue_full),
-      .i_pop  (i_b_valid && !write_queue_empty),
-      .o_data (o_b_line),
-      .o_empty(write_queue_empty),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (write_push),
+    .i_data (write_line),
+    .o_full (write_queue_full),
+    .i_pop  (i_b_valid && !write_queue_empty),
+    .o_data (o_b_line),
+    .o_empty(write_queue_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Lines that end as POISON
