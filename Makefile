@@ -1,5 +1,7 @@
 # Onehunga-IMC build and test
 
+SHELL := bash
+
 include tools/tools.mk
 
 TOP ?= imc_top
@@ -31,12 +33,11 @@ lint-slang:
 elab:
 	$(SYNTH_LINT) --top $(TOP) -f $(RTL_LIST)
 
-# Unit testbenches on fixed seeds, then the top-level tests
+# Unit testbenches on fixed seeds, and the top-level tests beside them
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	-@$(MAKE) --no-print-directory -k unit
-	-@$(MAKE) --no-print-directory top
+	-@$(MAKE) --no-print-directory -k unit top
 	@$(MAKE) --no-print-directory summary
 
 unit: $(UNIT_RESULTS)
@@ -44,18 +45,29 @@ unit: $(UNIT_RESULTS)
 $(TEST_DIR)/%.result:
 	@$(UNIT_RUN) $(firstword $(subst .s, ,$*)) $(lastword $(subst .s, ,$*)) $(TEST_DIR)
 
+# Record one result file for each top-level test, and a failure if the runner fails
 top:
-	@echo "top-level tests: running"
-	@if python3 dv/run_tests.py; then echo pass > $(TEST_DIR)/top.result; \
-	else echo fail > $(TEST_DIR)/top.result; echo "top-level tests: FAIL"; exit 1; fi
+	@mkdir -p $(TEST_DIR)
+	@python3 dv/run_tests.py 2>&1 | tee $(TEST_DIR)/top.log; status=$${PIPESTATUS[0]}; \
+	awk -v dir=$(TEST_DIR) '($$1 == "PASS" || $$1 == "FAIL") && $$3 == "seed" { \
+	  seed = $$4; sub(/:$$/, "", seed); \
+	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/top." $$2 ".s" seed ".result") }' \
+	  $(TEST_DIR)/top.log; \
+	if [ $$status -ne 0 ]; then echo fail > $(TEST_DIR)/top.run.result; exit 1; fi
 
-# Count results; a unit run or the top-level run without a result fails
+# Count results; a missing unit or top-level result fails
 summary:
 	@passed=0; failed=0; \
-	for result in $(UNIT_RESULTS) $(TEST_DIR)/top.result; do \
-	  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
+	for result in $(UNIT_RESULTS); do \
+	  [ -f $$result ] || { failed=$$((failed + 1)); echo "missing: $$result"; }; \
+	done; \
+	ls $(TEST_DIR)/top.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: top-level results"; }; \
+	for result in $(TEST_DIR)/*.result; do \
+	  [ -f $$result ] || continue; \
+	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "failed: $$result"; fi; \
 	done; \
+	echo "$$passed passed, $$failed failed" > $(TEST_DIR)/summary; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

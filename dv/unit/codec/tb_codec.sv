@@ -205,7 +205,7 @@ module tb_codec;
   // Read a little-endian value of some bytes
   function automatic longint unsigned read_le(line_bytes_t line, int at, int count);
     longint unsigned value = 0;
-    for (int index = count - 1; index >= 0; index--) value = (value << 8) | line[at+index];
+    for (int index = count - 1; index >= 0; index--) value = (value << 8) | 64'(line[at+index]);
     return value;
   endfunction
 
