@@ -334,7 +334,8 @@ module tb_mig;
     logic error;
   } write_rsp_t;
   read_rsp_t reads[$];
-  read_rsp_t expand[2];
+  read_rsp_t expand_first;
+  read_rsp_t expand_second;
   logic [1:0] expand_valid;
   write_rsp_t writes[$];
   bit read_busy[id_t];
@@ -375,7 +376,7 @@ module tb_mig;
       end
       // One line a cycle enters the decompressor; expanded lines leave port 1 two cycles later
       expand_valid[1] <= expand_valid[0];
-      expand[1] <= expand[0];
+      expand_second   <= expand_first;
       expand_valid[0] <= 1'b0;
       foreach (reads[index]) begin
         if (reads[index].due <= cycle) begin
@@ -386,7 +387,7 @@ module tb_mig;
             r_error[0] <= reads[index].error;
           end else begin
             expand_valid[0] <= 1'b1;
-            expand[0] <= reads[index];
+            expand_first <= reads[index];
           end
           read_busy.delete(reads[index].id);
           reads.delete(index);
@@ -395,9 +396,9 @@ module tb_mig;
       end
       if (expand_valid[1]) begin
         r_valid[1] <= 1'b1;
-        r_id[1] <= expand[1].id;
-        r_data[1] <= expand[1].data;
-        r_error[1] <= expand[1].error;
+        r_id[1] <= expand_second.id;
+        r_data[1] <= expand_second.data;
+        r_error[1] <= expand_second.error;
       end
       if (w_valid && w_ready) begin
         write_rsp_t rsp;
@@ -438,6 +439,27 @@ module tb_mig;
     end
   end
 
+  // Refusals seen at each clock
+  int init_errors;
+  int walk_errors;
+  int commit_errors;
+  int page_op_errors;
+  always @(posedge clk) begin
+    if (init_error) init_errors++;
+    if (walk_error) walk_errors++;
+    if (commit_error) commit_errors++;
+    if (page_op_error) page_op_errors++;
+  end
+
+  // Check that a command was refused exactly when expected
+  task automatic check_refusal(ref int count, input int earlier, input bit expected,
+                               input string name);
+    repeat (2) @(negedge clk);
+    if ((count != earlier) != expected) begin
+      fail($sformatf("%s was %0s", name, expected ? "not refused" : "refused"));
+    end
+  endtask
+
   task automatic pulse(ref logic signal);
     @(negedge clk);
     signal = 1'b1;
@@ -456,13 +478,16 @@ module tb_mig;
   endtask
 
   task automatic page_op(int page, logic [2:0] kind, bit expect_error);
+    int earlier;
     @(negedge clk);
     cmd_args.op_page = page_t'(page);
     cmd_args.op_kind = kind;
     page_op_start = 1'b1;
+    earlier = page_op_errors;
     @(negedge clk);
     page_op_start = 1'b0;
-    if (page_op_error != expect_error) fail($sformatf("PAGE_OP kind %0d on page %0d", kind, page));
+    check_refusal(page_op_errors, earlier, expect_error, $sformatf(
+                  "PAGE_OP kind %0d on page %0d", kind, page));
   endtask
 
   // Check one unpacked page against the reference
@@ -496,6 +521,7 @@ module tb_mig;
   endtask
 
   initial begin
+    int earlier;
     rst_n = 0;
     cfg = '0;
     cfg.meta_base = META_BASE;
@@ -516,13 +542,15 @@ module tb_mig;
 
     $display("[%0d] INIT", cycle);
     cfg.enable = 1'b1;
+    earlier = init_errors;
     pulse(init_start);
-    if (!init_error) fail("INIT while enabled was not refused");
+    check_refusal(init_errors, earlier, 1, "INIT while enabled");
     cfg.enable = 1'b0;
     cmd_args.init_first = page_t'(40);
     cmd_args.init_count = 5;
+    earlier = init_errors;
     pulse(init_start);
-    if (init_error) fail("INIT was refused");
+    check_refusal(init_errors, earlier, 0, "INIT while disabled");
     while (!init_done) @(negedge clk);
     for (int page = 40; page < 45; page++) begin
       for (int beat = 0; beat < 2; beat++) begin
@@ -535,10 +563,12 @@ module tb_mig;
 
     $display("[%0d] refused commands", cycle);
     cfg.enable = 1'b1;
+    earlier = walk_errors;
     pulse(walk_start);
-    if (!walk_error) fail("WALK was not refused");
+    check_refusal(walk_errors, earlier, 1, "WALK");
+    earlier = commit_errors;
     pulse(commit_start);
-    if (!commit_error) fail("REGION_COMMIT was not refused");
+    check_refusal(commit_errors, earlier, 1, "REGION_COMMIT");
     page_op(3, OP_PACK, 1);
     page_op(PAGES, OP_UNPACK, 1);
 
