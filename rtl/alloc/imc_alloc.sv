@@ -72,6 +72,7 @@ module imc_alloc
   localparam int unsigned LINE_ENTRIES = LINE_BYTES / 4;
   localparam int unsigned ENTRY_IDX_W = $clog2(LINE_ENTRIES);
   localparam int unsigned ENTRY_CNT_W = ENTRY_IDX_W + 1;
+  localparam int unsigned RING_LINE_W = 32 - ENTRY_IDX_W;
   localparam int unsigned GRACE_DEPTH = 32;
   localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned DELTA_W = 8;
@@ -124,6 +125,7 @@ module imc_alloc
   logic write_queue_full;
   logic write_queue_empty;
   logic [ENTRY_CNT_W-1:0] acked_count;
+  logic [RING_LINE_W-1:0] acked_line;
 
   // Prefetch buffer
   logic pf_push0;
@@ -175,6 +177,9 @@ module imc_alloc
   logic add_error_r;
   logic refill_r;
   err_report_t err_r;
+  logic write_error;
+  logic held_error_r;
+  addr_t held_addr_r;
 
   // Advance a ring index with wrap at the ring size
   function automatic logic [31:0] ring_step(logic [31:0] index, logic [ENTRY_CNT_W-1:0] count,
@@ -481,18 +486,18 @@ module imc_alloc
   assign o_w_valid = w_valid_r;
   assign o_w = w_r;
 
-  // Entries of every ring write wait here for their B
+  // Entries and line of every ring write wait here for their B
   imc_fifo #(
-    .WIDTH(ENTRY_CNT_W),
+    .WIDTH(RING_LINE_W + ENTRY_CNT_W),
     .DEPTH(WRITE_DEPTH)
   ) u_write_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (gather_write),
-    .i_data (gather_count_r),
+    .i_data ({tail_r[31:ENTRY_IDX_W], gather_count_r}),
     .o_full (write_queue_full),
     .i_pop  (i_b_valid && !write_queue_empty),
-    .o_data (acked_count),
+    .o_data ({acked_line, acked_count}),
     .o_empty(write_queue_empty),
     // Occupancy is not needed here
     /* verilator lint_off PINCONNECTEMPTY */
@@ -550,22 +555,37 @@ module imc_alloc
 
   assign o_flush_done = flush_done_r;
 
-  // Status and reports
+  // Status and reports, with a failed write held a cycle behind a failed read
+  assign write_error  = i_b_valid && !write_queue_empty && (i_b.resp[1] != 1'b0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refill_r <= 1'b0;
       err_r <= '0;
+      held_error_r <= 1'b0;
+      held_addr_r <= '0;
     end else begin
       refill_r <= pf_push0 || pf_push1 || free_accept || i_release_valid;
       err_r <= '0;
+      held_error_r <= 1'b0;
       if (read_error) begin
         err_r.valid <= 1'b1;
         err_r.kind  <= ERR_RING;
         err_r.addr  <= ar_r.addr;
-      end else if (i_b_valid && (i_b.resp[1] != 1'b0)) begin
+      end else if (held_error_r) begin
         err_r.valid <= 1'b1;
         err_r.kind  <= ERR_RING;
-        err_r.addr  <= i_ring_base + ADDR_W'({tail_r[31:ENTRY_IDX_W], 6'b0});
+        err_r.addr  <= held_addr_r;
+      end
+      if (write_error) begin
+        if (read_error || held_error_r) begin
+          held_error_r <= 1'b1;
+          held_addr_r  <= i_ring_base + ADDR_W'({acked_line, 6'b0});
+        end else begin
+          err_r.valid <= 1'b1;
+          err_r.kind  <= ERR_RING;
+          err_r.addr  <= i_ring_base + ADDR_W'({acked_line, 6'b0});
+        end
       end
     end
   end

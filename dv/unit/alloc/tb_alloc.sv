@@ -113,6 +113,11 @@ module tb_alloc;
   int read_delay;
   addr_t read_addr;
   int write_delay[$];
+  addr_t write_addr[$];
+  bit write_fail[$];
+  bit fail_next_read;
+  bit fail_next_write;
+  addr_t expected_err[$];
   bit traffic_on;
   bit backpressure;
 
@@ -124,6 +129,8 @@ module tb_alloc;
     if (!rst_n) begin
       read_delay <= -1;
       write_delay.delete();
+      write_addr.delete();
+      write_fail.delete();
     end else begin
       if (ar_valid && ar_ready) begin
         if (ar.id != DNID_RING) $error("ring read with ID %h", ar.id);
@@ -139,6 +146,11 @@ module tb_alloc;
         r.id <= DNID_RING;
         r.last <= 1'b1;
         r.data <= dram.exists(read_addr[ADDR_W-1:6]) ? dram[read_addr[ADDR_W-1:6]] : '0;
+        if (fail_next_read) begin
+          r.resp <= RESP_SLVERR;
+          expected_err.push_back(read_addr);
+          fail_next_read = 0;
+        end
       end
       if (w_valid && w_ready) begin
         logic [DATA_W-1:0] line;
@@ -149,12 +161,18 @@ module tb_alloc;
         end
         dram[w.addr[ADDR_W-1:6]] = line;
         write_delay.push_back($urandom_range(30, 3));
+        write_addr.push_back(w.addr);
+        write_fail.push_back(fail_next_write);
+        fail_next_write = 0;
       end
       foreach (write_delay[index]) write_delay[index]--;
       if (write_delay.size() != 0 && write_delay[0] <= 0) begin
         void'(write_delay.pop_front());
         b_valid <= 1'b1;
-        b <= '{id: DNID_RING, resp: RESP_OKAY};
+        b <= '{id: DNID_RING, resp: write_fail[0] ? RESP_SLVERR : RESP_OKAY};
+        if (write_fail[0]) expected_err.push_back(write_addr[0]);
+        void'(write_addr.pop_front());
+        void'(write_fail.pop_front());
       end
     end
   end
@@ -212,6 +230,7 @@ module tb_alloc;
 
   // Paths taken, for the summary
   int ring_reads;
+  int ring_errors;
   int ring_writes;
   int gather_refills;
   always @(posedge clk) begin
@@ -246,8 +265,13 @@ module tb_alloc;
         if (traffic_on) want_take += $urandom_range(claim_count);
       end
       if (err.valid) begin
-        $error("unexpected error report kind %0d", err.kind);
-        errors++;
+        if (expected_err.size() == 0 || err.kind != ERR_RING || err.addr != expected_err[0]) begin
+          $error("unexpected error report kind %0d at %h", err.kind, err.addr);
+          errors++;
+        end else begin
+          void'(expected_err.pop_front());
+          ring_errors++;
+        end
       end
     end
   end
@@ -405,6 +429,7 @@ module tb_alloc;
   endtask
 
   initial begin
+    int start_free;
     rst_n = 0;
     traffic_on = 0;
     backpressure = 1;
@@ -452,7 +477,30 @@ module tb_alloc;
     @(negedge clk);
     pool_add(chunk_t'(20000), 40, 0);
     allocate_all();
+
+    // The ring read after this FLUSH fails, and its entries are lost
+    fail_next_read = 1;
     drain_and_flush();
+    start_free = free_count;
+    while (ring_errors == 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (free_count != start_free - 16) begin
+      $error("free count %0d after a failed ring read, expected %0d", free_count, start_free - 16);
+      errors++;
+    end
+
+    $display("[%0d] failed ring write", cycle);
+    fail_next_write = 1;
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    flush_req = 1'b0;
+    while (!flush_done) @(negedge clk);
+    repeat (40) @(negedge clk);
+    if (ring_errors != 2 || expected_err.size() != 0) begin
+      $error("%0d ring errors reported, %0d missing", ring_errors, expected_err.size());
+      errors++;
+    end
 
     $display("ring reads %0d, ring writes %0d, refills from the gather line %0d", ring_reads,
              ring_writes, gather_refills);
