@@ -2,8 +2,6 @@
 
 import random
 
-import pytest
-
 from model import encoder as enc
 from model.flatmem import POISONED
 from model.image import (

@@ -1,0 +1,371 @@
+# DRAM controller model for the downstream port
+
+import hashlib
+import heapq
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+LINE_BYTES = 64
+OKAY = 0
+SLVERR = 2
+
+
+def _high(signal):
+    try:
+        return int(signal.value) == 1
+    except ValueError:
+        return False
+
+
+class _Job:
+    __slots__ = ("ident", "address", "beats", "due", "data", "strobes", "error")
+
+    def __init__(self, ident, address, beats, due):
+        self.ident = ident
+        self.address = address
+        self.beats = beats
+        self.due = due
+        self.data = None
+        self.strobes = None
+        self.error = False
+
+
+class _Responder:
+    """Per-ID queues whose heads become ready at their due cycle."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.queues = {}
+        self.heads = []
+        self.ready = []
+        self.sequence = 0
+        self.outstanding = 0
+
+    def add(self, job, cycle):
+        queue = self.queues.setdefault(job.ident, deque())
+        queue.append(job)
+        self.outstanding += 1
+        if len(queue) == 1:
+            self._schedule(job, cycle)
+
+    def _schedule(self, job, cycle):
+        self.sequence += 1
+        heapq.heappush(self.heads, (max(job.due, cycle), self.sequence, job.ident))
+
+    def pick(self, cycle):
+        while self.heads and self.heads[0][0] <= cycle:
+            self.ready.append(heapq.heappop(self.heads)[2])
+        if not self.ready:
+            return None
+        index = self.rng.randrange(len(self.ready))
+        self.ready[index], self.ready[-1] = self.ready[-1], self.ready[index]
+        return self.queues[self.ready.pop()][0]
+
+    def retire(self, job, cycle):
+        queue = self.queues[job.ident]
+        queue.popleft()
+        self.outstanding -= 1
+        if queue:
+            self._schedule(queue[0], cycle)
+
+
+class DramModel:
+    """AXI4 slave with fixed latency, random backpressure and error injection.
+
+    Responses come back in order per ID and in any order across IDs. The model
+    is not reset with the block, so responses issued before a reset are still
+    delivered after it. Unwritten memory reads as a pattern derived from the
+    address, never as zero, so stale data shows up in checks.
+    """
+
+    def __init__(self, dut, clock, latency=80, jitter=0, accept_rate=1.0, response_rate=1.0,
+                 seed=1, fill="pattern", group="dn", log=None):
+        self.dut = dut
+        self.clock = clock
+        self.latency = latency
+        self.jitter = jitter
+        self.accept_rate = accept_rate
+        self.response_rate = response_rate
+        self.rng = random.Random(seed)
+        self.fill = fill
+        self.seed = seed
+        self.log = log or dut._log
+        self.memory = {}
+        self.cycle = 0
+        self.faults = []
+        self.error_plan = {"read": {}, "write": {}}
+        self.error_log = []
+        self.reads = _Responder(self.rng)
+        self.writes = _Responder(self.rng)
+        self.address_queue = deque()
+        self.data_bursts = deque()
+        self.data_beats = []
+        self.read_job = None
+        self.read_beat = 0
+        self.write_job = None
+        self.stats = {"reads": 0, "writes": 0, "read_errors": 0, "write_errors": 0, "max_reads": 0, "max_writes": 0}
+
+        self.awvalid = getattr(dut, f"o_{group}_awvalid")
+        self.awready = getattr(dut, f"i_{group}_awready")
+        self.awid = getattr(dut, f"o_{group}_awid")
+        self.awaddr = getattr(dut, f"o_{group}_awaddr")
+        self.awlen = getattr(dut, f"o_{group}_awlen")
+        self.awsize = getattr(dut, f"o_{group}_awsize")
+        self.awburst = getattr(dut, f"o_{group}_awburst")
+        self.wvalid = getattr(dut, f"o_{group}_wvalid")
+        self.wready = getattr(dut, f"i_{group}_wready")
+        self.wdata = getattr(dut, f"o_{group}_wdata")
+        self.wstrb = getattr(dut, f"o_{group}_wstrb")
+        self.wlast = getattr(dut, f"o_{group}_wlast")
+        self.bvalid = getattr(dut, f"i_{group}_bvalid")
+        self.bready = getattr(dut, f"o_{group}_bready")
+        self.bid = getattr(dut, f"i_{group}_bid")
+        self.bresp = getattr(dut, f"i_{group}_bresp")
+        self.arvalid = getattr(dut, f"o_{group}_arvalid")
+        self.arready = getattr(dut, f"i_{group}_arready")
+        self.arid = getattr(dut, f"o_{group}_arid")
+        self.araddr = getattr(dut, f"o_{group}_araddr")
+        self.arlen = getattr(dut, f"o_{group}_arlen")
+        self.arsize = getattr(dut, f"o_{group}_arsize")
+        self.arburst = getattr(dut, f"o_{group}_arburst")
+        self.rvalid = getattr(dut, f"i_{group}_rvalid")
+        self.rready = getattr(dut, f"o_{group}_rready")
+        self.rid = getattr(dut, f"i_{group}_rid")
+        self.rdata = getattr(dut, f"i_{group}_rdata")
+        self.rresp = getattr(dut, f"i_{group}_rresp")
+        self.rlast = getattr(dut, f"i_{group}_rlast")
+
+        self.drive_ar = 0
+        self.drive_aw = 0
+        self.drive_w = 0
+        self.drive_r = 0
+        self.drive_b = 0
+        for signal in (self.awready, self.wready, self.arready, self.bvalid, self.rvalid):
+            signal.value = 0
+        for signal in (self.bid, self.bresp, self.rid, self.rdata, self.rresp, self.rlast):
+            signal.value = 0
+        self._task = None
+
+    # Memory access for tests and the image checker
+
+    def _line(self, line_address):
+        line = self.memory.get(line_address)
+        if line is None:
+            if self.fill == "zero":
+                line = bytearray(LINE_BYTES)
+            else:
+                key = (self.seed << 40 | line_address).to_bytes(16, "little")
+                line = bytearray(hashlib.blake2b(key, digest_size=LINE_BYTES).digest())
+            self.memory[line_address] = line
+        return line
+
+    def read(self, address, length):
+        result = bytearray()
+        while length > 0:
+            offset = address % LINE_BYTES
+            take = min(length, LINE_BYTES - offset)
+            result += self._line(address - offset)[offset:offset + take]
+            address += take
+            length -= take
+        return bytes(result)
+
+    def write(self, address, data):
+        data = bytes(data)
+        position = 0
+        while position < len(data):
+            offset = address % LINE_BYTES
+            take = min(len(data) - position, LINE_BYTES - offset)
+            self._line(address - offset)[offset:offset + take] = data[position:position + take]
+            address += take
+            position += take
+
+    # Error injection
+
+    def inject_error(self, kind, address, count=1):
+        """Answer the next count accesses of kind "read" or "write" to the 64-byte block at address with SLVERR."""
+        plan = self.error_plan[kind]
+        line_address = address - address % LINE_BYTES
+        plan[line_address] = plan.get(line_address, 0) + count
+
+    def _take_error(self, kind, job):
+        plan = self.error_plan[kind]
+        if not plan:
+            return False
+        hit = False
+        for beat in range(job.beats):
+            line_address = job.address + LINE_BYTES * beat
+            if plan.get(line_address, 0) > 0:
+                plan[line_address] -= 1
+                if plan[line_address] == 0:
+                    del plan[line_address]
+                hit = True
+        if hit:
+            self.error_log.append((self.cycle, kind, job.address, job.ident))
+            self.stats[f"{kind}_errors"] += 1
+        return hit
+
+    # Control
+
+    def start(self):
+        if self._task is None:
+            self._task = cocotb.start_soon(self._run())
+
+    def abandon_half_writes(self):
+        """Drop write addresses without data and data without addresses, as a controller reset with the block would."""
+        dropped = len(self.address_queue) + len(self.data_bursts) + (1 if self.data_beats else 0)
+        self.address_queue.clear()
+        self.data_bursts.clear()
+        self.data_beats = []
+        return dropped
+
+    @property
+    def outstanding(self):
+        return self.reads.outstanding + self.writes.outstanding + len(self.address_queue)
+
+    def fault(self, text):
+        self.faults.append(f"cycle {self.cycle}: downstream {text}")
+        self.log.error("cycle %d: downstream %s", self.cycle, text)
+
+    # Cycle loop
+
+    async def _run(self):
+        edge = RisingEdge(self.clock)
+        rng = self.rng
+        while True:
+            await edge
+            self.cycle += 1
+            cycle = self.cycle
+
+            # Take handshakes of the edge just passed
+            if self.drive_ar and _high(self.arvalid):
+                self._accept_read(cycle)
+            if self.drive_aw and _high(self.awvalid):
+                self._accept_write_address()
+            if self.drive_w and _high(self.wvalid):
+                self._accept_write_data()
+            if self.drive_r and _high(self.rready):
+                self._read_beat_taken(cycle)
+            if self.drive_b and _high(self.bready):
+                self.writes.retire(self.write_job, cycle)
+                self.write_job = None
+                self.drive_b = 0
+                self.bvalid.value = 0
+            while self.address_queue and self.data_bursts:
+                self._pair_write(cycle)
+
+            # Drive ready with random backpressure
+            accept = self.accept_rate
+            ready = 1 if accept >= 1.0 or rng.random() < accept else 0
+            if ready != self.drive_ar:
+                self.drive_ar = ready
+                self.arready.value = ready
+            ready = 1 if accept >= 1.0 or rng.random() < accept else 0
+            if ready != self.drive_aw:
+                self.drive_aw = ready
+                self.awready.value = ready
+            ready = 1 if accept >= 1.0 or rng.random() < accept else 0
+            if ready != self.drive_w:
+                self.drive_w = ready
+                self.wready.value = ready
+
+            # Present responses
+            respond = self.response_rate >= 1.0 or rng.random() < self.response_rate
+            if not self.drive_r and respond:
+                self._present_read(cycle)
+            if not self.drive_b and (self.response_rate >= 1.0 or rng.random() < self.response_rate):
+                self._present_write(cycle)
+
+            outstanding = self.reads.outstanding
+            if outstanding > self.stats["max_reads"]:
+                self.stats["max_reads"] = outstanding
+            outstanding = self.writes.outstanding
+            if outstanding > self.stats["max_writes"]:
+                self.stats["max_writes"] = outstanding
+
+    def _check_request(self, kind, length, size, burst, address):
+        if length > 1 or size != 6 or burst != 1 or address % LINE_BYTES:
+            self.fault(f"{kind} request len {length} size {size} burst {burst} address {address:#x} is not a 64-byte INCR burst of one or two beats")
+
+    def _accept_read(self, cycle):
+        address = int(self.araddr.value)
+        length = int(self.arlen.value)
+        self._check_request("read", length, int(self.arsize.value), int(self.arburst.value), address)
+        delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
+        job = _Job(int(self.arid.value), address - address % LINE_BYTES, length + 1, cycle + delay)
+        self.reads.add(job, cycle)
+        self.stats["reads"] += 1
+
+    def _accept_write_address(self):
+        address = int(self.awaddr.value)
+        length = int(self.awlen.value)
+        self._check_request("write", length, int(self.awsize.value), int(self.awburst.value), address)
+        self.address_queue.append((int(self.awid.value), address - address % LINE_BYTES, length + 1))
+
+    def _accept_write_data(self):
+        strobe = int(self.wstrb.value)
+        if strobe == 0:
+            self.fault("write beat with no strobe set")
+        self.data_beats.append((int(self.wdata.value), strobe))
+        if _high(self.wlast):
+            self.data_bursts.append(self.data_beats)
+            self.data_beats = []
+
+    def _pair_write(self, cycle):
+        ident, address, beats = self.address_queue.popleft()
+        data = self.data_bursts.popleft()
+        if len(data) != beats:
+            self.fault(f"write to {address:#x} with {beats} beats in AWLEN but {len(data)} data beats")
+        delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
+        job = _Job(ident, address, beats, cycle + delay)
+        job.data = data
+        self.writes.add(job, cycle)
+        self.stats["writes"] += 1
+
+    def _present_read(self, cycle):
+        job = self.read_job
+        if job is None:
+            job = self.reads.pick(cycle)
+            if job is None:
+                return
+            self.read_job = job
+            self.read_beat = 0
+            job.error = self._take_error("read", job)
+        address = job.address + LINE_BYTES * self.read_beat
+        self.rid.value = job.ident
+        self.rdata.value = int.from_bytes(self._line(address), "little")
+        self.rresp.value = SLVERR if job.error else OKAY
+        self.rlast.value = 1 if self.read_beat == job.beats - 1 else 0
+        self.rvalid.value = 1
+        self.drive_r = 1
+
+    def _read_beat_taken(self, cycle):
+        self.read_beat += 1
+        if self.read_beat == self.read_job.beats:
+            self.reads.retire(self.read_job, cycle)
+            self.read_job = None
+        self.drive_r = 0
+        self.rvalid.value = 0
+
+    def _present_write(self, cycle):
+        job = self.writes.pick(cycle)
+        if job is None:
+            return
+        self.write_job = job
+        job.error = self._take_error("write", job)
+        if not job.error:
+            for beat, (data, strobe) in enumerate(job.data):
+                line = self._line(job.address + LINE_BYTES * beat)
+                if strobe == (1 << LINE_BYTES) - 1:
+                    line[:] = data.to_bytes(LINE_BYTES, "little")
+                    continue
+                image = data.to_bytes(LINE_BYTES, "little")
+                for index in range(LINE_BYTES):
+                    if (strobe >> index) & 1:
+                        line[index] = image[index]
+        self.bid.value = job.ident
+        self.bresp.value = SLVERR if job.error else OKAY
+        self.bvalid.value = 1
+        self.drive_b = 1

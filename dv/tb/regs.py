@@ -1,0 +1,191 @@
+# Register access over APB
+
+from cocotb.triggers import RisingEdge
+from cocotbext.apb import ApbMaster
+
+from .ports import apb_bus
+
+ID = 0x000
+VERSION = 0x004
+PARAMS0 = 0x008
+PARAMS1 = 0x00C
+CTRL = 0x010
+STATUS = 0x014
+META_BASE_LO = 0x020
+META_BASE_HI = 0x024
+RING_BASE_LO = 0x028
+RING_BASE_HI = 0x02C
+RING_ENTRIES = 0x030
+PAGE_COUNT = 0x034
+RESERVE = 0x038
+MIG_SHARE = 0x03C
+HOT_THRESHOLD = 0x040
+COLD_THRESHOLD = 0x044
+DEAD_THRESHOLD = 0x048
+CMD = 0x060
+CMD_BUSY = 0x064
+CMD_DONE = 0x068
+CMD_ERROR = 0x06C
+INIT_FIRST = 0x080
+INIT_COUNT = 0x084
+POOL_BASE = 0x088
+POOL_COUNT = 0x08C
+WALK_FIRST = 0x090
+WALK_COUNT = 0x094
+PAGE_OP_PAGE = 0x098
+PAGE_OP_KIND = 0x09C
+BASE_INDEX = 0x0A0
+BASE_DATA = 0x0C0
+ERR_STATUS = 0x100
+ERR_ADDR_LO = 0x104
+ERR_ADDR_HI = 0x108
+IRQ_ENABLE = 0x110
+IRQ_STATUS = 0x114
+COUNTERS = 0x180
+SHADOW_REGIONS = 0x200
+ACTIVE_REGIONS = 0x300
+
+ID_VALUE = 0x494D4301
+VERSION_VALUE = 0x00010000
+
+STATUS_ENABLED = 1 << 0
+STATUS_POOL_LOW = 1 << 1
+STATUS_QUIET = 1 << 2
+
+# Command bits
+INIT = 0
+POOL_ADD = 1
+FLUSH = 2
+REGION_COMMIT = 3
+WALK = 4
+PAGE_OP = 5
+BASE_LOAD = 6
+BASE_RETIRE = 7
+COMMAND_NAMES = ["INIT", "POOL_ADD", "FLUSH", "REGION_COMMIT", "WALK", "PAGE_OP", "BASE_LOAD", "BASE_RETIRE"]
+
+# Page operation kinds
+OP_PACK = 2
+OP_UNPACK = 3
+OP_REPACK = 4
+
+# Counter indices
+RD_LINES = 0
+WR_LINES = 1
+META_HIT = 2
+META_MISS = 3
+GROW = 4
+UNPACK = 5
+PACK = 6
+REPACK = 7
+FREE_CHUNKS = 8
+POOL_CHUNKS = 9
+RING_HEAD = 10
+RING_TAIL = 11
+DN_DROPPED = 12
+
+# Error kinds, bit positions of ERR_STATUS
+ERR_FG_READ = 0
+ERR_FG_WRITE = 1
+ERR_FILL = 2
+ERR_CODE = 3
+ERR_UNMATCHED = 4
+ERR_MIG_READ = 5
+ERR_MIG_WRITE = 6
+ERR_WRITEBACK = 7
+ERR_RING = 8
+
+
+class CommandError(Exception):
+    pass
+
+
+class Registers:
+    """APB register helpers: plain access, commands with completion bits, bring-up."""
+
+    def __init__(self, env, seed=1):
+        self.env = env
+        self.apb = ApbMaster(apb_bus(env.dut), env.clock, seednum=seed)
+        self.apb.log.setLevel("WARNING")
+        self.apb.return_int = True
+
+    async def read(self, address, error_expected=False):
+        return await self.apb.read(address, error_expected=error_expected)
+
+    async def write(self, address, value, error_expected=False):
+        await self.apb.write(address, value & 0xFFFFFFFF, error_expected=error_expected)
+
+    async def write_address(self, low_register, address):
+        await self.write(low_register, address & 0xFFFFFFFF)
+        await self.write(low_register + 4, (address >> 32) & 0xFF)
+
+    async def counter(self, index):
+        return await self.read(COUNTERS + 4 * index)
+
+    async def start(self, bit):
+        """Start a command without waiting, after clearing its sticky bits."""
+        await self.write(CMD_DONE, 1 << bit)
+        await self.write(CMD_ERROR, 1 << bit)
+        await self.write(CMD, 1 << bit)
+
+    async def wait(self, bit, timeout=200000, poll=16):
+        """Wait for a command's CMD_DONE or CMD_ERROR bit. Returns True when done, False when refused or failed."""
+        waited = 0
+        while True:
+            done = await self.read(CMD_DONE)
+            error = await self.read(CMD_ERROR)
+            if error >> bit & 1:
+                return False
+            if done >> bit & 1:
+                return True
+            if waited >= timeout:
+                raise CommandError(f"{COMMAND_NAMES[bit]} not complete after {timeout} cycles")
+            for _ in range(poll):
+                await RisingEdge(self.env.clock)
+            waited += poll + 4
+
+    async def command(self, bit, timeout=200000, allow_refusal=False):
+        await self.start(bit)
+        completed = await self.wait(bit, timeout)
+        if not completed and not allow_refusal:
+            raise CommandError(f"{COMMAND_NAMES[bit]} refused or failed")
+        return completed
+
+    async def init(self, first, count, **options):
+        await self.write(INIT_FIRST, first)
+        await self.write(INIT_COUNT, count)
+        return await self.command(INIT, **options)
+
+    async def pool_add(self, base, count, **options):
+        await self.write(POOL_BASE, base)
+        await self.write(POOL_COUNT, count)
+        return await self.command(POOL_ADD, **options)
+
+    async def flush(self, **options):
+        return await self.command(FLUSH, **options)
+
+    async def page_op(self, page, kind, **options):
+        await self.write(PAGE_OP_PAGE, page)
+        await self.write(PAGE_OP_KIND, kind)
+        return await self.command(PAGE_OP, **options)
+
+    async def set_enable(self, enable):
+        await self.write(CTRL, 1 if enable else 0)
+
+    async def error_status(self):
+        """ERR_STATUS and the recorded address."""
+        status = await self.read(ERR_STATUS)
+        low = await self.read(ERR_ADDR_LO)
+        high = await self.read(ERR_ADDR_HI)
+        return status, high << 32 | low
+
+    async def clear_errors(self):
+        await self.write(ERR_STATUS, 0x1FF)
+
+    async def ring_state(self):
+        """RING_HEAD, RING_TAIL, FREE_CHUNKS and POOL_CHUNKS."""
+        return (
+            await self.counter(RING_HEAD),
+            await self.counter(RING_TAIL),
+            await self.counter(FREE_CHUNKS),
+            await self.counter(POOL_CHUNKS),
+        )
