@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Run the top-level cocotb tests in the simulator and check every result file."""
+
+import argparse
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+DV = ROOT / "dv"
+
+# Test modules and their fixed seeds
+MODULES = [
+    ("test_smoke", 1),
+    ("test_image", 1),
+    ("test_random", 1),
+    ("test_random", 2),
+]
+
+TOP = "imc_top"
+
+
+def parse_results(path):
+    """Return a list of (name, passed, reason) from a cocotb results file."""
+    tree = ElementTree.parse(path)
+    outcomes = []
+    for case in tree.iter("testcase"):
+        name = case.get("name", "?")
+        reason = ""
+        for tag in ("failure", "error", "skipped"):
+            element = case.find(tag)
+            if element is not None:
+                reason = tag
+                break
+        outcomes.append((name, reason == "", reason))
+    return outcomes
+
+
+def run_module(module, seed, build, time_limit, simulator, seed_arguments):
+    folder = build / f"{module}.s{seed}"
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    log = folder / "sim.log"
+    if results.exists():
+        results.unlink()
+
+    environment = dict(os.environ)
+    environment.update(
+        COCOTB_TEST_MODULES=module,
+        COCOTB_TOPLEVEL=TOP,
+        COCOTB_RANDOM_SEED=str(seed),
+        COCOTB_RESULTS_FILE=str(results),
+        PYTHONPATH=os.pathsep.join([str(DV), str(DV / "tests"), environment.get("PYTHONPATH", "")]),
+    )
+    command = shlex.split(simulator) + ["-f", str(ROOT / "rtl" / "imc.f"), "--top", TOP]
+    if seed_arguments:
+        command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
+
+    print(f"{module} seed {seed}: running", flush=True)
+    started = time.time()
+    try:
+        with open(log, "w") as output:
+            status = subprocess.run(command, cwd=ROOT, env=environment, stdout=output,
+                                    stderr=subprocess.STDOUT, timeout=time_limit).returncode
+    except subprocess.TimeoutExpired:
+        return [("run", False, f"time limit of {time_limit} s")], log
+    elapsed = time.time() - started
+
+    if not results.exists():
+        return [("run", False, f"no results file (simulator exit status {status})")], log
+    try:
+        outcomes = parse_results(results)
+    except ElementTree.ParseError as error:
+        return [("run", False, f"results file unreadable: {error}")], log
+    if not outcomes:
+        return [("run", False, "results file lists no test")], log
+    if status != 0:
+        outcomes = [(name, False, f"simulator exit status {status}") for name, _, _ in outcomes]
+    print(f"{module} seed {seed}: finished in {elapsed:.0f} s", flush=True)
+    return outcomes, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", action="append", help="run only this module (may be repeated)")
+    parser.add_argument("--seed", type=int, help="override every module's seed")
+    parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
+    parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
+    arguments = parser.parse_args()
+
+    simulator = os.environ.get("COCOTB_SIM", "").strip()
+    if not simulator:
+        print("COCOTB_SIM is not set: run through make, which takes the simulator command from tools/")
+        print("0 passed, 1 failed")
+        return 1
+    seed_arguments = os.environ.get("COCOTB_SIM_SEED_ARGS", "").strip()
+
+    modules = MODULES
+    if arguments.only:
+        modules = [(m, s) for m, s in MODULES if m in arguments.only]
+        unknown = set(arguments.only) - {m for m, _ in MODULES}
+        if unknown:
+            print(f"unknown test modules: {', '.join(sorted(unknown))}")
+            print("0 passed, 1 failed")
+            return 1
+    if arguments.seed is not None:
+        modules = sorted({(m, arguments.seed) for m, _ in modules})
+
+    build = pathlib.Path(arguments.build)
+    passed = 0
+    failed = 0
+    for module, seed in modules:
+        outcomes, log = run_module(module, seed, build, arguments.time_limit, simulator, seed_arguments)
+        for name, ok, reason in outcomes:
+            if ok:
+                passed += 1
+                print(f"  PASS {module}.{name} seed {seed}")
+            else:
+                failed += 1
+                print(f"  FAIL {module}.{name} seed {seed}: {reason}, log in {log}")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
