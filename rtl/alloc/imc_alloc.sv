@@ -90,6 +90,8 @@ module imc_alloc
   logic [31:0] ring_count_r;
   logic [31:0] unacked_r;
   logic [31:0] readable;
+  logic [DELTA_W-1:0] ring_delta;
+  logic [DELTA_W-1:0] unacked_delta;
 
   // Ring read and its staged line
   logic ar_valid_r;
@@ -270,15 +272,15 @@ module imc_alloc
   assign o_fg_avail = !pf_empty && above_reserve && flush_idle && !claim_gnt && !take_pop;
   assign o_fg_chunk = pf_chunk;
 
-  // Hold the claim threshold a cycle to keep the compare off the count adder
+  // Hold the claim threshold a cycle to keep the compare off the count adder. The
+  // reserve moves by the small signed difference of count and present, so one add does.
   always_comb begin
-    logic [32:0] keep;
-    keep = {1'b0, i_reserve} + 33'(i_claim_count);
-    if (i_claim_full || keep <= 33'(i_claim_present)) begin
+    logic [COUNT_W:0] change;
+    change = {1'b0, i_claim_count} - {1'b0, i_claim_present};
+    if (i_claim_full || (i_reserve < 32'(i_claim_present))) begin
       claim_need = 33'(i_claim_count);
     end else begin
-      claim_need = keep - 33'(i_claim_present);
-      if (claim_need < 33'(i_claim_count)) claim_need = 33'(i_claim_count);
+      claim_need = {1'b0, i_reserve} + {{(32 - COUNT_W) {change[COUNT_W]}}, change};
     end
   end
 
@@ -506,6 +508,11 @@ module imc_alloc
   );
 
   // Head, tail and the entries between them
+  assign ring_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
+                      - (read_done ? DELTA_W'(read_count_r) : '0);
+  assign unacked_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
+                         - ((i_b_valid && !write_queue_empty) ? DELTA_W'(acked_count) : '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r <= '0;
@@ -515,10 +522,8 @@ module imc_alloc
     end else begin
       if (read_done) head_r <= ring_step(head_r, read_count_r, i_ring_entries);
       if (gather_write) tail_r <= ring_step(tail_r, gather_count_r, i_ring_entries);
-      ring_count_r <= ring_count_r + (gather_write ? 32'(gather_count_r) : 32'd0)
-                      - (read_done ? 32'(read_count_r) : 32'd0);
-      unacked_r <= unacked_r + (gather_write ? 32'(gather_count_r) : 32'd0)
-                   - ((i_b_valid && !write_queue_empty) ? 32'(acked_count) : 32'd0);
+      ring_count_r <= ring_count_r + {{(32 - DELTA_W) {ring_delta[DELTA_W-1]}}, ring_delta};
+      unacked_r <= unacked_r + {{(32 - DELTA_W) {unacked_delta[DELTA_W-1]}}, unacked_delta};
     end
   end
 
