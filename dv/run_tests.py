@@ -40,7 +40,7 @@ def parse_results(path):
     return outcomes
 
 
-def run_module(module, seed, build, time_limit, simulator, seed_arguments):
+def run_module(module, seed, build, time_limit, simulator, seed_arguments, filelist):
     folder = build / f"{module}.s{seed}"
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
@@ -56,7 +56,7 @@ def run_module(module, seed, build, time_limit, simulator, seed_arguments):
         COCOTB_RESULTS_FILE=str(results),
         PYTHONPATH=os.pathsep.join([str(DV), str(DV / "tests"), environment.get("PYTHONPATH", "")]),
     )
-    command = shlex.split(simulator) + ["-f", str(ROOT / "rtl" / "imc.f"), "--top", TOP]
+    command = shlex.split(simulator) + ["-f", str(filelist), "--top", TOP]
     if seed_arguments:
         command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
 
@@ -89,6 +89,7 @@ def main():
     parser.add_argument("--only", action="append", help="run only this module (may be repeated)")
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
+    parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
     parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
     arguments = parser.parse_args()
 
@@ -114,7 +115,8 @@ def main():
     passed = 0
     failed = 0
     for module, seed in modules:
-        outcomes, log = run_module(module, seed, build, arguments.time_limit, simulator, seed_arguments)
+        outcomes, log = run_module(module, seed, build, arguments.time_limit, simulator, seed_arguments,
+                                   pathlib.Path(arguments.filelist).resolve())
         for name, ok, reason in outcomes:
             if ok:
                 passed += 1
