@@ -1,0 +1,323 @@
+// Metadata misses, fills and write-backs
+
+module imc_meta_miss
+  import imc_pkg::*;
+#(
+  parameter int unsigned META_ENTRIES = 512,
+  localparam int unsigned ROW_W = $clog2(META_ENTRIES),
+  localparam int unsigned MSHRS = 8,
+  localparam int unsigned MSHR_W = 3,
+  localparam int unsigned WB_SLOTS = 8
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  addr_t i_meta_base,
+
+  // MSHR view for the lookup
+  output logic [MSHRS-1:0] o_mshr_valid,
+  output page_t [MSHRS-1:0] o_mshr_page,
+
+  // Allocation by the lookup
+  input  logic i_alloc_valid,
+  input  logic [MSHR_W-1:0] i_alloc_idx,
+  input  page_t i_alloc_page,
+  input  logic [ROW_W-1:0] i_alloc_row,
+  input  logic i_alloc_dirty,
+  input  page_t i_alloc_victim_page,
+
+  // Dirty victim to be read whole
+  output logic o_victim_valid,
+  output logic [ROW_W-1:0] o_victim_row,
+  output page_t o_victim_page,
+  input  logic i_victim_grant,
+
+  // Write-back buffer load, the entry one cycle after its read
+  output logic o_wb_ready,
+  input  logic i_wb_read,
+  input  page_t i_wb_read_page,
+  input  logic i_wb_load,
+  input  entry_t i_wb_entry,
+  output logic o_wb_idle,
+
+  // Fill requests and data
+  output logic o_fill_ar_valid,
+  output dn_ar_t o_fill_ar,
+  input  logic i_fill_ar_ready,
+  input  logic i_fill_r_valid,
+  input  dn_r_t i_fill_r,
+
+  // Completed fill, installed in this cycle
+  output logic o_inst_valid,
+  output logic [MSHR_W-1:0] o_inst_mshr,
+  output logic [ROW_W-1:0] o_inst_row,
+  output page_t o_inst_page,
+  output logic o_inst_error,
+  output entry_t o_inst_entry,
+  output logic o_mshr_freed,
+
+  // Write-back bursts and their responses
+  output logic o_wb_w_valid,
+  output dn_w_t o_wb_w,
+  input  logic i_wb_w_ready,
+  input  logic i_b_valid,
+  input  dn_b_t i_b,
+  output logic o_wb_err_valid,
+  output addr_t o_wb_err_addr
+);
+
+  typedef enum logic [2:0] {
+    MS_FREE,
+    MS_VICTIM,
+    MS_ISSUE,
+    MS_DATA,
+    MS_RELEASE
+  } mshr_state_e;
+
+  mshr_state_e [MSHRS-1:0] state_r;
+  page_t [MSHRS-1:0] page_r;
+  logic [MSHRS-1:0][ROW_W-1:0] row_r;
+  page_t [MSHRS-1:0] victim_page_r;
+  logic [MSHRS-1:0] beat_error_r;
+  logic [DATA_W-1:0] low_beat_r [MSHRS];
+
+  logic ar_valid_r;
+  logic [MSHR_W-1:0] ar_mshr_r;
+  logic inst_valid_r;
+  logic [MSHR_W-1:0] inst_mshr_r;
+  logic inst_error_r;
+  logic [DATA_W-1:0] inst_high_r;
+
+  logic [WB_SLOTS-1:0] slot_busy_r;
+  page_t [WB_SLOTS-1:0] slot_page_r;
+  logic load_pending_r;
+  logic [MSHR_W-1:0] load_slot_r;
+  logic buf_valid_r;
+  logic buf_beat_r;
+  logic [MSHR_W-1:0] buf_slot_r;
+  page_t buf_page_r;
+  logic [ENTRY_BITS-1:0] buf_data_r;
+
+  logic [MSHRS-1:0] ready_to_issue;
+  logic issue_found;
+  logic [MSHR_W-1:0] issue_idx;
+  logic victim_found;
+  logic [MSHR_W-1:0] victim_idx;
+  logic slot_found;
+  logic [MSHR_W-1:0] slot_idx;
+  logic fill_beat;
+  logic [MSHR_W-1:0] fill_idx;
+  logic b_meta;
+  logic [MSHR_W-1:0] b_slot;
+  logic wb_take;
+  logic unused_fill;
+
+  // Entry address in the metadata table
+  function automatic addr_t entry_addr(addr_t base, page_t page);
+    entry_addr = base + addr_t'({page, 7'b0});
+  endfunction
+
+  // Find fills that may go: no write-back of their page is pending
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      ready_to_issue[m] = (state_r[m] == MS_ISSUE);
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        if (slot_busy_r[s] && (slot_page_r[s] == page_r[m])) ready_to_issue[m] = 1'b0;
+      end
+      for (int v = 0; v < MSHRS; v++) begin
+        if ((state_r[v] == MS_VICTIM) && (victim_page_r[v] == page_r[m])) begin
+          ready_to_issue[m] = 1'b0;
+        end
+      end
+    end
+    issue_found = 1'b0;
+    issue_idx = '0;
+    victim_found = 1'b0;
+    victim_idx = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (ready_to_issue[m]) begin
+        issue_found = 1'b1;
+        issue_idx = MSHR_W'(m);
+      end
+      if (state_r[m] == MS_VICTIM) begin
+        victim_found = 1'b1;
+        victim_idx = MSHR_W'(m);
+      end
+    end
+    slot_found = 1'b0;
+    slot_idx = '0;
+    for (int s = WB_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_busy_r[s]) begin
+        slot_found = 1'b1;
+        slot_idx = MSHR_W'(s);
+      end
+    end
+  end
+
+  // Classify responses
+  assign fill_beat = i_fill_r_valid && (dn_rd_class(i_fill_r.id) == DNC_META);
+  assign fill_idx = i_fill_r.id[MSHR_W-1:0];
+  assign b_meta = i_b_valid && (dn_wr_class(i_b.id) == DNC_META);
+  assign b_slot = i_b.id[MSHR_W-1:0];
+  assign wb_take = buf_valid_r && i_wb_w_ready;
+  assign unused_fill = ^{i_fill_r.ctx, i_fill_r.resp[0]};
+
+  // MSHR states
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= '{default: MS_FREE};
+      ar_valid_r <= 1'b0;
+      inst_valid_r <= 1'b0;
+    end else begin
+      inst_valid_r <= 1'b0;
+
+      if (i_alloc_valid) state_r[i_alloc_idx] <= i_alloc_dirty ? MS_VICTIM : MS_ISSUE;
+      if (i_victim_grant) state_r[victim_idx] <= MS_ISSUE;
+
+      // Hold the fill request until taken, then load the next
+      if (ar_valid_r && i_fill_ar_ready) ar_valid_r <= 1'b0;
+      if ((!ar_valid_r || i_fill_ar_ready) && issue_found) begin
+        ar_valid_r <= 1'b1;
+        state_r[issue_idx] <= MS_DATA;
+      end
+
+      // Second beat completes the fill
+      if (fill_beat && i_fill_r.last) inst_valid_r <= 1'b1;
+      if (inst_valid_r) state_r[inst_mshr_r] <= MS_RELEASE;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (state_r[m] == MS_RELEASE) state_r[m] <= MS_FREE;
+      end
+    end
+  end
+
+  // MSHR contents need no reset
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      page_r[i_alloc_idx] <= i_alloc_page;
+      row_r[i_alloc_idx] <= i_alloc_row;
+      victim_page_r[i_alloc_idx] <= i_alloc_victim_page;
+    end
+    if ((!ar_valid_r || i_fill_ar_ready) && issue_found) begin
+      ar_mshr_r <= issue_idx;
+      beat_error_r[issue_idx] <= 1'b0;
+    end
+    if (fill_beat) begin
+      if (!i_fill_r.last) begin
+        low_beat_r[fill_idx] <= i_fill_r.data;
+        beat_error_r[fill_idx] <= i_fill_r.resp[1];
+      end else begin
+        inst_mshr_r <= fill_idx;
+        inst_error_r <= beat_error_r[fill_idx] || i_fill_r.resp[1];
+        inst_high_r <= i_fill_r.data;
+      end
+    end
+  end
+
+  // Write-back slots and the burst buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r <= '0;
+      load_pending_r <= 1'b0;
+      buf_valid_r <= 1'b0;
+      buf_beat_r <= 1'b0;
+    end else begin
+      if (b_meta) slot_busy_r[b_slot] <= 1'b0;
+      if (i_wb_read) slot_busy_r[slot_idx] <= 1'b1;
+      load_pending_r <= i_wb_read;
+      if (i_wb_load) begin
+        buf_valid_r <= 1'b1;
+        buf_beat_r <= 1'b0;
+      end else if (wb_take) begin
+        buf_beat_r <= 1'b1;
+        if (buf_beat_r) buf_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wb_read) begin
+      slot_page_r[slot_idx] <= i_wb_read_page;
+      load_slot_r <= slot_idx;
+      buf_page_r <= i_wb_read_page;
+    end
+    if (i_wb_load) begin
+      buf_slot_r <= load_slot_r;
+      buf_data_r <= i_wb_entry;
+    end
+  end
+
+  // MSHR view
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      o_mshr_valid[m] = (state_r[m] != MS_FREE);
+      o_mshr_page[m] = page_r[m];
+    end
+  end
+
+  assign o_victim_valid = victim_found && o_wb_ready;
+  assign o_victim_row = row_r[victim_idx];
+  assign o_victim_page = victim_page_r[victim_idx];
+
+  assign o_wb_ready = !buf_valid_r && !load_pending_r && slot_found;
+  assign o_wb_idle = !buf_valid_r && !load_pending_r && !(|slot_busy_r);
+
+  // Fill request of two beats
+  assign o_fill_ar_valid = ar_valid_r;
+  assign o_fill_ar = '{
+    addr: entry_addr(i_meta_base, page_r[ar_mshr_r]),
+    id: DNID_FILL_BASE | id_t'(ar_mshr_r),
+    len: 1'b1,
+    ctx: '0
+  };
+
+  // Install in the cycle after the last beat
+  assign o_inst_valid = inst_valid_r;
+  assign o_inst_mshr = inst_mshr_r;
+  assign o_inst_row = row_r[inst_mshr_r];
+  assign o_inst_page = page_r[inst_mshr_r];
+  assign o_inst_error = inst_error_r;
+  assign o_inst_entry = {inst_high_r, low_beat_r[inst_mshr_r]};
+
+  always_comb begin
+    o_mshr_freed = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (state_r[m] == MS_RELEASE) o_mshr_freed = 1'b1;
+    end
+  end
+
+  // Write-back burst, beats back to back
+  assign o_wb_w_valid = buf_valid_r;
+  assign o_wb_w = '{
+    addr: entry_addr(i_meta_base, buf_page_r),
+    id: DNID_FILL_BASE | id_t'(buf_slot_r),
+    len: 1'b1,
+    data: buf_beat_r ? buf_data_r[ENTRY_BITS-1:DATA_W] : buf_data_r[DATA_W-1:0],
+    strb: '1,
+    last: buf_beat_r
+  };
+
+  // Report a failed write-back
+  assign o_wb_err_valid = b_meta && i_b.resp[1];
+  assign o_wb_err_addr = entry_addr(i_meta_base, slot_page_r[b_slot]);
+
+`ifndef SYNTHESIS
+  a_fill_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_ar_valid && !i_fill_ar_ready |=> o_fill_ar_valid && $stable(o_fill_ar))
+    else $error("fill request changed while stalled");
+  a_wb_w_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_w_valid && !i_wb_w_ready |=> o_wb_w_valid && $stable(o_wb_w))
+    else $error("write-back beat changed while stalled");
+  a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> state_r[i_alloc_idx] == MS_FREE)
+    else $error("MSHR allocated twice");
+  a_fill_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_beat |-> state_r[fill_idx] == MS_DATA)
+    else $error("fill beat for an MSHR that issued no fill");
+  a_wb_read_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_read |-> o_wb_ready)
+    else $error("write-back read without a free buffer");
+  a_b_slot_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_meta |-> slot_busy_r[b_slot])
+    else $error("write-back response for an idle slot");
+`endif
+
+endmodule
