@@ -1,0 +1,4 @@
+rtl/imc_pkg.sv
+-f rtl/common/common.f
+-f rtl/meta/meta.f
+dv/unit/meta/tb_meta.sv
