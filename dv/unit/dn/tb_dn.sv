@@ -574,7 +574,7 @@ module tb_dn;
       rd_pend[pick].beats_left--;
       rd_pend[pick].beat++;
       if (rd_pend[pick].beats_left == 0) rd_pend.delete(pick);
-    end else if ($urandom_range(0, 99) < 3) begin
+    end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
       // Stray response to an ID with nothing outstanding
       expected.id = ($urandom_range(0, 1) == 0) ? 8'h40 + 8'($urandom_range(0, 63)) :
         8'hD0 + 8'($urandom_range(0, 15));
@@ -623,7 +623,7 @@ module tb_dn;
         expected.kind = write_route(expected.id);
       end
       b_pend.delete(pick);
-    end else if ($urandom_range(0, 99) < 3) begin
+    end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
       expected.id = ($urandom_range(0, 1) == 0) ? 8'hA0 + 8'($urandom_range(0, 31)) :
         8'($urandom_range(0, 127));
       expected.resp = RESP_OKAY;
@@ -707,6 +707,8 @@ module tb_dn;
     slave_aw.delete();
     slave_w_done = 0;
     fg_err_expect.delete();
+    // Drops still on their way to the counter are lost with the reset
+    drops_injected = drops_seen;
     epoch_reads.delete();
     gen_total = 0;
     gen_seen = '0;

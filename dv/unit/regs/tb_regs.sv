@@ -93,24 +93,25 @@ module tb_regs;
     errors++;
   endfunction
 
-  // One APB transfer with zero wait states
+  // One APB transfer with zero wait states, driven on falling edges
   task automatic apb(input logic is_write, input logic [11:0] address, input logic [31:0] data,
                      input logic [3:0] strobes, output logic [31:0] read_value, output logic error);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= is_write;
-    paddr <= address;
-    pwdata <= data;
-    pstrb <= is_write ? strobes : 4'b0000;
-    @(posedge clk);
-    penable <= 1'b1;
     @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = is_write;
+    paddr = address;
+    pwdata = data;
+    pstrb = is_write ? strobes : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
     if (!pready) fail("pready low in the access phase");
     read_value = prdata;
     error = pslverr;
-    @(posedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
@@ -221,10 +222,12 @@ module tb_regs;
     expect_reg(REG_PAGE_OP_KIND, 7);
     write_reg(REG_BASE_INDEX, 32'h7F);
     expect_reg(REG_BASE_INDEX, 32'h3F);
-    for (int word = 0; word < 16; word++)
+    for (int word = 0; word < 16; word++) begin
       write_reg(REG_BASE_DATA + 12'(4 * word), 32'h0302_0100 + 32'h0404_0404 * word);
-    for (int word = 0; word < 16; word++)
+    end
+    for (int word = 0; word < 16; word++) begin
       expect_reg(REG_BASE_DATA + 12'(4 * word), 32'h0302_0100 + 32'h0404_0404 * word);
+    end
     for (int byte_index = 0; byte_index < 64; byte_index++) begin
       if (cmd_args.base_data[byte_index*8+:8] !== 8'(byte_index))
         fail($sformatf("base data byte %0d", byte_index));
