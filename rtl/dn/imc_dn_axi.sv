@@ -108,6 +108,7 @@ module imc_dn_axi
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   logic quiet_r;
+  logic hold;
   logic [QUIET_W-1:0] quiet_count_r;
   logic rd_grant_valid;
   dn_ar_t rd_grant;
@@ -129,6 +130,9 @@ module imc_dn_axi
   end
 
   assign o_quiet = quiet_r;
+
+  // Nothing is granted or routed in reset or in the quiet period
+  assign hold = quiet_r || !i_rst_n;
 
   // Responses are taken from the first cycle after reset, so ready follows the reset pin
   assign o_rready = i_rst_n;
@@ -156,7 +160,7 @@ module imc_dn_axi
   imc_dn_rd_arb u_rd_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_quiet(quiet_r),
+    .i_quiet(hold),
     .i_mig_share(i_mig_share),
     .i_fg_valid(i_fg_ar_valid),
     .i_fg(i_fg_ar),
@@ -182,7 +186,7 @@ module imc_dn_axi
   imc_dn_wr_arb u_wr_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_quiet(quiet_r),
+    .i_quiet(hold),
     .i_mig_share(i_mig_share),
     .i_fg_valid(i_fg_w_valid),
     .i_fg(i_fg_w),
@@ -213,7 +217,7 @@ module imc_dn_axi
   imc_dn_resp u_resp (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_quiet(quiet_r),
+    .i_quiet(hold),
     .i_rd_grant_valid(rd_grant_valid),
     .i_rd_grant(rd_grant),
     .i_wr_grant_valid(wr_grant_valid),

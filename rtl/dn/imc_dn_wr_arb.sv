@@ -181,6 +181,12 @@ module imc_dn_wr_arb
   a_burst_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && burst_r |-> pick_source == owner_r)
     else $error("burst beat from another requester");
+  a_strobe_set: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> pick.strb != '0)
+    else $error("write beat without a strobe");
+  a_second_last: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && burst_r |-> pick.last)
+    else $error("write burst longer than two beats");
   a_first_last: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start |-> pick.last == (pick.len == 1'b0))
     else $error("first beat last flag does not match its length");

@@ -252,6 +252,9 @@ module tb_dn;
   int read_rate[READ_PORTS];
   int write_rate[WRITE_PORTS];
   int fg_grants;
+  int ready_rate;
+  logic ar_granted;
+  dn_ar_t ar_granted_req;
   int mig_grants;
 
   // Epoch checks
@@ -453,8 +456,15 @@ module tb_dn;
 
   // Record requests taken by the master
   function automatic void take_requests();
+    // A granted read is on AR in the next cycle
+    if (ar_granted && (!arvalid || arid !== ar_granted_req.id || araddr !== ar_granted_req.addr)) begin
+      fail($sformatf("read ID %0h granted but not on AR in the next cycle", ar_granted_req.id));
+    end
+    ar_granted = 1'b0;
     for (int port = 0; port < READ_PORTS; port++) begin
       if (ar_valid[port] && ar_ready[port]) begin
+        ar_granted = 1'b1;
+        ar_granted_req = ar_req[port];
         if (rd_busy[ar_req[port].id]) fail($sformatf("read ID %0h granted twice", ar_req[port].id));
         rd_busy[ar_req[port].id] = 1'b1;
         rd_record[ar_req[port].id] = ar_req[port];
@@ -713,6 +723,7 @@ module tb_dn;
     gen_total = 0;
     gen_seen = '0;
     wb_second = 1'b0;
+    ar_granted = 1'b0;
     // Responses still due arrive within the quiet period, as the controller must ensure
     foreach (rd_pend[index]) rd_pend[index].stale = 1'b1;
     foreach (b_pend[index]) b_pend[index].stale = 1'b1;
@@ -781,9 +792,9 @@ module tb_dn;
       b_stage[0] = drive_b();
       for (int port = 0; port < READ_PORTS; port++) drive_read(port);
       for (int port = 0; port < WRITE_PORTS; port++) drive_write(port);
-      arready <= ($urandom_range(0, 99) < 70);
-      awready <= ($urandom_range(0, 99) < 70);
-      wready <= ($urandom_range(0, 99) < 70);
+      arready <= ($urandom_range(0, 99) < ready_rate);
+      awready <= ($urandom_range(0, 99) < ready_rate);
+      wready <= ($urandom_range(0, 99) < ready_rate);
       since_reset++;
     end
   end
@@ -840,6 +851,8 @@ module tb_dn;
     share_mode = 0;
     epoch_completed = 0;
     mig_share = 4'd2;
+    ready_rate = 70;
+    ar_granted = 1'b0;
     read_rate = '{60, 20, 10, 30};
     write_rate = '{40, 15, 10, 30};
     rvalid = 1'b0;
@@ -876,6 +889,21 @@ module tb_dn;
     share_check(3);
     share_check(8);
     share_check(12);
+
+    $display("foreground reads at one per cycle");
+    mig_share = 4'd2;
+    ready_rate = 100;
+    traffic_on = 1;
+    read_rate = '{100, 0, 0, 0};
+    write_rate = '{100, 0, 0, 0};
+    run_cycles(20);
+    fg_grants = 0;
+    run_cycles(200);
+    $display("foreground took %0d read grants in 200 cycles", fg_grants);
+    if (fg_grants < 195)
+      fail($sformatf("foreground reads reached only %0d grants in 200 cycles", fg_grants));
+    drain();
+    ready_rate = 70;
 
     $display("idle slots go to migration");
     mig_share = 4'd0;
