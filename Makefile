@@ -53,7 +53,9 @@ top:
 	  seed = $$4; sub(/:$$/, "", seed); \
 	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/top." $$2 ".s" seed ".result") }' \
 	  $(TEST_DIR)/top.log; \
-	if [ $$status -ne 0 ]; then echo fail > $(TEST_DIR)/top.run.result; exit 1; fi
+	if [ $$status -ne 0 ] && ! grep -q '^ *FAIL ' $(TEST_DIR)/top.log; then \
+	  echo fail > $(TEST_DIR)/top.run.result; fi; \
+	exit $$status
 
 # Count results; a missing unit or top-level result fails
 summary:
