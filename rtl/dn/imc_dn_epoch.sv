@@ -1,11 +1,11 @@
 // Read epochs for the grace period
 
 module imc_dn_epoch (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_inc,
-  input  logic [1:0] i_dec,
-  input  logic [1:0] i_dec_epoch,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_inc,
+  input logic [1:0] i_dec,
+  input logic [1:0] i_dec_epoch,
   output logic o_epoch,
   output logic [3:0] o_gen
 );
@@ -34,19 +34,19 @@ module imc_dn_epoch (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_r <= 1'b0;
-      gen_r <= '0;
+      gen_r   <= '0;
       count_r <= '0;
     end else begin
       count_r <= count_nxt;
       if (flip) begin
         epoch_r <= !epoch_r;
-        gen_r <= gen_r + 1'b1;
+        gen_r   <= gen_r + 1'b1;
       end
     end
   end
 
   assign o_epoch = epoch_r;
-  assign o_gen = gen_r;
+  assign o_gen   = gen_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -3,21 +3,21 @@
 module imc_dn_rd_arb
   import imc_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_quiet,
-  input  logic [3:0] i_mig_share,
-  input  logic i_fg_valid,
-  input  dn_ar_t i_fg,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_quiet,
+  input logic [3:0] i_mig_share,
+  input logic i_fg_valid,
+  input dn_ar_t i_fg,
   output logic o_fg_ready,
-  input  logic i_fill_valid,
-  input  dn_ar_t i_fill,
+  input logic i_fill_valid,
+  input dn_ar_t i_fill,
   output logic o_fill_ready,
-  input  logic i_ring_valid,
-  input  dn_ar_t i_ring,
+  input logic i_ring_valid,
+  input dn_ar_t i_ring,
   output logic o_ring_ready,
-  input  logic i_mig_valid,
-  input  dn_ar_t i_mig,
+  input logic i_mig_valid,
+  input dn_ar_t i_mig,
   output logic o_mig_ready,
   output logic o_grant_valid,
   output dn_ar_t o_grant,
@@ -25,7 +25,7 @@ module imc_dn_rd_arb
   output id_t o_arid,
   output addr_t o_araddr,
   output logic [7:0] o_arlen,
-  input  logic i_arready
+  input logic i_arready
 );
 
   logic ar_valid_r;
@@ -66,8 +66,8 @@ module imc_dn_rd_arb
     case (1'b1)
       fill_take: pick = i_fill;
       ring_take: pick = i_ring;
-      mig_take: pick = i_mig;
-      default: pick = i_fg;
+      mig_take:  pick = i_mig;
+      default:   pick = i_fg;
     endcase
   end
 
@@ -84,7 +84,7 @@ module imc_dn_rd_arb
   // AR register and the high-priority turn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
+      ar_valid_r  <= 1'b0;
       ring_turn_r <= 1'b0;
     end else begin
       if (take) ar_valid_r <= 1'b1;
@@ -96,9 +96,9 @@ module imc_dn_rd_arb
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      ar_id_r <= pick.id;
+      ar_id_r   <= pick.id;
       ar_addr_r <= pick.addr;
-      ar_len_r <= pick.len;
+      ar_len_r  <= pick.len;
     end
   end
 

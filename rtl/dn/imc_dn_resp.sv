@@ -3,24 +3,24 @@
 module imc_dn_resp
   import imc_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_quiet,
-  input  logic i_rd_grant_valid,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_quiet,
+  input logic i_rd_grant_valid,
   // The burst length is not needed because a read retires on its last beat
   // verilator lint_off UNUSEDSIGNAL
-  input  dn_ar_t i_rd_grant,
+  input dn_ar_t i_rd_grant,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic i_wr_grant_valid,
-  input  id_t i_wr_grant_id,
-  input  id_t i_rid,
-  input  data_t i_rdata,
-  input  logic [1:0] i_rresp,
-  input  logic i_rlast,
-  input  logic i_rvalid,
-  input  id_t i_bid,
-  input  logic [1:0] i_bresp,
-  input  logic i_bvalid,
+  input logic i_wr_grant_valid,
+  input id_t i_wr_grant_id,
+  input id_t i_rid,
+  input data_t i_rdata,
+  input logic [1:0] i_rresp,
+  input logic i_rlast,
+  input logic i_rvalid,
+  input id_t i_bid,
+  input logic [1:0] i_bresp,
+  input logic i_bvalid,
   output logic o_dec_valid,
   output dn_r_t o_dec,
   output logic o_fill_r_valid,
@@ -44,7 +44,7 @@ module imc_dn_resp
 
   typedef struct packed {
     rd_ctx_t ctx;
-    addr_t addr;
+    addr_t   addr;
   } rd_entry_t;
 
   // Read and write outstanding state per ID
@@ -91,13 +91,13 @@ module imc_dn_resp
 
   always_ff @(posedge i_clk) begin
     if (i_rvalid) begin
-      r_id_r <= i_rid;
+      r_id_r   <= i_rid;
       r_data_r <= i_rdata;
       r_resp_r <= i_rresp;
       r_last_r <= i_rlast;
     end
     if (i_bvalid) begin
-      b_id_r <= i_bid;
+      b_id_r   <= i_bid;
       b_resp_r <= i_bresp;
     end
   end
@@ -166,7 +166,7 @@ module imc_dn_resp
 
   assign o_meta_b = b_beat;
   assign o_ring_b = b_beat;
-  assign o_mig_b = b_beat;
+  assign o_mig_b  = b_beat;
 
   // Mark reads outstanding at grant and retire them on the last beat
   always_ff @(posedge i_clk) begin
@@ -187,8 +187,8 @@ module imc_dn_resp
         case ({
           i_wr_grant_valid && (grant_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
         })
-          2'b10: wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
-          2'b01: wr_count_r[slot] <= wr_count_r[slot] - 1'b1;
+          2'b10:   wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
+          2'b01:   wr_count_r[slot] <= wr_count_r[slot] - 1'b1;
           default: ;
         endcase
       end

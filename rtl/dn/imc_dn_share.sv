@@ -1,12 +1,12 @@
 // Migration share of one channel
 
 module imc_dn_share (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [3:0] i_mig_share,
-  input  logic i_fg_valid,
-  input  logic i_fg_take,
-  input  logic i_mig_take,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [3:0] i_mig_share,
+  input logic i_fg_valid,
+  input logic i_fg_take,
+  input logic i_mig_take,
   output logic o_mig_first
 );
 

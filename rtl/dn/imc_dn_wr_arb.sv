@@ -3,21 +3,21 @@
 module imc_dn_wr_arb
   import imc_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_quiet,
-  input  logic [3:0] i_mig_share,
-  input  logic i_fg_valid,
-  input  dn_w_t i_fg,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_quiet,
+  input logic [3:0] i_mig_share,
+  input logic i_fg_valid,
+  input dn_w_t i_fg,
   output logic o_fg_ready,
-  input  logic i_wb_valid,
-  input  dn_w_t i_wb,
+  input logic i_wb_valid,
+  input dn_w_t i_wb,
   output logic o_wb_ready,
-  input  logic i_ring_valid,
-  input  dn_w_t i_ring,
+  input logic i_ring_valid,
+  input dn_w_t i_ring,
   output logic o_ring_ready,
-  input  logic i_mig_valid,
-  input  dn_w_t i_mig,
+  input logic i_mig_valid,
+  input dn_w_t i_mig,
   output logic o_mig_ready,
   output logic o_grant_valid,
   output id_t o_grant_id,
@@ -25,12 +25,12 @@ module imc_dn_wr_arb
   output id_t o_awid,
   output addr_t o_awaddr,
   output logic [7:0] o_awlen,
-  input  logic i_awready,
+  input logic i_awready,
   output logic o_wvalid,
   output data_t o_wdata,
   output strb_t o_wstrb,
   output logic o_wlast,
-  input  logic i_wready
+  input logic i_wready
 );
 
   typedef enum logic [1:0] {
@@ -71,10 +71,10 @@ module imc_dn_wr_arb
 
   // Write-backs and ring writes first, and a started burst keeps its grant
   always_comb begin
-    o_wb_ready = can_start && (!i_ring_valid || !ring_turn_r);
+    o_wb_ready   = can_start && (!i_ring_valid || !ring_turn_r);
     o_ring_ready = can_start && (!i_wb_valid || ring_turn_r);
-    o_fg_ready = can_start && !high_waiting && (!i_mig_valid || !mig_first);
-    o_mig_ready = can_start && !high_waiting && (!i_fg_valid || mig_first);
+    o_fg_ready   = can_start && !high_waiting && (!i_mig_valid || !mig_first);
+    o_mig_ready  = can_start && !high_waiting && (!i_fg_valid || mig_first);
     if (burst_r) begin
       case (owner_r)
         SRC_FG_WRITE: o_fg_ready = w_free;
@@ -148,9 +148,9 @@ module imc_dn_wr_arb
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      aw_id_r <= pick.id;
+      aw_id_r   <= pick.id;
       aw_addr_r <= pick.addr;
-      aw_len_r <= pick.len;
+      aw_len_r  <= pick.len;
     end
     if (take) begin
       w_data_r <= pick.data;

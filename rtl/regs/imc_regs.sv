@@ -11,19 +11,19 @@ module imc_regs
   parameter int unsigned PAGE_BITS = 24,
   parameter int unsigned ERR_SOURCES = 5
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // APB4 slave
-  input  logic i_apb_psel,
-  input  logic i_apb_penable,
-  input  logic i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
-  input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
+  input logic i_apb_psel,
+  input logic i_apb_penable,
+  input logic i_apb_pwrite,
+  input logic [APB_ADDR_W-1:0] i_apb_paddr,
+  input logic [APB_DATA_W-1:0] i_apb_pwdata,
+  input logic [APB_DATA_W/8-1:0] i_apb_pstrb,
   // Protection attributes do not restrict any register
   // verilator lint_off UNUSEDSIGNAL
-  input  logic [2:0] i_apb_pprot,
+  input logic [2:0] i_apb_pprot,
   // verilator lint_on UNUSEDSIGNAL
   output logic [APB_DATA_W-1:0] o_apb_prdata,
   output logic o_apb_pready,
@@ -34,22 +34,22 @@ module imc_regs
   output cmd_args_t o_cmd_args,
   output region_t [REGIONS-1:0] o_active_regions,
   output logic [CMD_COUNT-1:0] o_cmd_start,
-  input  logic [CMD_COUNT-1:0] i_cmd_busy,
-  input  logic [CMD_COUNT-1:0] i_cmd_done,
-  input  logic [CMD_COUNT-1:0] i_cmd_error,
+  input logic [CMD_COUNT-1:0] i_cmd_busy,
+  input logic [CMD_COUNT-1:0] i_cmd_done,
+  input logic [CMD_COUNT-1:0] i_cmd_error,
 
   // Status sources
-  input  err_report_t [ERR_SOURCES-1:0] i_err,
+  input err_report_t [ERR_SOURCES-1:0] i_err,
   // Live-value indexes have no pulse
   // verilator lint_off UNUSEDSIGNAL
-  input  logic [CNT_COUNT-1:0] i_cnt_pulse,
+  input logic [CNT_COUNT-1:0] i_cnt_pulse,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [31:0] i_free_chunks,
-  input  logic [31:0] i_pool_chunks,
-  input  logic [31:0] i_ring_head,
-  input  logic [31:0] i_ring_tail,
-  input  logic i_pool_low,
-  input  logic i_dn_quiet,
+  input logic [31:0] i_free_chunks,
+  input logic [31:0] i_pool_chunks,
+  input logic [31:0] i_ring_head,
+  input logic [31:0] i_ring_tail,
+  input logic i_pool_low,
+  input logic i_dn_quiet,
 
   output logic o_irq
 );
@@ -260,7 +260,7 @@ module imc_regs
     end
   end
 
-  assign o_apb_prdata = (access && !i_apb_pwrite && mapped) ? read_data : '0;
+  assign o_apb_prdata  = (access && !i_apb_pwrite && mapped) ? read_data : '0;
   assign o_apb_pslverr = access && !mapped;
 
   // One word of a region entry
@@ -348,13 +348,13 @@ module imc_regs
 
   // Start a command unless it is busy or was started in the previous cycle
   assign cmd_request = (write && addr == REG_CMD) ? CMD_COUNT'(write_bits) : '0;
-  assign cmd_refuse = cmd_request & (i_cmd_busy | cmd_start_r);
-  assign cmd_accept = cmd_request & ~cmd_refuse;
+  assign cmd_refuse  = cmd_request & (i_cmd_busy | cmd_start_r);
+  assign cmd_accept  = cmd_request & ~cmd_refuse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_start_r <= '0;
-      cmd_done_r <= '0;
+      cmd_done_r  <= '0;
       cmd_error_r <= '0;
     end else begin
       cmd_start_r <= cmd_accept;
@@ -411,7 +411,7 @@ module imc_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_status_r <= '0;
-      err_addr_r <= '0;
+      err_addr_r   <= '0;
     end else begin
       err_status_r <= err_status_nxt;
       if (err_any && err_status_r == '0) err_addr_r <= err_first_addr;

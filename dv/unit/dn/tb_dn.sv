@@ -259,7 +259,7 @@ module tb_dn;
 
   // Epoch checks
   typedef struct {
-    logic epoch;
+    logic   epoch;
     longint gen;
   } epoch_read_t;
   epoch_read_t epoch_reads[$];
@@ -301,7 +301,7 @@ module tb_dn;
   // Expected consumer of a read beat
   function automatic expect_e read_route(id_t id);
     unique case (dn_rd_class(
-      id
+        id
     ))
       DNC_FG_READ, DNC_RMW_READ, DNC_MIG: return EXP_DEC;
       DNC_META: return EXP_FILL;
@@ -313,7 +313,7 @@ module tb_dn;
   // Expected consumer of a write response
   function automatic expect_e write_route(id_t id);
     unique case (dn_wr_class(
-      id
+        id
     ))
       DNC_FG_WRITE, DNC_META: return EXP_META_B;
       DNC_RING: return EXP_RING_B;
@@ -368,9 +368,9 @@ module tb_dn;
     end
     routed_reads++;
     unique case (seen)
-      EXP_DEC: check_r_beat(expected, dec, "decompressor");
+      EXP_DEC:  check_r_beat(expected, dec, "decompressor");
       EXP_FILL: check_r_beat(expected, fill_r, "fill");
-      default: check_r_beat(expected, ring_r, "ring");
+      default:  check_r_beat(expected, ring_r, "ring");
     endcase
     if (expected.last) rd_busy[expected.id] = 1'b0;
   endfunction
@@ -378,7 +378,7 @@ module tb_dn;
   // Check the write-response outputs of the cycle that just ended
   function automatic void check_b(expect_t expected);
     expect_e seen;
-    dn_b_t beat;
+    dn_b_t   beat;
     seen = EXP_NONE;
     if (meta_b_valid) begin
       seen = EXP_META_B;
@@ -466,7 +466,7 @@ module tb_dn;
         ar_granted = 1'b1;
         ar_granted_req = ar_req[port];
         if (rd_busy[ar_req[port].id]) fail($sformatf("read ID %0h granted twice", ar_req[port].id));
-        rd_busy[ar_req[port].id] = 1'b1;
+        rd_busy[ar_req[port].id]   = 1'b1;
         rd_record[ar_req[port].id] = ar_req[port];
         if (port == RP_FG) fg_grants++;
         if (port == RP_MIG) mig_grants++;
@@ -499,12 +499,12 @@ module tb_dn;
       ar_valid[port] <= 1'b0;
       return;
     end
-    request.id = id_t'(id);
+    request.id   = id_t'(id);
     request.addr = {$urandom(), $urandom()} & 40'hFF_FFFF_FFC0;
-    request.len = (port == RP_FILL);
-    request.ctx = rd_ctx_t'($urandom());
+    request.len  = (port == RP_FILL);
+    request.ctx  = rd_ctx_t'($urandom());
     ar_valid[port] <= 1'b1;
-    ar_req[port] <= request;
+    ar_req[port]   <= request;
   endfunction
 
   // New write beat for a port
@@ -513,7 +513,7 @@ module tb_dn;
     if (w_valid[port] && !w_ready[port]) return;
     if (port == WP_WB && wb_second) begin
       w_valid[port] <= 1'b1;
-      w_req[port] <= wb_next;
+      w_req[port]   <= wb_next;
       return;
     end
     if (traffic_on == 0 || $urandom_range(0, 99) >= write_rate[port]) begin
@@ -521,19 +521,19 @@ module tb_dn;
       return;
     end
     unique case (port)
-      WP_FG: beat.id = 8'h80 + 8'($urandom_range(0, 31));
-      WP_WB: beat.id = 8'hC0 + 8'($urandom_range(0, 7));
+      WP_FG:   beat.id = 8'h80 + 8'($urandom_range(0, 31));
+      WP_WB:   beat.id = 8'hC0 + 8'($urandom_range(0, 7));
       WP_RING: beat.id = 8'hC8;
       default: beat.id = 8'hD0 + 8'($urandom_range(0, 1));
     endcase
     beat.addr = {$urandom(), $urandom()} & 40'hFF_FFFF_FFC0;
-    beat.len = (port == WP_WB);
+    beat.len  = (port == WP_WB);
     beat.last = (port != WP_WB);
     beat.data = line_data(beat.addr, 0, beat.id);
     beat.strb = {$urandom(), $urandom()};
     if (beat.strb == '0) beat.strb = 1;
     w_valid[port] <= 1'b1;
-    w_req[port] <= beat;
+    w_req[port]   <= beat;
     if (port == WP_WB) begin
       wb_next = beat;
       wb_next.data = line_data(beat.addr, 1, beat.id);
@@ -574,10 +574,10 @@ module tb_dn;
         drops_injected++;
       end else begin
         expected.kind = read_route(expected.id);
-        expected.ctx = rd_record[expected.id].ctx;
+        expected.ctx  = rd_record[expected.id].ctx;
         if (expected.kind == EXP_DEC && dn_rd_class(
-            expected.id
-          ) == DNC_FG_READ && expected.resp[1]) begin
+                expected.id
+            ) == DNC_FG_READ && expected.resp[1]) begin
           fg_err_expect.push_back(rd_record[expected.id].addr);
         end
       end
@@ -587,7 +587,7 @@ module tb_dn;
     end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
       // Stray response to an ID with nothing outstanding
       expected.id = ($urandom_range(0, 1) == 0) ? 8'h40 + 8'($urandom_range(0, 63)) :
-        8'hD0 + 8'($urandom_range(0, 15));
+          8'hD0 + 8'($urandom_range(0, 15));
       expected.data = line_data('0, 0, expected.id);
       expected.resp = RESP_OKAY;
       expected.last = 1'b1;
@@ -635,7 +635,7 @@ module tb_dn;
       b_pend.delete(pick);
     end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
       expected.id = ($urandom_range(0, 1) == 0) ? 8'hA0 + 8'($urandom_range(0, 31)) :
-        8'($urandom_range(0, 127));
+          8'($urandom_range(0, 127));
       expected.resp = RESP_OKAY;
       bvalid <= 1'b1;
       bid <= expected.id;
@@ -654,7 +654,7 @@ module tb_dn;
   // Memory model: accept AR, AW and W, and schedule responses
   function automatic void slave_accept();
     rd_pend_t read;
-    b_pend_t write;
+    b_pend_t  write;
     if (arvalid && arready) begin
       read.id = arid;
       read.addr = araddr;
@@ -720,15 +720,15 @@ module tb_dn;
     // Drops still on their way to the counter are lost with the reset
     drops_injected = drops_seen;
     epoch_reads.delete();
-    gen_total = 0;
-    gen_seen = '0;
-    wb_second = 1'b0;
+    gen_total  = 0;
+    gen_seen   = '0;
+    wb_second  = 1'b0;
     ar_granted = 1'b0;
     // Responses still due arrive within the quiet period, as the controller must ensure
     foreach (rd_pend[index]) rd_pend[index].stale = 1'b1;
     foreach (b_pend[index]) b_pend[index].stale = 1'b1;
-    ar_valid <= '0;
-    w_valid <= '0;
+    ar_valid  <= '0;
+    w_valid   <= '0;
     epoch_inc <= 1'b0;
     epoch_dec <= '0;
   endfunction
@@ -794,7 +794,7 @@ module tb_dn;
       for (int port = 0; port < WRITE_PORTS; port++) drive_write(port);
       arready <= ($urandom_range(0, 99) < ready_rate);
       awready <= ($urandom_range(0, 99) < ready_rate);
-      wready <= ($urandom_range(0, 99) < ready_rate);
+      wready  <= ($urandom_range(0, 99) < ready_rate);
       since_reset++;
     end
   end
@@ -818,13 +818,13 @@ module tb_dn;
   // Measure the migration share on the write channel with both requesters always waiting
   task automatic share_check(int share);
     int expected;
-    mig_share = 4'(share);
+    mig_share  = 4'(share);
     traffic_on = 1;
     share_mode = 1;
     write_rate = '{100, 0, 0, 100};
-    read_rate = '{0, 0, 0, 0};
+    read_rate  = '{0, 0, 0, 0};
     run_cycles(20);
-    fg_grants = 0;
+    fg_grants  = 0;
     mig_grants = 0;
     while (fg_grants + mig_grants < SHARE_GRANTS) run_cycles(1);
     expected = (share > 8 ? 8 : share) * SHARE_GRANTS / 8;
@@ -891,10 +891,10 @@ module tb_dn;
     share_check(12);
 
     $display("foreground reads at one per cycle");
-    mig_share = 4'd2;
+    mig_share  = 4'd2;
     ready_rate = 100;
     traffic_on = 1;
-    read_rate = '{100, 0, 0, 0};
+    read_rate  = '{100, 0, 0, 0};
     write_rate = '{100, 0, 0, 0};
     run_cycles(20);
     fg_grants = 0;
@@ -906,9 +906,9 @@ module tb_dn;
     ready_rate = 70;
 
     $display("idle slots go to migration");
-    mig_share = 4'd0;
+    mig_share  = 4'd0;
     traffic_on = 1;
-    read_rate = '{0, 0, 0, 100};
+    read_rate  = '{0, 0, 0, 100};
     write_rate = '{0, 0, 0, 100};
     mig_grants = 0;
     run_cycles(200);

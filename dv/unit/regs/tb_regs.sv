@@ -284,10 +284,10 @@ module tb_regs;
     expect_reg(REG_CMD_ERROR, 8'h02);
     cmd_busy <= 8'h00;
     @(posedge clk);
-    cmd_done <= 8'h10;
+    cmd_done  <= 8'h10;
     cmd_error <= 8'h40;
     @(posedge clk);
-    cmd_done <= 8'h00;
+    cmd_done  <= 8'h00;
     cmd_error <= 8'h00;
     expect_reg(REG_CMD_DONE, 8'h10);
     expect_reg(REG_CMD_ERROR, 8'h42);
@@ -408,11 +408,11 @@ module tb_regs;
       @(posedge clk);
       for (int index = 0; index < CNT_COUNT; index++) pulses[index] += pattern[index];
     end
-    cnt_pulse <= '0;
+    cnt_pulse   <= '0;
     free_chunks <= 32'h1111_0001;
     pool_chunks <= 32'h2222_0002;
-    ring_head <= 32'h3333_0003;
-    ring_tail <= 32'h4444_0004;
+    ring_head   <= 32'h3333_0003;
+    ring_tail   <= 32'h4444_0004;
     @(posedge clk);
     for (int index = 0; index < CNT_COUNT; index++) begin
       logic [31:0] expected;
@@ -454,13 +454,13 @@ module tb_regs;
     repeat (3) @(posedge clk);
 
     // Set up the first transfer so that its access phase is the first cycle after reset
-    psel <= 1'b1;
+    psel   <= 1'b1;
     pwrite <= 1'b0;
-    paddr <= REG_ID;
+    paddr  <= REG_ID;
     @(negedge clk);
     if (pready) fail("pready high in reset");
     @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n   <= 1'b1;
     penable <= 1'b1;
     @(negedge clk);
     if (!pready || prdata !== 32'h494D_4301)
