@@ -1,0 +1,9 @@
+rtl/up/imc_up_arb.sv
+rtl/up/imc_up_wake.sv
+rtl/up/imc_up_burst.sv
+rtl/up/imc_up_hazard.sv
+rtl/up/imc_tracker_rd.sv
+rtl/up/imc_tracker_wr.sv
+rtl/up/imc_up_wbuf.sv
+rtl/up/imc_up_rdata.sv
+rtl/up/imc_up_axi.sv
