@@ -1,0 +1,1340 @@
+// Transaction tracker testbench
+
+module tb_tracker;
+  import imc_pkg::*;
+
+  parameter int unsigned READ_TRACKERS = 96;
+  parameter int unsigned WRITE_TRACKERS = 48;
+  localparam int unsigned PAGE_BITS = 24;
+  localparam int unsigned PAGE_COUNT = 8;
+  localparam int unsigned IDS = 4;
+  localparam int unsigned COMP_LATENCY = 4;
+  localparam longint WATCHDOG_CYCLES = 600000;
+  localparam longint STALL_CYCLES = 20000;
+
+  typedef logic [DATA_W-1:0] line_data_t;
+
+  // Expected memory: every version of a line with the cycle it was created
+  typedef struct {
+    longint t;
+    line_data_t data;
+    strb_t known;
+  } version_t;
+
+  // One expected R beat
+  typedef struct {
+    longint la;
+    longint t_lo;
+    logic [1:0] resp;
+    logic last;
+  } rbeat_t;
+
+  // One expected B
+  typedef struct {
+    logic [1:0] resp;
+    int bnum;
+  } bexp_t;
+
+  // One AXI burst
+  typedef struct {
+    logic write;
+    int id;
+    longint addr;
+    int len;
+    int size;
+    int burst;
+    int bnum;
+  } txn_t;
+
+  // Stub queues
+  typedef struct {
+    longint t;
+    logic rmw;
+    int tag;
+    line_data_t data;
+    logic error;
+  } port_item_t;
+
+  typedef struct {
+    longint t;
+    meta_rsp_t rsp;
+    longint la;
+    line_data_t data;
+    logic data_error;
+  } mrsp_item_t;
+
+  typedef struct {
+    longint t;
+    int wtag;
+    logic error;
+  } wdone_item_t;
+
+  typedef struct {
+    longint t;
+    comp_req_t req;
+  } comp_item_t;
+
+  typedef struct {
+    int kind;
+    int tag;
+    int reason;
+    int mshr;
+    longint page;
+    longint la;
+    longint t_park;
+  } park_t;
+
+  typedef struct {
+    longint t;
+    int reason;
+    int mshr;
+    longint page;
+    logic error;
+  } event_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  // Upstream AXI
+  logic [ID_W-1:0] awid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [DATA_W-1:0] wdata;
+  logic [STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [ID_W-1:0] arid;
+  logic [ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [ID_W-1:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic enable;
+
+  // Metadata cache, compressor and decompressor side
+  logic lk_valid;
+  meta_rd_req_t lk;
+  logic lk_ready;
+  logic mrsp_valid;
+  meta_rsp_t mrsp;
+  logic wdone_valid;
+  meta_wdone_t wdone;
+  wake_t wake;
+  page_t probe_page;
+  logic probe_base_valid;
+  logic [BASE_IDX_W-1:0] probe_base_idx;
+  logic comp_valid;
+  comp_req_t comp;
+  logic comp_ready;
+  logic [1:0] rd_valid;
+  logic [1:0][RTAG_W-1:0] rd_tag;
+  data_t [1:0] rd_data;
+  logic [1:0] rd_error;
+  logic [1:0] rmw_valid;
+  logic [1:0][WTAG_W-1:0] rmw_wtag;
+  data_t [1:0] rmw_data;
+  logic [1:0] rmw_error;
+  logic rd_line;
+  logic wr_line;
+
+  imc_up_axi #(
+    .READ_TRACKERS(READ_TRACKERS),
+    .WRITE_TRACKERS(WRITE_TRACKERS),
+    .PAGE_BITS(PAGE_BITS)
+  ) u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_awid(awid),
+    .i_awaddr(awaddr),
+    .i_awlen(awlen),
+    .i_awsize(awsize),
+    .i_awburst(awburst),
+    .i_awvalid(awvalid),
+    .o_awready(awready),
+    .i_wdata(wdata),
+    .i_wstrb(wstrb),
+    .i_wlast(wlast),
+    .i_wvalid(wvalid),
+    .o_wready(wready),
+    .o_bid(bid),
+    .o_bresp(bresp),
+    .o_bvalid(bvalid),
+    .i_bready(bready),
+    .i_arid(arid),
+    .i_araddr(araddr),
+    .i_arlen(arlen),
+    .i_arsize(arsize),
+    .i_arburst(arburst),
+    .i_arvalid(arvalid),
+    .o_arready(arready),
+    .o_rid(rid),
+    .o_rdata(rdata),
+    .o_rresp(rresp),
+    .o_rlast(rlast),
+    .o_rvalid(rvalid),
+    .i_rready(rready),
+    .i_enable(enable),
+    .i_page_count(32'(PAGE_COUNT)),
+    .o_lk_valid(lk_valid),
+    .o_lk(lk),
+    .i_lk_ready(lk_ready),
+    .i_mrsp_valid(mrsp_valid),
+    .i_mrsp(mrsp),
+    .i_wdone_valid(wdone_valid),
+    .i_wdone(wdone),
+    .i_wake(wake),
+    .o_probe_page(probe_page),
+    .i_probe_base_valid(probe_base_valid),
+    .i_probe_base_idx(probe_base_idx),
+    .o_comp_valid(comp_valid),
+    .o_comp(comp),
+    .i_comp_ready(comp_ready),
+    .i_rd_valid(rd_valid),
+    .i_rd_tag(rd_tag),
+    .i_rd_data(rd_data),
+    .i_rd_error(rd_error),
+    .i_rmw_valid(rmw_valid),
+    .i_rmw_wtag(rmw_wtag),
+    .i_rmw_data(rmw_data),
+    .i_rmw_error(rmw_error),
+    .o_rd_line(rd_line),
+    .o_wr_line(wr_line)
+  );
+
+  // Header probe answer, a fixed function of the page
+  assign probe_base_valid = probe_page[0];
+  assign probe_base_idx   = probe_page[BASE_IDX_W:1];
+
+  // Knobs of the running phase, in percent
+  int p_park;
+  int p_error;
+  int p_partial;
+  int p_hot;
+  int p_oob;
+  int p_zero_data;
+  int ready_pct;
+  int max_delay;
+  int max_len;
+  int phase_txns;
+  bit hold_comp;
+  bit pair_hold;
+  bit pair_fire;
+  int issued_txns;
+  string phase_name;
+
+  // Expected model
+  version_t hist[longint][$];
+  bit tainted[longint];
+  int rerr_line[longint];
+  int wline_q[longint][$];
+  bit burst_err[int];
+  int burst_count;
+  int aw_bnum;
+  int werr_injected;
+  rbeat_t rexp[IDS][$];
+  bexp_t bexp[IDS][$];
+  txn_t script_q[$];
+  int rd_lines_expected;
+  int wr_lines_expected;
+  int rd_lines_seen;
+  int wr_lines_seen;
+  int r_beats;
+  int b_count;
+  int same_cycle_hits;
+  int forward_checks;
+  int errors;
+
+  // Write channel state
+  txn_t wq[$];
+  int w_beat;
+  longint ar_cycle;
+  longint last_progress;
+
+  // Stub state
+  line_data_t smem[longint];
+  port_item_t port_q[2][$];
+  mrsp_item_t mrsp_q[$];
+  mrsp_item_t next_mrsp;
+  logic next_mrsp_valid;
+  wdone_item_t wdone_q[$];
+  comp_item_t comp_q[$];
+  park_t parked[$];
+  event_t events[$];
+  int lookups_la[longint];
+  bit rd_busy[int];
+  longint rd_busy_la[int];
+  bit rmw_busy[int];
+  longint rmw_busy_la[int];
+  bit w_inflight[int];
+  longint w_inflight_la[int];
+
+  // Report a mismatch
+  function automatic void fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // Random line
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int i = 0; i < DATA_W / 32; i++) value[32*i+:32] = $urandom;
+    return value;
+  endfunction
+
+  // Address of beat k of a burst, from the AXI4 rules
+  function automatic longint beat_addr(longint addr, int size, int len, int burst, int k);
+    longint bytes;
+    longint aligned;
+    longint total;
+    longint lower;
+    longint next;
+    bytes   = longint'(1) << size;
+    aligned = addr & ~(bytes - 1);
+    if (k == 0 || burst == 0) return addr;
+    if (burst == 2) begin
+      total = bytes * (len + 1);
+      lower = addr & ~(total - 1);
+      next  = aligned + k * bytes;
+      if (next >= lower + total) next -= total;
+      return next;
+    end
+    return aligned + k * bytes;
+  endfunction
+
+  // Response of a beat that touches nothing, else OKAY
+  function automatic logic [1:0] fixed_resp(longint addr);
+    if (!enable) return RESP_SLVERR;
+    if ((addr >> (12 + PAGE_BITS)) != 0) return RESP_DECERR;
+    if (((addr >> 12) & ((longint'(1) << PAGE_BITS) - 1)) >= PAGE_COUNT) return RESP_DECERR;
+    return RESP_OKAY;
+  endfunction
+
+  // Byte lanes of a beat
+  function automatic strb_t beat_lanes(longint addr, int size);
+    strb_t lanes;
+    int low;
+    int high;
+    low   = int'(addr % 64);
+    high  = int'((addr & ~((longint'(1) << size) - 1)) % 64) + (1 << size) - 1;
+    lanes = '0;
+    for (int b = low; b <= high; b++) lanes[b] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Newest version of a line
+  function automatic version_t newest(longint la);
+    version_t initial_version;
+    if (hist.exists(la) && hist[la].size() > 0) return hist[la][$];
+    initial_version.t = -1;
+    initial_version.data = '0;
+    initial_version.known = '1;
+    return initial_version;
+  endfunction
+
+  // Apply a write to the expected memory
+  function automatic void model_write(longint la, line_data_t data, strb_t strb, longint t);
+    version_t version;
+    version = newest(la);
+    if (!hist.exists(la)) hist[la].push_back(version);
+    version.t = t;
+    for (int b = 0; b < STRB_W; b++) begin
+      if (strb[b]) version.data[8*b+:8] = data[8*b+:8];
+    end
+    version.known = version.known | strb;
+    hist[la].push_back(version);
+  endfunction
+
+  // Does a line match a version on the bytes the model knows
+  function automatic bit version_matches(version_t version, line_data_t data);
+    for (int b = 0; b < STRB_W; b++) begin
+      if (version.known[b] && (version.data[8*b+:8] != data[8*b+:8])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A read created in [t_lo, t_hi] returns one of the versions current in that window
+  function automatic bit read_ok(longint la, longint t_lo, longint t_hi, line_data_t data);
+    version_t versions[$];
+    if (tainted.exists(la)) return 1'b1;
+    if (!hist.exists(la)) return data == '0;
+    versions = hist[la];
+    for (int i = 0; i < versions.size(); i++) begin
+      if (versions[i].t > t_hi) break;
+      if ((i + 1 < versions.size()) && (versions[i+1].t <= t_lo)) continue;
+      if (version_matches(versions[i], data)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Make up the next burst
+  function automatic txn_t make_txn(logic write);
+    txn_t txn;
+    longint page;
+    longint line;
+    longint bytes;
+    int room;
+    if (script_q.size() > 0) begin
+      foreach (script_q[i]) begin
+        if (script_q[i].write == write) begin
+          txn = script_q[i];
+          script_q.delete(i);
+          return txn;
+        end
+      end
+      txn.write = write;
+      txn.len   = -1;
+      return txn;
+    end
+    txn.write = write;
+    txn.id = $urandom_range(IDS - 1);
+    if ($urandom_range(99) < p_hot) begin
+      page = $urandom_range(1);
+      line = $urandom_range(7);
+    end else begin
+      page = $urandom_range(PAGE_COUNT - 1);
+      line = $urandom_range(63);
+    end
+    if ($urandom_range(99) < p_oob) begin
+      if ($urandom_range(1) == 0) page = PAGE_COUNT + $urandom_range(3);
+      else page = page | (longint'(1) << (PAGE_BITS + $urandom_range(3)));
+    end
+    txn.size = ($urandom_range(2) == 0) ? $urandom_range(5) : 6;
+    txn.burst = $urandom_range(2);
+    bytes = longint'(1) << txn.size;
+    txn.addr = (page << 12) | (line << 6) | longint'($urandom_range(63));
+    if ($urandom_range(99) < 30 && txn.burst != 2) txn.burst = 3;
+    unique case (txn.burst)
+      3: begin
+        txn.burst = 1;
+        txn.len   = 0;
+      end
+      0: txn.len = $urandom_range(max_len < 15 ? max_len : 15);
+      1: begin
+        txn.len = $urandom_range(max_len);
+        if ($urandom_range(15) == 0) txn.len = $urandom_range(255);
+        room = int'((4096 - ((txn.addr & ~(bytes - 1)) % 4096)) / bytes);
+        if (txn.len > room - 1) txn.len = room - 1;
+      end
+      default: begin
+        txn.len  = (2 << $urandom_range(3)) - 1;
+        txn.addr = txn.addr & ~(bytes - 1);
+      end
+    endcase
+    return txn;
+  endfunction
+
+  // Clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired at cycle %0d", cycle);
+    if (rst_n && (cycle - last_progress > STALL_CYCLES)) begin
+      $display(
+          "waiting: wq %0d mrsp %0d wdone %0d comp %0d parked %0d ports %0d %0d R %0d %0d %0d %0d B %0d %0d %0d %0d",
+          wq.size(), mrsp_q.size(), wdone_q.size(), comp_q.size(), parked.size(), port_q[0].size(),
+          port_q[1].size(), rexp[0].size(), rexp[1].size(), rexp[2].size(), rexp[3].size(),
+          bexp[0].size(), bexp[1].size(), bexp[2].size(), bexp[3].size());
+      $fatal(1, "no progress for %0d cycles in phase %s", STALL_CYCLES, phase_name);
+    end
+  end
+
+  // Upstream master and response checks
+  always @(posedge clk) begin
+    txn_t txn;
+    longint addr;
+    longint la;
+    rbeat_t beat;
+    bexp_t bx;
+    version_t version;
+    line_data_t data;
+    strb_t strb;
+    int id;
+    bit ar_single;
+    longint ar_la;
+
+    ar_single = 1'b0;
+    ar_la = 0;
+
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      arvalid <= 1'b0;
+      rready  <= 1'b0;
+      bready  <= 1'b0;
+    end else begin
+      // AR accepted: expect its beats in ID order
+      if (arvalid && arready) begin
+        for (int k = 0; k <= int'(arlen); k++) begin
+          addr = beat_addr(longint'(araddr), int'(arsize), int'(arlen), int'(arburst), k);
+          beat.la = addr >> 6;
+          beat.t_lo = cycle + k;
+          beat.resp = fixed_resp(addr);
+          beat.last = (k == int'(arlen));
+          if (beat.resp == RESP_OKAY) rd_lines_expected++;
+          rexp[arid].push_back(beat);
+        end
+        if (arlen == 0) begin
+          ar_single = 1'b1;
+          ar_la = longint'(araddr) >> 6;
+        end
+        arvalid <= 1'b0;
+        last_progress = cycle;
+      end
+
+      // AW accepted: expect one B
+      if (awvalid && awready) begin
+        bx.resp = RESP_OKAY;
+        bx.bnum = aw_bnum;
+        for (int k = 0; k <= int'(awlen); k++) begin
+          addr = beat_addr(longint'(awaddr), int'(awsize), int'(awlen), int'(awburst), k);
+          if (fixed_resp(addr) == RESP_DECERR) bx.resp = RESP_DECERR;
+          else if (fixed_resp(addr) == RESP_SLVERR && bx.resp == RESP_OKAY) bx.resp = RESP_SLVERR;
+        end
+        bexp[awid].push_back(bx);
+        awvalid <= 1'b0;
+        last_progress = cycle;
+      end
+
+      // W accepted: the line operation exists from this cycle
+      if (wvalid && wready) begin
+        txn  = wq[0];
+        addr = beat_addr(txn.addr, txn.size, txn.len, txn.burst, w_beat);
+        la   = addr >> 6;
+        if (fixed_resp(addr) == RESP_OKAY) begin
+          model_write(la, wdata, wstrb, cycle);
+          wline_q[la].push_back(txn.bnum);
+          wr_lines_expected++;
+          if (ar_single && ar_la == la) same_cycle_hits++;
+        end
+        if (wlast != (w_beat == txn.len)) fail("testbench WLAST out of step");
+        w_beat++;
+        if (w_beat > txn.len) begin
+          void'(wq.pop_front());
+          w_beat = 0;
+        end
+        wvalid <= 1'b0;
+        last_progress = cycle;
+      end
+
+      // R beat: next expected beat of its ID
+      if (rvalid && rready) begin
+        id = int'(rid);
+        r_beats++;
+        last_progress = cycle;
+        if (id >= IDS || rexp[id].size() == 0) begin
+          fail($sformatf("R beat for ID %0d with nothing outstanding", id));
+        end else begin
+          beat = rexp[id].pop_front();
+          if (rlast != beat.last)
+            fail($sformatf("RLAST %0b, expected %0b on ID %0d", rlast, beat.last, id));
+          if (beat.resp != RESP_OKAY) begin
+            if (rresp != beat.resp)
+              fail($sformatf("RRESP %0d, expected %0d for line %0h", rresp, beat.resp, beat.la));
+            if (rdata != '0) fail("error beat with data");
+          end else if (rresp == RESP_SLVERR) begin
+            if (!rerr_line.exists(beat.la) || rerr_line[beat.la] == 0) begin
+              fail($sformatf("SLVERR on line %0h without an injected error", beat.la));
+            end else begin
+              rerr_line[beat.la]--;
+            end
+            if (rdata != '0) fail("SLVERR beat with data");
+          end else if (rresp != RESP_OKAY) begin
+            fail($sformatf("RRESP %0d on line %0h", rresp, beat.la));
+          end else begin
+            if (!read_ok(beat.la, beat.t_lo, cycle, rdata)) begin
+              version = newest(beat.la);
+              fail($sformatf(
+                   "read of line %0h created at %0d returned stale or wrong data (newest version from %0d)",
+                   beat.la,
+                   beat.t_lo,
+                   version.t
+                   ));
+            end
+            forward_checks++;
+          end
+        end
+      end
+
+      // B: next expected response of its ID
+      if (bvalid && bready) begin
+        id = int'(bid);
+        b_count++;
+        last_progress = cycle;
+        if (id >= IDS || bexp[id].size() == 0) begin
+          fail($sformatf("B for ID %0d with nothing outstanding", id));
+        end else begin
+          bx = bexp[id].pop_front();
+          if (bx.resp == RESP_OKAY && burst_err.exists(bx.bnum)) bx.resp = RESP_SLVERR;
+          if (bresp != bx.resp)
+            fail($sformatf(
+                 "BRESP %0d, expected %0d on ID %0d burst %0d", bresp, bx.resp, id, bx.bnum));
+        end
+      end
+
+      // Present a W beat and a read of its line in one cycle
+      if (pair_fire && (!arvalid || arready) && (!wvalid || wready) && wq.size() > 0) begin
+        txn = make_txn(1'b0);
+        arid <= ID_W'(txn.id);
+        araddr <= ADDR_W'(txn.addr);
+        arlen <= 8'(txn.len);
+        arsize <= 3'(txn.size);
+        arburst <= 2'(txn.burst);
+        arvalid <= 1'b1;
+        issued_txns++;
+        txn  = wq[0];
+        strb = beat_lanes(txn.addr, txn.size);
+        if ($urandom_range(99) >= p_partial) strb = '1;
+        wdata  <= random_line();
+        wstrb  <= strb;
+        wlast  <= 1'b1;
+        wvalid <= 1'b1;
+        pair_fire = 1'b0;
+      end
+
+      // Present the next AR
+      if (!pair_hold && (!arvalid || arready)) begin
+        if (issued_txns < phase_txns && $urandom_range(99) < 60) begin
+          txn = make_txn(1'b0);
+          if (txn.len >= 0) begin
+            arid <= ID_W'(txn.id);
+            araddr <= ADDR_W'(txn.addr);
+            arlen <= 8'(txn.len);
+            arsize <= 3'(txn.size);
+            arburst <= 2'(txn.burst);
+            arvalid <= 1'b1;
+            issued_txns++;
+          end
+        end
+      end
+
+      // Present the next AW; its W beats follow in order
+      if (!awvalid || awready) begin
+        if (issued_txns < phase_txns && wq.size() < 4 && $urandom_range(99) < 40) begin
+          txn = make_txn(1'b1);
+          if (txn.len >= 0) begin
+            awid <= ID_W'(txn.id);
+            awaddr <= ADDR_W'(txn.addr);
+            awlen <= 8'(txn.len);
+            awsize <= 3'(txn.size);
+            awburst <= 2'(txn.burst);
+            awvalid <= 1'b1;
+            txn.bnum = burst_count;
+            aw_bnum  = burst_count;
+            burst_count++;
+            wq.push_back(txn);
+            issued_txns++;
+          end
+        end
+      end
+
+      // Present the next W beat
+      if (!pair_hold && (!wvalid || wready) && wq.size() > 0 && $urandom_range(99) < 80) begin
+        txn  = wq[0];
+        addr = beat_addr(txn.addr, txn.size, txn.len, txn.burst, w_beat);
+        strb = beat_lanes(addr, txn.size);
+        if ($urandom_range(99) < p_partial) begin
+          strb = strb & strb_t'({$urandom, $urandom});
+        end else if (txn.size != 6) begin
+          strb = '0;
+        end
+        if (strb == '0 && $urandom_range(99) >= p_partial) strb = '1;
+        data = random_line();
+        if ($urandom_range(99) < p_zero_data) data = '0;
+        wdata  <= data;
+        wstrb  <= strb;
+        wlast  <= (w_beat == txn.len);
+        wvalid <= 1'b1;
+      end
+
+      rready <= ($urandom_range(99) < ready_pct);
+      bready <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // Ordering check: no lookup of a line while a write to it is past the compressor
+  function automatic void check_lookup_order(longint la);
+    foreach (w_inflight[tag]) begin
+      if (w_inflight[tag] && w_inflight_la[tag] == la) begin
+        fail($sformatf("lookup of line %0h while write %0d to it is in flight", la, tag));
+      end
+    end
+  endfunction
+
+  // Ordering check: a write enters the compressor only after older same-line work
+  function automatic void check_comp_order(longint la, int wtag);
+    foreach (rd_busy[tag]) begin
+      if (rd_busy[tag] && rd_busy_la[tag] == la) begin
+        fail($sformatf(
+             "write %0d to line %0h entered the compressor while read %0d waits for data",
+             wtag,
+             la,
+             tag
+             ));
+      end
+    end
+    foreach (rmw_busy[tag]) begin
+      if (rmw_busy[tag] && rmw_busy_la[tag] == la) begin
+        fail($sformatf(
+             "write %0d to line %0h entered the compressor while partial write %0d reads it",
+             wtag,
+             la,
+             tag
+             ));
+      end
+    end
+    foreach (w_inflight[tag]) begin
+      if (w_inflight[tag] && w_inflight_la[tag] == la) begin
+        fail($sformatf(
+             "write %0d to line %0h entered the compressor while write %0d is in flight",
+             wtag,
+             la,
+             tag
+             ));
+      end
+    end
+  endfunction
+
+  // Account for a failed read or write of a line
+  function automatic void read_failed(longint la);
+    if (rerr_line.exists(la)) rerr_line[la]++;
+    else rerr_line[la] = 1;
+  endfunction
+
+  // Final outcome of the oldest open write to a line; writes to one line finish in order
+  function automatic void write_final(longint la, bit error);
+    int bnum;
+    if (!wline_q.exists(la) || wline_q[la].size() == 0) begin
+      fail($sformatf("write outcome for line %0h with no write open", la));
+    end else begin
+      bnum = wline_q[la].pop_front();
+      if (error) burst_err[bnum] = 1'b1;
+    end
+  endfunction
+
+  function automatic void write_failed(longint la, bit taint);
+    write_final(la, 1'b1);
+    werr_injected++;
+    if (taint) tainted[la] = 1'b1;
+  endfunction
+
+  // Answer an accepted lookup
+  function automatic void take_lookup(meta_rd_req_t req);
+    mrsp_item_t item;
+    longint la;
+    int roll;
+    int tag;
+    la  = (longint'(req.page) << 6) | longint'(req.line);
+    tag = int'(req.tag);
+    if (req.kind == LK_READ) begin
+      if (lookups_la.exists(la)) lookups_la[la]++;
+      else lookups_la[la] = 1;
+    end
+    check_lookup_order(la);
+    if (req.kind == LK_READ) begin
+      rd_busy[tag] = 1'b1;
+      rd_busy_la[tag] = la;
+    end else if (req.kind == LK_RMW) begin
+      rmw_busy[tag] = 1'b1;
+      rmw_busy_la[tag] = la;
+    end else begin
+      fail("lookup of kind LK_WRITE");
+    end
+    item.t = cycle + 1 + $urandom_range(3);
+    item.la = la;
+    item.rsp = '0;
+    item.rsp.kind = req.kind;
+    item.rsp.tag = req.tag;
+    item.data = smem.exists(la) ? smem[la] : '0;
+    item.data_error = 1'b0;
+    roll = $urandom_range(99);
+    if (roll < p_park) begin
+      item.rsp.status = MRSP_PARK;
+    end else if (roll < p_park + p_error) begin
+      item.rsp.status = MRSP_ERROR;
+    end else if (item.data == '0 && $urandom_range(1) == 0) begin
+      item.rsp.status = MRSP_ZERO;
+    end else begin
+      item.rsp.status = MRSP_ISSUED;
+      item.data_error = ($urandom_range(99) < p_error);
+    end
+    mrsp_q.push_back(item);
+  endfunction
+
+  // Place a compressed write
+  function automatic void take_write(comp_req_t req);
+    mrsp_item_t item;
+    longint la;
+    int roll;
+    la = (longint'(req.page) << 6) | longint'(req.line);
+    item.t = cycle + 1 + $urandom_range(3);
+    item.la = la;
+    item.rsp = '0;
+    item.rsp.kind = LK_WRITE;
+    item.rsp.tag = req.tag;
+    item.data = req.data;
+    item.data_error = 1'b0;
+    roll = $urandom_range(99);
+    if (roll < p_park) begin
+      item.rsp.status = MRSP_PARK;
+    end else if (roll < p_park + p_error) begin
+      item.rsp.status = MRSP_ERROR;
+    end else if (req.data == '0 && $urandom_range(1) == 0) begin
+      item.rsp.status = MRSP_DONE;
+    end else begin
+      item.rsp.status = MRSP_ISSUED;
+      item.data_error = ($urandom_range(99) < p_error);
+    end
+    mrsp_q.push_back(item);
+  endfunction
+
+  // Put a wake event on the schedule
+  function automatic void schedule(longint t, int reason, int mshr, longint page, logic error);
+    event_t ev;
+    ev.t = t;
+    ev.reason = reason;
+    ev.mshr = mshr;
+    ev.page = page;
+    ev.error = error;
+    events.push_back(ev);
+  endfunction
+
+  // A fill with an error ends every operation it wakes
+  function automatic void wake_failed(park_t op);
+    if (op.kind == LK_READ) begin
+      rd_busy[op.tag] = 1'b0;
+      read_failed(op.la);
+    end else if (op.kind == LK_RMW) begin
+      rmw_busy[op.tag] = 1'b0;
+      write_failed(op.la, 1'b1);
+    end else begin
+      w_inflight[op.tag] = 1'b0;
+      write_failed(op.la, 1'b1);
+    end
+  endfunction
+
+  // Metadata cache, compressor and decompressor stubs
+  always @(posedge clk) begin
+    wake_t ev_now;
+    bit fill_taken;
+    bit unlock_taken;
+    bit fill_error;
+    int fill_mshr;
+    longint unlock_page;
+    port_item_t pitem;
+    mrsp_item_t item;
+    wdone_item_t witem;
+    comp_item_t citem;
+    park_t op;
+    event_t ev;
+    int offset;
+    int remaining;
+    bit hit;
+    longint la;
+
+    if (!rst_n) begin
+      lk_ready <= 1'b0;
+      comp_ready <= 1'b0;
+      mrsp_valid <= 1'b0;
+      wdone_valid <= 1'b0;
+      wake <= '0;
+      rd_valid <= '0;
+      rmw_valid <= '0;
+      next_mrsp_valid = 1'b0;
+    end else begin
+      // Lookup accepted
+      if (lk_valid && lk_ready) take_lookup(lk);
+
+      // Compressor accepted a write
+      if (comp_valid && comp_ready) begin
+        la = (longint'(comp.page) << 6) | longint'(comp.line);
+        if (comp.src != SRC_FG) fail("compressor request not from the foreground");
+        if (comp.base_valid != comp.page[0] || comp.base_idx != comp.page[BASE_IDX_W:1]) begin
+          fail("compressor request without the probed base");
+        end
+        if (!w_inflight.exists(int'(comp.tag)) || !w_inflight[int'(comp.tag)]) begin
+          check_comp_order(la, int'(comp.tag));
+          w_inflight[int'(comp.tag)] = 1'b1;
+          w_inflight_la[int'(comp.tag)] = la;
+        end
+        citem.t   = cycle + COMP_LATENCY;
+        citem.req = comp;
+        comp_q.push_back(citem);
+      end
+
+      // Compressor output to slot placement, one a cycle
+      if (comp_q.size() > 0 && comp_q[0].t <= cycle) begin
+        citem = comp_q.pop_front();
+        take_write(citem.req);
+      end
+
+      // Drive the answer chosen last cycle and apply its effects
+      mrsp_valid <= next_mrsp_valid;
+      mrsp <= next_mrsp.rsp;
+      if (next_mrsp_valid) begin
+        item = next_mrsp;
+        if (item.rsp.kind == LK_WRITE) begin
+          if (item.rsp.status == MRSP_ISSUED) begin
+            smem[item.la] = item.data;
+            witem.t = cycle + 2 + $urandom_range(max_delay);
+            witem.wtag = int'(item.rsp.tag);
+            witem.error = item.data_error;
+            if (item.data_error) write_failed(item.la, 1'b0);
+            else write_final(item.la, 1'b0);
+            wdone_q.push_back(witem);
+          end else if (item.rsp.status == MRSP_DONE) begin
+            smem[item.la] = item.data;
+            w_inflight[int'(item.rsp.tag)] = 1'b0;
+            write_final(item.la, 1'b0);
+          end else if (item.rsp.status == MRSP_ERROR) begin
+            w_inflight[int'(item.rsp.tag)] = 1'b0;
+            write_failed(item.la, 1'b1);
+          end
+        end else if (item.rsp.status == MRSP_ISSUED) begin
+          pitem.t = cycle + 1 + $urandom_range(max_delay);
+          pitem.rmw = (item.rsp.kind == LK_RMW);
+          pitem.tag = int'(item.rsp.tag);
+          pitem.data = item.data;
+          pitem.error = item.data_error;
+          if (item.data_error) begin
+            if (pitem.rmw) write_failed(item.la, 1'b1);
+            else read_failed(item.la);
+          end
+          port_q[$urandom_range(1)].push_back(pitem);
+        end else if (item.rsp.status != MRSP_PARK) begin
+          if (item.rsp.kind == LK_READ) begin
+            rd_busy[int'(item.rsp.tag)] = 1'b0;
+            if (item.rsp.status == MRSP_ERROR) read_failed(item.la);
+          end else begin
+            rmw_busy[int'(item.rsp.tag)] = 1'b0;
+            if (item.rsp.status == MRSP_ERROR) write_failed(item.la, 1'b1);
+          end
+        end
+      end
+
+      // Choose the answer of the next cycle; a park may see its wake one cycle early
+      next_mrsp_valid = 1'b0;
+      if (mrsp_q.size() > 0 && mrsp_q[0].t <= cycle + 1 && $urandom_range(99) < 85) begin
+        next_mrsp = mrsp_q.pop_front();
+        next_mrsp_valid = 1'b1;
+        if (next_mrsp.rsp.status == MRSP_PARK) begin
+          op.kind = int'(next_mrsp.rsp.kind);
+          op.tag = int'(next_mrsp.rsp.tag);
+          op.reason = $urandom_range(5);
+          op.mshr = $urandom_range(7);
+          op.page = next_mrsp.la >> 6;
+          op.la = next_mrsp.la;
+          op.t_park = cycle + 1;
+          next_mrsp.rsp.reason = 3'(op.reason);
+          next_mrsp.rsp.mshr = 3'(op.mshr);
+          if (op.reason != PARK_REPLAY) begin
+            parked.push_back(op);
+            offset = $urandom_range(9);
+            if (offset < 2) offset = offset - 1;
+            else offset = $urandom_range(30);
+            schedule(cycle + 1 + offset, op.reason, op.mshr, op.page,
+                     (op.reason == PARK_MSHR_FILL) && ($urandom_range(99) < p_error));
+          end
+        end
+      end
+
+      // Gather this cycle's wake events; one fill and one unlock a cycle
+      ev_now = '0;
+      fill_taken = 1'b0;
+      unlock_taken = 1'b0;
+      fill_error = 1'b0;
+      fill_mshr = 0;
+      unlock_page = 0;
+      foreach (events[i]) begin
+        if (events[i].t <= cycle) begin
+          unique case (events[i].reason)
+            PARK_MSHR_FILL: begin
+              if (!fill_taken || fill_mshr == events[i].mshr) begin
+                fill_taken  = 1'b1;
+                fill_mshr   = events[i].mshr;
+                fill_error  = fill_error || events[i].error;
+                events[i].t = -1;
+              end else begin
+                events[i].t = cycle + 1;
+              end
+            end
+            PARK_LOCK: begin
+              if (!unlock_taken || unlock_page == events[i].page) begin
+                unlock_taken = 1'b1;
+                unlock_page  = events[i].page;
+                events[i].t  = -1;
+              end else begin
+                events[i].t = cycle + 1;
+              end
+            end
+            PARK_MSHR_FREE: begin
+              ev_now.mshr_free = 1'b1;
+              events[i].t = -1;
+            end
+            PARK_WAY_FREE: begin
+              ev_now.way_free = 1'b1;
+              events[i].t = -1;
+            end
+            default: begin
+              ev_now.chunk_refill = 1'b1;
+              events[i].t = -1;
+            end
+          endcase
+        end
+      end
+      remaining = 0;
+      foreach (events[i]) begin
+        if (events[i].t >= 0) begin
+          events[remaining] = events[i];
+          remaining++;
+        end
+      end
+      while (events.size() > remaining) void'(events.pop_back());
+
+      // Occasional events that wake nothing in particular
+      if (p_park > 0 && $urandom_range(99) < 3) ev_now.mshr_free = 1'b1;
+      if (p_park > 0 && $urandom_range(99) < 3) ev_now.chunk_refill = 1'b1;
+      if (p_park > 0 && !fill_taken && $urandom_range(99) < 3) begin
+        fill_taken = 1'b1;
+        fill_mshr  = $urandom_range(7);
+      end
+      ev_now.fill = fill_taken;
+      ev_now.fill_mshr = 3'(fill_mshr);
+      ev_now.fill_error = fill_taken && fill_error;
+      ev_now.unlock = unlock_taken;
+      ev_now.unlock_page = page_t'(unlock_page);
+      wake <= ev_now;
+
+      // Resolve parked operations against the events of this cycle
+      remaining = 0;
+      foreach (parked[i]) begin
+        op  = parked[i];
+        hit = 1'b0;
+        if (op.t_park <= cycle + 1) begin
+          unique case (op.reason)
+            PARK_MSHR_FILL: hit = ev_now.fill && (int'(ev_now.fill_mshr) == op.mshr);
+            PARK_MSHR_FREE: hit = ev_now.mshr_free;
+            PARK_WAY_FREE: hit = ev_now.way_free;
+            PARK_LOCK: hit = ev_now.unlock && (longint'(ev_now.unlock_page) == op.page);
+            default: hit = ev_now.chunk_refill;
+          endcase
+        end
+        if (hit && op.reason == PARK_MSHR_FILL && ev_now.fill_error) wake_failed(op);
+        if (!hit) begin
+          parked[remaining] = op;
+          remaining++;
+        end
+      end
+      while (parked.size() > remaining) void'(parked.pop_back());
+
+      // Decompressor ports
+      for (int p = 0; p < 2; p++) begin
+        rd_valid[p]  <= 1'b0;
+        rmw_valid[p] <= 1'b0;
+        if (port_q[p].size() > 0 && port_q[p][0].t <= cycle) begin
+          pitem = port_q[p].pop_front();
+          if (pitem.rmw) begin
+            rmw_valid[p] <= 1'b1;
+            rmw_wtag[p]  <= WTAG_W'(pitem.tag);
+            rmw_data[p]  <= pitem.data;
+            rmw_error[p] <= pitem.error;
+            rmw_busy[pitem.tag] = 1'b0;
+          end else begin
+            rd_valid[p] <= 1'b1;
+            rd_tag[p]   <= RTAG_W'(pitem.tag);
+            rd_data[p]  <= pitem.data;
+            rd_error[p] <= pitem.error;
+            rd_busy[pitem.tag] = 1'b0;
+          end
+        end
+      end
+
+      // Write completions
+      wdone_valid <= 1'b0;
+      if (wdone_q.size() > 0 && wdone_q[0].t <= cycle) begin
+        witem = wdone_q.pop_front();
+        wdone_valid <= 1'b1;
+        wdone.wtag  <= WTAG_W'(witem.wtag);
+        wdone.error <= witem.error;
+        w_inflight[witem.wtag] = 1'b0;
+      end
+
+      lk_ready   <= ($urandom_range(99) < ready_pct);
+      comp_ready <= !hold_comp && ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // Settle every outstanding operation
+  task automatic drain();
+    int idle;
+    int busy;
+    idle = 0;
+    while (idle < 200) begin
+      @(posedge clk);
+      busy = wq.size() + mrsp_q.size() + wdone_q.size() + comp_q.size() + parked.size()
+             + port_q[0].size() + port_q[1].size() + int'(next_mrsp_valid);
+      for (int i = 0; i < IDS; i++) busy += rexp[i].size() + bexp[i].size();
+      if (issued_txns < phase_txns || busy != 0 || awvalid || arvalid) idle = 0;
+      else idle++;
+    end
+  endtask
+
+  // Run one random phase
+  task automatic run_phase(string name, int txns, int park, int error, int partial, int hot,
+                           int oob, int ready, int delay, int len);
+    phase_name = name;
+    p_park = park;
+    p_error = error;
+    p_partial = partial;
+    p_hot = hot;
+    p_oob = oob;
+    ready_pct = ready;
+    max_delay = delay;
+    max_len = len;
+    p_zero_data = 10;
+    phase_txns = txns;
+    issued_txns = 0;
+    $display("phase %s: %0d bursts", name, txns);
+    drain();
+    $display("phase %s: done at cycle %0d, %0d R beats, %0d B, %0d same-cycle read-write hits",
+             name, cycle, r_beats, b_count, same_cycle_hits);
+  endtask
+
+  // Compare the stub memory with the expected memory
+  task automatic check_memory();
+    version_t version;
+    line_data_t data;
+    int lines;
+    lines = 0;
+    foreach (hist[la]) begin
+      if (!tainted.exists(la)) begin
+        version = newest(la);
+        data = smem.exists(la) ? smem[la] : '0;
+        if (!version_matches(version, data))
+          fail($sformatf("memory of line %0h differs from the model", la));
+        lines++;
+      end
+    end
+    $display("memory check: %0d lines compared", lines);
+  endtask
+
+  // Counter pulses
+  always @(posedge clk) begin
+    if (rst_n && rd_line) rd_lines_seen++;
+    if (rst_n && wr_line) wr_lines_seen++;
+  end
+
+  // Directed: a read behind a write still in the compressor takes the merged line without a lookup
+  task automatic directed_forward(bit partial);
+    txn_t txn;
+    longint la;
+    int lookups_before;
+    int beats_before;
+    int lines_before;
+    phase_name = partial ? "forward partial" : "forward full";
+    la = (longint'(1) << 6) | (partial ? 6 : 5);
+    p_park = 0;
+    p_error = 0;
+    p_partial = partial ? 100 : 0;
+    p_zero_data = 0;
+    ready_pct = 100;
+    max_delay = 4;
+    hold_comp = 1'b1;
+
+    // Write first and wait for its W beat
+    txn.write = 1'b1;
+    txn.id = 0;
+    txn.addr = la << 6;
+    txn.len = 0;
+    txn.size = partial ? 3 : 6;
+    txn.burst = 1;
+    script_q.push_back(txn);
+    lines_before = wr_lines_expected;
+    phase_txns   = 1;
+    issued_txns  = 0;
+    while (wr_lines_expected == lines_before) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    // Then the read, answered while the compressor holds the write
+    lookups_before = lookups_la.exists(la) ? lookups_la[la] : 0;
+    beats_before = r_beats;
+    txn.write = 1'b0;
+    txn.id = 1;
+    txn.size = 6;
+    script_q.push_back(txn);
+    phase_txns = 2;
+    while (r_beats == beats_before && cycle - last_progress < 2000) @(posedge clk);
+    if (r_beats == beats_before) fail("read behind a held write got no data");
+    if (comp_q.size() != 0) fail("write reached the compressor before the forward check");
+    if ((lookups_la.exists(la) ? lookups_la[la] : 0) != lookups_before) begin
+      fail("read behind a write looked the line up instead of forwarding");
+    end
+    hold_comp = 1'b0;
+    drain();
+    $display("phase %s: read of line %0h forwarded", phase_name, la);
+  endtask
+
+  // Directed: a read and a write to one line created in the same cycle, write first
+  task automatic directed_same_cycle(int rounds);
+    txn_t txn;
+    longint la;
+    int hits_before;
+    phase_name = "same cycle";
+    hits_before = same_cycle_hits;
+    p_park = 10;
+    p_error = 0;
+    p_partial = 50;
+    ready_pct = 100;
+    max_delay = 10;
+    for (int round = 0; round < rounds; round++) begin
+      la = (longint'($urandom_range(1)) << 6) | longint'($urandom_range(7));
+      hold_comp = ($urandom_range(1) == 0);
+      pair_hold = 1'b1;
+      txn.write = 1'b1;
+      txn.id = $urandom_range(IDS - 1);
+      txn.addr = (la << 6) | longint'($urandom_range(63));
+      txn.len = 0;
+      txn.size = $urandom_range(6);
+      txn.burst = 1;
+      script_q.push_back(txn);
+      txn.write = 1'b0;
+      txn.id = $urandom_range(IDS - 1);
+      txn.addr = la << 6;
+      txn.size = 6;
+      script_q.push_back(txn);
+      phase_txns  = 1;
+      issued_txns = 0;
+      while (!(awvalid && awready)) @(posedge clk);
+      @(posedge clk);
+      phase_txns = 2;
+      pair_fire  = 1'b1;
+      while (pair_fire) @(posedge clk);
+      repeat (20) @(posedge clk);
+      hold_comp = 1'b0;
+      pair_hold = 1'b0;
+      drain();
+    end
+    $display("phase same cycle: %0d of %0d pairs created in one cycle",
+             same_cycle_hits - hits_before, rounds);
+    if (same_cycle_hits - hits_before != rounds)
+      fail("a directed read and write were not created in one cycle");
+  endtask
+
+  // Directed: upstream accepts nothing in reset and accepts in the first cycle after it
+  task automatic directed_reset_accept();
+    bit seen;
+    phase_name = "reset";
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    force arvalid = 1'b1;
+    force araddr = '0;
+    force arlen = '0;
+    force arsize = 3'd6;
+    force arburst = 2'd1;
+    force arid = '0;
+    repeat (3) begin
+      @(negedge clk);
+      if (arready || awready || wready) fail("ready asserted in reset");
+    end
+    rst_n = 1'b1;
+    #0.1;
+    seen = arready;
+    @(posedge clk);
+    release arvalid;
+    release araddr;
+    release arlen;
+    release arsize;
+    release arburst;
+    release arid;
+    if (!seen) fail("AR not accepted in the first cycle after reset");
+    $display("phase reset: AR accepted in the first cycle after reset");
+  endtask
+
+  initial begin
+    cycle = 0;
+    last_progress = 0;
+    errors = 0;
+    enable = 1'b0;
+    w_beat = 0;
+    burst_count = 0;
+    aw_bnum = 0;
+    werr_injected = 0;
+    phase_txns = 0;
+    issued_txns = 0;
+    p_park = 0;
+    p_error = 0;
+    ready_pct = 100;
+    max_delay = 4;
+    phase_name = "start";
+    hold_comp = 1'b0;
+    pair_hold = 1'b0;
+    pair_fire = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+
+    // Accept in the first cycle after reset, disabled
+    directed_reset_accept();
+    drain();
+
+    // Disabled: every beat gets SLVERR
+    run_phase("disabled", 60, 0, 0, 30, 50, 10, 80, 8, 7);
+
+    enable = 1'b1;
+    run_phase("full writes and reads", 600, 0, 0, 0, 60, 0, 90, 10, 7);
+    directed_forward(1'b0);
+    directed_forward(1'b1);
+    directed_same_cycle(20);
+    run_phase("partial writes", 600, 0, 0, 40, 60, 0, 80, 10, 7);
+    run_phase("out of range", 300, 0, 0, 20, 40, 30, 80, 10, 15);
+    run_phase("parks and wakes", 800, 25, 0, 30, 60, 5, 70, 20, 7);
+    run_phase("errors", 800, 10, 8, 30, 60, 5, 70, 20, 7);
+    run_phase("backpressure", 600, 10, 2, 30, 70, 5, 30, 40, 15);
+    check_memory();
+
+    // Every injected read error surfaced once
+    foreach (rerr_line[la]) begin
+      if (rerr_line[la] != 0)
+        fail($sformatf("%0d injected read errors on line %0h never surfaced", rerr_line[la], la));
+    end
+    foreach (wline_q[la]) begin
+      if (wline_q[la].size() != 0)
+        fail($sformatf("%0d writes to line %0h never finished", wline_q[la].size(), la));
+    end
+    if (rd_lines_seen != rd_lines_expected) begin
+      fail($sformatf("read line counter %0d, expected %0d", rd_lines_seen, rd_lines_expected));
+    end
+    if (wr_lines_seen != wr_lines_expected) begin
+      fail($sformatf("write line counter %0d, expected %0d", wr_lines_seen, wr_lines_expected));
+    end
+    if (same_cycle_hits == 0) fail("no read and write to one line were created in the same cycle");
+
+    $display("checked %0d R beats, %0d B, %0d data checks, %0d write errors injected", r_beats,
+             b_count, forward_checks, werr_injected);
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "%0d mismatches", errors);
+    $finish;
+  end
+
+endmodule
