@@ -2,6 +2,7 @@
 
 module imc_meta_cache
   import imc_pkg::*;
+  import imc_meta_pkg::*;
 #(
   parameter int unsigned META_ENTRIES = 512,
   parameter int unsigned PAGE_BITS = 24
@@ -108,32 +109,6 @@ module imc_meta_cache
   localparam int unsigned PIN_W = WTAG_W + 1;
   localparam int unsigned ACCESS_W = 16;
   localparam int unsigned LOCK_SLOTS = 2;
-  localparam int unsigned RETRY_W = 4;
-
-  typedef enum logic [1:0] {
-    LSRC_LK,
-    LSRC_WR,
-    LSRC_LOCK
-  } lookup_src_e;
-
-  typedef enum logic [2:0] {
-    PL_ISSUE,
-    PL_ZERO,
-    PL_REPLAY,
-    PL_CHUNK,
-    PL_UNPACK
-  } place_e;
-
-  typedef enum logic [2:0] {
-    LS_IDLE,
-    LS_LOOKUP,
-    LS_PEND,
-    LS_WAIT,
-    LS_DRAIN,
-    LS_READ,
-    LS_GRANT,
-    LS_HELD
-  } lock_state_e;
 
   typedef enum logic [1:0] {
     FL_IDLE,
@@ -212,15 +187,10 @@ module imc_meta_cache
 
   // Placement
   place_e place;
-  logic [GRAN_W-1:0] g_new;
-  logic [GRAN_W-1:0] g_old;
-  logic [BUMP_W-1:0] bump_at;
-  logic [2:0] skipped;
   logic need_chunk;
-  logic [OFFSET_W-1:0] place_off;
+  logic [1:0] place_gran;
   field_t place_field;
   header_t place_hdr;
-  chunk_t place_ptr;
   logic [GRAN_W-1:0] place_granules;
   logic place_write;
   logic place_fire;
@@ -265,6 +235,7 @@ module imc_meta_cache
   logic [2:0] pw_idx_r;
   chunk_t pw_chunk_r;
   logic pw_write;
+  logic pw_hold;
 
   // Whole-entry accesses
   logic unlock_take;
@@ -318,10 +289,11 @@ module imc_meta_cache
   logic unused_bits;
 
   // Locks, flush and invalidate
-  lock_state_e [LOCK_SLOTS-1:0] ls_state_r;
-  page_t [LOCK_SLOTS-1:0] ls_page_r;
-  logic [LOCK_SLOTS-1:0][ROW_W-1:0] ls_row_r;
-  logic [RETRY_W-1:0] ls_retry_r;
+  page_t lock_lookup_page;
+  logic [LOCK_SLOTS-1:0][ROW_W-1:0] ls_row;
+  logic [LOCK_SLOTS-1:0] ls_pins_clear;
+  logic [LOCK_SLOTS-1:0] ls_held;
+  logic lock_result;
   logic wake_any;
   flush_state_e fl_state_r;
   logic [ROW_W-1:0] fl_row_r;
@@ -357,19 +329,6 @@ module imc_meta_cache
   err_report_t [3:0] err_new;
   logic [1:0] err_pick;
 
-  // Strobes of a slot of the given granules at a granule offset
-  function automatic strb_t slot_strobes(logic [1:0] gran, logic [GRAN_W-1:0] granules);
-    strb_t mask;
-    unique case (granules)
-      3'd0:    mask = '0;
-      3'd1:    mask = strb_t'({16{1'b1}});
-      3'd2:    mask = strb_t'({32{1'b1}});
-      3'd3:    mask = strb_t'({48{1'b1}});
-      default: mask = '1;
-    endcase
-    slot_strobes = mask << (GRANULE_BYTES * gran);
-  endfunction
-
   // Saturating access count
   function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
     count_up = (&count) ? count : count + 1'b1;
@@ -386,26 +345,14 @@ module imc_meta_cache
   assign l1_row = {l1_set_r, l1_way_r};
 
   // Pages past PAGE_BITS never reach the cache, and the placement offset selects its pointer itself
-  assign unused_bits = ^{i_wr.src, place_off[7:5], upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS],
+  assign unused_bits = ^{i_wr.src, upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS],
                          inst_page[PAGE_W-1:PAGE_BITS], i_probe_page[PAGE_W-1:PAGE_BITS]};
 
-  // A way claimed by a miss in the cycle of the tag compare is no longer a hit
-  assign l1_hit = l1_hit_r && valid_r[l1_row];
+  assign l1_hit = l1_hit_r;
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
   // Lookup stage 0: arbitrate, compare tags, address the RAMs
-
-  always_comb begin
-    lock_lookup = 1'b0;
-    lock_lookup_slot = 1'b0;
-    for (int slot = LOCK_SLOTS - 1; slot >= 0; slot--) begin
-      if (ls_state_r[slot] == LS_LOOKUP) begin
-        lock_lookup = 1'b1;
-        lock_lookup_slot = 1'(slot);
-      end
-    end
-  end
 
   assign l0_open = i_rst_n && !install && !pw_valid_r && !unlock_we && !whole_read
                    && !upd_urgent && !inval_pend_r && (!l1_valid_r || l1_fire);
@@ -419,7 +366,7 @@ module imc_meta_cache
   always_comb begin
     if (sel_lock) begin
       l0_src = LSRC_LOCK;
-      l0_page = ls_page_r[lock_lookup_slot];
+      l0_page = lock_lookup_page;
       l0_line = '0;
     end else if (sel_wr) begin
       l0_src = LSRC_WR;
@@ -478,7 +425,8 @@ module imc_meta_cache
       l1_base_idx_r <= i_wr.base_idx;
       l1_data_r <= i_wr.data;
       l1_lock_slot_r <= lock_lookup_slot;
-      l1_hit_r <= l0_hit;
+      // A way claimed by a miss in the cycle of the tag compare is no longer a hit
+      l1_hit_r <= l0_hit && !(alloc && (victim_row == l0_row));
       l1_way_r <= l0_way;
       l1_set_r <= l0_set;
       l1_hdr_r <= l0_hdr;
@@ -525,76 +473,30 @@ module imc_meta_cache
   assign o_epoch_inc = o_fg_ar_valid && i_fg_ar_ready;
 
   // Slot placement of a write
-  always_comb begin
-    g_new = code_granules(l1_code_r);
-    g_old = code_granules(l1_field.code);
-    place_hdr = l1_hdr_r;
-    place_field = l1_field;
-    place_off = l1_field.offset;
-    place_ptr = l1_ptr[l1_field.offset[7:5]];
-    place_granules = g_new;
-    need_chunk = 1'b0;
-    bump_at = l1_hdr_r.bump;
-    skipped = '0;
-    place = PL_ISSUE;
-
-    if ((l1_base_valid_r != l1_hdr_r.base_valid)
-        || (l1_base_valid_r && (l1_base_idx_r != l1_hdr_r.base_idx))) begin
-      place = PL_REPLAY;
-    end else if (l1_hdr_r.state == PAGE_UNPACKED) begin
-      // Fixed raw slot at granule 4L
-      place_off = {l1_line_r, 2'b00};
-      place_ptr = l1_ptr[l1_line_r[5:3]];
-      place_granules = '0;
-      if (l1_field.code == CODE_POISON) place_field = '{code: CODE_RAW, offset: {l1_line_r, 2'b00}};
-    end else if (l1_code_r == CODE_ZERO) begin
-      place = PL_ZERO;
-      place_field = '{code: CODE_ZERO, offset: '0};
-      place_hdr.dead = l1_hdr_r.dead + DEAD_W'(g_old);
-    end else if (g_new <= g_old) begin
-      // In place at the old slot
-      place_field.code = l1_code_r;
-      place_hdr.dead = l1_hdr_r.dead + DEAD_W'(g_old - g_new);
-    end else begin
-      // Bump, skipping to the next 64-byte block when the slot would cross it
-      if ((3'(l1_hdr_r.bump[1:0]) + g_new) > 3'(LINE_GRANULES)) begin
-        bump_at = {l1_hdr_r.bump[BUMP_W-1:2] + 1'b1, 2'b00};
-        skipped = 3'(LINE_GRANULES) - 3'(l1_hdr_r.bump[1:0]);
-      end
-      need_chunk = !bump_at[BUMP_W-1] && ({1'b0, bump_at[7:5]} == l1_hdr_r.chunks);
-      place_off = bump_at[OFFSET_W-1:0];
-      place_ptr = need_chunk ? i_chunk : l1_ptr[bump_at[7:5]];
-      place_field = '{code: l1_code_r, offset: bump_at[OFFSET_W-1:0]};
-      if (bump_at[BUMP_W-1]) begin
-        place = PL_UNPACK;
-      end else if (need_chunk && !i_chunk_avail) begin
-        place = PL_CHUNK;
-      end else begin
-        place_hdr.bump = bump_at + BUMP_W'(g_new);
-        place_hdr.dead = l1_hdr_r.dead + DEAD_W'(g_old) + DEAD_W'(skipped);
-        if (need_chunk) place_hdr.chunks = l1_hdr_r.chunks + 1'b1;
-      end
-    end
-  end
+  imc_meta_place u_place (
+    .i_hdr(l1_hdr_r),
+    .i_field(l1_field),
+    .i_ptr(l1_ptr),
+    .i_line(l1_line_r),
+    .i_code(l1_code_r),
+    .i_base_valid(l1_base_valid_r),
+    .i_base_idx(l1_base_idx_r),
+    .i_wtag(l1_tag_r[WTAG_W-1:0]),
+    .i_data(l1_data_r),
+    .i_chunk_avail(i_chunk_avail),
+    .i_chunk(i_chunk),
+    .o_place(place),
+    .o_hdr(place_hdr),
+    .o_field(place_field),
+    .o_granules(place_granules),
+    .o_need_chunk(need_chunk),
+    .o_gran(place_gran),
+    .o_w(w_req)
+  );
 
   assign place_write = (l1_src_r == LSRC_WR) && l1_hit && !l1_locked;
   assign w_issue = place_write && (place == PL_ISSUE);
   assign place_fire = l1_fire && place_write && ((place == PL_ISSUE) || (place == PL_ZERO));
-
-  // Downstream write of the slot
-  always_comb begin
-    w_req.addr = addr_t'({place_ptr, place_off[4:2], 6'b0});
-    w_req.id = DNID_RMW_BASE | id_t'(l1_tag_r[WTAG_W-1:0]);
-    w_req.len = 1'b0;
-    w_req.last = 1'b1;
-    if (l1_hdr_r.state == PAGE_UNPACKED) begin
-      w_req.data = l1_data_r;
-      w_req.strb = '1;
-    end else begin
-      w_req.data = l1_data_r << (GRANULE_BYTES * 8 * place_off[1:0]);
-      w_req.strb = slot_strobes(place_off[1:0], g_new);
-    end
-  end
 
   imc_skid #(
     .WIDTH($bits(dn_w_t))
@@ -656,31 +558,30 @@ module imc_meta_cache
 
   assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_found;
 
-  // Stall only on a busy downstream port or a pending unpack of another page
-  assign unpack_stall = place_write && (place == PL_UNPACK) && unpack_valid_r && !i_unpack_ready
-                        && (unpack_page_r != l1_page_r);
-  assign l1_stall = (o_fg_ar_valid && !i_fg_ar_ready) || (w_issue && !w_ready) || unpack_stall;
+  // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
+  // unpack. The conditions leave out the field decode and the placement to keep them off the
+  // ready path. A miss never stalls, because a fill could install its page meanwhile.
+  assign unpack_stall = unpack_valid_r && !i_unpack_ready;
+  assign l1_stall = l1_hit_r && (((l1_src_r == LSRC_LK) && !i_fg_ar_ready)
+                                 || ((l1_src_r == LSRC_WR) && (!w_ready || unpack_stall || pw_hold)));
   assign l1_fire = l1_valid_r && !l1_stall;
   assign l1_served = l1_fire && l1_hit && !l1_locked && (l1_src_r != LSRC_LOCK);
 
   //--------------------------------------------------------------------------
   // Whole-entry accesses, pointer writes and the RAMs
 
-  assign o_unlock_ready = i_rst_n && !install && !pw_valid_r;
+  // An unlock waits while stage 1 holds the same entry, whose RAM data it would make stale
+  assign o_unlock_ready = i_rst_n && !install && !pw_valid_r
+                          && !(l1_valid_r && l1_hit_r && (l1_row == ls_row[i_unlock_slot]));
   assign unlock_take = i_unlock_valid && o_unlock_ready;
-  assign unlock_we = unlock_take && i_unlock_write && (ls_state_r[i_unlock_slot] == LS_HELD);
-  assign unlock_row = ls_row_r[i_unlock_slot];
+  assign unlock_we = unlock_take && i_unlock_write && ls_held[i_unlock_slot];
+  assign unlock_row = ls_row[i_unlock_slot];
   assign pw_write = pw_valid_r && !install;
 
+  // A write waits while a pointer of a new chunk is still pending, so no take overwrites it
+  assign pw_hold = pw_valid_r && !pw_write;
+
   always_comb begin
-    whole_lock_slot = 1'b0;
-    lock_read_req = 1'b0;
-    for (int slot = LOCK_SLOTS - 1; slot >= 0; slot--) begin
-      if (ls_state_r[slot] == LS_READ) begin
-        lock_read_req = 1'b1;
-        whole_lock_slot = 1'(slot);
-      end
-    end
     fl_need = (fl_state_r == FL_WALK) && valid_r[fl_row_r] && dirty_r[fl_row_r];
     whole_open = i_rst_n && !install && !pw_valid_r && !unlock_we && (!l1_valid_r || l1_fire);
     whole_victim = whole_open && miss_victim_valid;
@@ -688,7 +589,7 @@ module imc_meta_cache
     whole_flush = whole_open && !whole_victim && !whole_lock && fl_need && wb_ready;
     whole_read = whole_victim || whole_lock || whole_flush;
     if (whole_victim) whole_read_row = miss_victim_row;
-    else if (whole_lock) whole_read_row = ls_row_r[whole_lock_slot];
+    else if (whole_lock) whole_read_row = ls_row[whole_lock_slot];
     else whole_read_row = fl_row_r;
   end
 
@@ -934,7 +835,7 @@ module imc_meta_cache
       end
 
       // Unlock, with or without a new entry
-      if (unlock_take && (ls_state_r[i_unlock_slot] == LS_HELD)) begin
+      if (unlock_take && ls_held[i_unlock_slot]) begin
         lock_r[unlock_row] <= 1'b0;
         if (i_unlock_write) dirty_r[unlock_row] <= 1'b1;
       end
@@ -965,42 +866,40 @@ module imc_meta_cache
   //--------------------------------------------------------------------------
   // Lock slots
 
+  assign wake_any = wake_r.fill || wake_r.mshr_free || wake_r.way_free || wake_r.unlock;
+  assign lock_result = l1_fire && (l1_src_r == LSRC_LOCK);
+
   always_comb begin
-    wake_any = wake_r.fill || wake_r.mshr_free || wake_r.way_free || wake_r.unlock;
+    for (int slot = 0; slot < LOCK_SLOTS; slot++) ls_pins_clear[slot] = (pins_r[ls_row[slot]] == '0);
   end
 
-  assign o_lock_req_ready = i_rst_n && (ls_state_r[i_lock_req_slot] == LS_IDLE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ls_state_r <= '{default: LS_IDLE};
-      ls_retry_r <= '0;
-    end else begin
-      ls_retry_r <= ls_retry_r + 1'b1;
-      for (int slot = 0; slot < LOCK_SLOTS; slot++) begin
-        unique case (ls_state_r[slot])
-          LS_LOOKUP: if (sel_lock && (lock_lookup_slot == 1'(slot))) ls_state_r[slot] <= LS_PEND;
-          LS_PEND: begin
-            if (l1_fire && (l1_src_r == LSRC_LOCK) && (l1_lock_slot_r == 1'(slot))) begin
-              ls_state_r[slot] <= (l1_hit && !l1_locked) ? LS_DRAIN : LS_WAIT;
-            end
-          end
-          LS_WAIT: if (wake_any || (ls_retry_r == '0)) ls_state_r[slot] <= LS_LOOKUP;
-          LS_DRAIN: if (pins_r[ls_row_r[slot]] == '0) ls_state_r[slot] <= LS_READ;
-          LS_READ: if (whole_lock && (whole_lock_slot == 1'(slot))) ls_state_r[slot] <= LS_GRANT;
-          LS_GRANT: ls_state_r[slot] <= LS_HELD;
-          LS_HELD: if (unlock_take && (i_unlock_slot == 1'(slot))) ls_state_r[slot] <= LS_IDLE;
-          default: ;
-        endcase
-      end
-      if (i_lock_req_valid && o_lock_req_ready) ls_state_r[i_lock_req_slot] <= LS_LOOKUP;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_lock_req_valid && o_lock_req_ready) ls_page_r[i_lock_req_slot] <= i_lock_req_page;
-    if (l1_fire && (l1_src_r == LSRC_LOCK)) ls_row_r[l1_lock_slot_r] <= l1_row;
-  end
+  imc_meta_lock #(
+    .META_ENTRIES(META_ENTRIES)
+  ) u_lock (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req_valid(i_lock_req_valid),
+    .i_req_slot(i_lock_req_slot),
+    .i_req_page(i_lock_req_page),
+    .o_req_ready(o_lock_req_ready),
+    .o_lookup_valid(lock_lookup),
+    .o_lookup_slot(lock_lookup_slot),
+    .o_lookup_page(lock_lookup_page),
+    .i_lookup_take(sel_lock),
+    .i_result_valid(lock_result),
+    .i_result_slot(l1_lock_slot_r),
+    .i_result_row(l1_row),
+    .i_result_locked(l1_hit && !l1_locked),
+    .i_retry(wake_any),
+    .o_row(ls_row),
+    .i_pins_clear(ls_pins_clear),
+    .o_read_valid(lock_read_req),
+    .o_read_slot(whole_lock_slot),
+    .i_read_take(whole_lock),
+    .o_held(ls_held),
+    .i_unlock_take(unlock_take),
+    .i_unlock_slot(i_unlock_slot)
+  );
 
   //--------------------------------------------------------------------------
   // Flush and invalidate
@@ -1060,9 +959,9 @@ module imc_meta_cache
       wake_r.fill <= install;
       wake_r.fill_error <= install && inst_error;
       wake_r.mshr_free <= mshr_freed;
-      wake_r.way_free <= install || (unlock_take && (ls_state_r[i_unlock_slot] == LS_HELD))
+      wake_r.way_free <= install || (unlock_take && ls_held[i_unlock_slot])
                          || (commit && (pins_r[commit_row] == PIN_W'(1)));
-      wake_r.unlock <= unlock_take && (ls_state_r[i_unlock_slot] == LS_HELD);
+      wake_r.unlock <= unlock_take && ls_held[i_unlock_slot];
       evict_valid_r <= alloc && valid_r[victim_row];
       hot_valid_r <= l1_served && (l1_hdr_r.state == PAGE_PACKED)
                      && (count_up(access_r[l1_row]) == i_hot_threshold)
@@ -1118,7 +1017,7 @@ module imc_meta_cache
         mrsp_r.reason <= 3'(PARK_LOCK);
       end else if (l1_src_r == LSRC_WR) begin
         mrsp_r.code <= l1_code_r;
-        mrsp_r.gran <= place_off[1:0];
+        mrsp_r.gran <= place_gran;
         unique case (place)
           PL_ISSUE: mrsp_r.status <= 3'(MRSP_ISSUED);
           PL_REPLAY: begin
@@ -1262,7 +1161,7 @@ module imc_meta_cache
     else $error("unpack request changed while stalled");
   a_slot_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && (l1_hdr_r.state == PAGE_PACKED)
-    |-> (3'(place_off[1:0]) + g_new) <= 3'(LINE_GRANULES))
+    |-> (3'(place_gran) + place_granules) <= 3'(LINE_GRANULES))
     else $error("slot crosses a 64-byte block");
   a_bump_in_chunks: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire |-> place_hdr.bump <= BUMP_W'(place_hdr.chunks) * BUMP_W'(CHUNK_GRANULES))
