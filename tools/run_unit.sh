@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # Run one unit testbench in the simulator
-#
-# usage: run_unit.sh UNIT SEED OUTDIR
-# Writes OUTDIR/UNIT.sSEED.log and OUTDIR/UNIT.sSEED.result (pass or fail).
 set -u
 
 unit=$1
