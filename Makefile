@@ -16,22 +16,31 @@ FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=i
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
 
-.PHONY: all lint lint-verilator lint-slang elab test unit top summary model format clean
+.PHONY: all lint elab test unit top summary model format clean
 
 all: lint elab test
 
+# Parameters of the default build and of the ends of the tested ranges
+BUILDS := default small large
+PARAMS_default :=
+PARAMS_small := META_ENTRIES=128 READ_TRACKERS=32 BASE_ENTRIES=16
+PARAMS_large := META_ENTRIES=1024 READ_TRACKERS=96 BASE_ENTRIES=64
+
 # Lint with both front ends, waivers in lint/
-lint: lint-verilator lint-slang
+lint: $(addprefix lint-,$(BUILDS))
 
-lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_LIST)
-
-lint-slang:
-	slang --top $(TOP) -f lint/slang.f -f $(RTL_LIST)
+lint-%:
+	@echo "lint: $* build"
+	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_LIST) \
+	  $(addprefix -G,$(PARAMS_$*))
+	slang --top $(TOP) -f lint/slang.f -f $(RTL_LIST) $(addprefix -G,$(PARAMS_$*))
 
 # Elaborate the whole design for synthesis
-elab:
-	$(SYNTH_LINT) --top $(TOP) -f $(RTL_LIST)
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elab: $* build"
+	$(SYNTH_LINT) --top $(TOP) -f $(RTL_LIST) $(addprefix -G ,$(PARAMS_$*))
 
 # Unit testbenches on fixed seeds, and the top-level tests beside them
 test:
