@@ -235,6 +235,11 @@ module tb_tracker;
   int phase_txns;
   bit hold_comp;
   bit pair_hold;
+  bit fixed_latency;
+  int force_port;
+  longint lk_cycle;
+  longint rd_cycle[2];
+  longint r_cycle;
   bit pair_fire;
   int issued_txns;
   string phase_name;
@@ -540,6 +545,7 @@ module tb_tracker;
 
       // R beat: next expected beat of its ID
       if (rvalid && rready) begin
+        r_cycle = cycle;
         id = int'(rid);
         r_beats++;
         last_progress = cycle;
@@ -761,7 +767,7 @@ module tb_tracker;
     end else begin
       fail("lookup of kind LK_WRITE");
     end
-    item.t = cycle + 1 + $urandom_range(3);
+    item.t = cycle + 1 + (fixed_latency ? 0 : $urandom_range(3));
     item.la = la;
     item.rsp = '0;
     item.rsp.kind = req.kind;
@@ -773,7 +779,7 @@ module tb_tracker;
       item.rsp.status = MRSP_PARK;
     end else if (roll < p_park + p_error) begin
       item.rsp.status = MRSP_ERROR;
-    end else if (item.data == '0 && $urandom_range(1) == 0) begin
+    end else if (item.data == '0 && !fixed_latency && $urandom_range(1) == 0) begin
       item.rsp.status = MRSP_ZERO;
     end else begin
       item.rsp.status = MRSP_ISSUED;
@@ -788,7 +794,7 @@ module tb_tracker;
     longint la;
     int roll;
     la = (longint'(req.page) << 6) | longint'(req.line);
-    item.t = cycle + 1 + $urandom_range(3);
+    item.t = cycle + 1 + (fixed_latency ? 0 : $urandom_range(3));
     item.la = la;
     item.rsp = '0;
     item.rsp.kind = LK_WRITE;
@@ -864,7 +870,13 @@ module tb_tracker;
       next_mrsp_valid = 1'b0;
     end else begin
       // Lookup accepted
-      if (lk_valid && lk_ready) take_lookup(lk);
+      if (lk_valid && lk_ready) begin
+        lk_cycle = cycle;
+        take_lookup(lk);
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (rd_valid[p]) rd_cycle[p] = cycle;
+      end
 
       // Compressor accepted a write
       if (comp_valid && comp_ready) begin
@@ -912,7 +924,7 @@ module tb_tracker;
             write_failed(item.la, 1'b1);
           end
         end else if (item.rsp.status == MRSP_ISSUED) begin
-          pitem.t = cycle + 1 + $urandom_range(max_delay);
+          pitem.t = cycle + 1 + (fixed_latency ? 0 : $urandom_range(max_delay));
           pitem.rmw = (item.rsp.kind == LK_RMW);
           pitem.tag = int'(item.rsp.tag);
           pitem.data = item.data;
@@ -921,7 +933,7 @@ module tb_tracker;
             if (pitem.rmw) write_failed(item.la, 1'b1);
             else read_failed(item.la);
           end
-          port_q[$urandom_range(1)].push_back(pitem);
+          port_q[(force_port>=0)?force_port : $urandom_range(1)].push_back(pitem);
         end else if (item.rsp.status != MRSP_PARK) begin
           if (item.rsp.kind == LK_READ) begin
             rd_busy[int'(item.rsp.tag)] = 1'b0;
@@ -935,7 +947,9 @@ module tb_tracker;
 
       // Choose the answer of the next cycle; a park may see its wake one cycle early
       next_mrsp_valid = 1'b0;
-      if (mrsp_q.size() > 0 && mrsp_q[0].t <= cycle + 1 && $urandom_range(99) < 85) begin
+      if (mrsp_q.size() > 0 && mrsp_q[0].t <= cycle + 1 && (fixed_latency || $urandom_range(
+              99
+          ) < 85)) begin
         next_mrsp = mrsp_q.pop_front();
         next_mrsp_valid = 1'b1;
         if (next_mrsp.rsp.status == MRSP_PARK) begin
@@ -1241,12 +1255,101 @@ module tb_tracker;
       fail("a directed read and write were not created in one cycle");
   endtask
 
+  // Forget everything in flight; reset loses the flat space, so both memories start at zero
+  task automatic flush_all();
+    phase_txns = issued_txns;
+    hist.delete();
+    smem.delete();
+    tainted.delete();
+    rerr_line.delete();
+    wline_q.delete();
+    burst_err.delete();
+    for (int i = 0; i < IDS; i++) begin
+      rexp[i].delete();
+      bexp[i].delete();
+    end
+    script_q.delete();
+    wq.delete();
+    w_beat = 0;
+    port_q[0].delete();
+    port_q[1].delete();
+    mrsp_q.delete();
+    next_mrsp_valid = 1'b0;
+    wdone_q.delete();
+    comp_q.delete();
+    parked.delete();
+    events.delete();
+    rd_busy.delete();
+    rmw_busy.delete();
+    w_inflight.delete();
+    rd_lines_expected = 0;
+    wr_lines_expected = 0;
+    rd_lines_seen = 0;
+    wr_lines_seen = 0;
+  endtask
+
+  // Directed: lookup one cycle after AR, R one cycle after the line returns on either port
+  task automatic directed_latency();
+    txn_t txn;
+    int   beats_before;
+    phase_name = "latency";
+    p_park = 0;
+    p_error = 0;
+    p_partial = 0;
+    ready_pct = 100;
+    max_delay = 0;
+    fixed_latency = 1'b1;
+    for (int port = 0; port < 2; port++) begin
+      force_port = port;
+      txn.write = 1'b0;
+      txn.id = 2;
+      txn.addr = (longint'(3) << 12) | (longint'(9 + port) << 6);
+      txn.len = 0;
+      txn.size = 6;
+      txn.burst = 1;
+      script_q.push_back(txn);
+      beats_before = r_beats;
+      phase_txns   = 1;
+      issued_txns  = 0;
+      while (!(arvalid && arready)) @(posedge clk);
+      ar_cycle = cycle;
+      while (r_beats == beats_before) @(posedge clk);
+      $display("phase latency: port %0d, AR at %0d, lookup at %0d, line at %0d, R at %0d", port,
+               ar_cycle, lk_cycle, rd_cycle[port], r_cycle);
+      if (lk_cycle != ar_cycle + 1) fail("lookup not presented in the cycle after AR");
+      if (r_cycle != rd_cycle[port] + 1)
+        fail($sformatf("line on port %0d not on R the next cycle", port));
+      drain();
+    end
+    fixed_latency = 1'b0;
+    force_port = -1;
+  endtask
+
   // Directed: upstream accepts nothing in reset and accepts in the first cycle after it
-  task automatic directed_reset_accept();
+  task automatic directed_reset_accept(bit mid_traffic);
     bit seen;
+    if (mid_traffic) begin
+      phase_name = "reset in traffic";
+      p_park = 20;
+      p_error = 5;
+      p_partial = 30;
+      p_hot = 60;
+      p_oob = 5;
+      ready_pct = 70;
+      max_delay = 20;
+      max_len = 7;
+      phase_txns = 1000000;
+      issued_txns = 0;
+      repeat (400 + $urandom_range(400)) @(posedge clk);
+      $display("phase reset in traffic: reset at cycle %0d with %0d bursts issued", cycle,
+               issued_txns);
+    end
     phase_name = "reset";
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
+    enable = 1'b0;
+    @(posedge clk);
+    flush_all();
     @(negedge clk);
     force arvalid = 1'b1;
     force araddr = '0;
@@ -1260,7 +1363,7 @@ module tb_tracker;
     end
     rst_n = 1'b1;
     #0.1;
-    seen = arready;
+    seen = arready && awready;
     @(posedge clk);
     release arvalid;
     release araddr;
@@ -1268,7 +1371,7 @@ module tb_tracker;
     release arsize;
     release arburst;
     release arid;
-    if (!seen) fail("AR not accepted in the first cycle after reset");
+    if (!seen) fail("AR or AW not ready in the first cycle after reset");
     $display("phase reset: AR accepted in the first cycle after reset");
   endtask
 
@@ -1291,11 +1394,13 @@ module tb_tracker;
     hold_comp = 1'b0;
     pair_hold = 1'b0;
     pair_fire = 1'b0;
+    fixed_latency = 1'b0;
+    force_port = -1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
 
     // Accept in the first cycle after reset, disabled
-    directed_reset_accept();
+    directed_reset_accept(1'b0);
     drain();
 
     // Disabled: every beat gets SLVERR
@@ -1306,11 +1411,19 @@ module tb_tracker;
     directed_forward(1'b0);
     directed_forward(1'b1);
     directed_same_cycle(20);
+    directed_latency();
     run_phase("partial writes", 600, 0, 0, 40, 60, 0, 80, 10, 7);
     run_phase("out of range", 300, 0, 0, 20, 40, 30, 80, 10, 15);
     run_phase("parks and wakes", 800, 25, 0, 30, 60, 5, 70, 20, 7);
     run_phase("errors", 800, 10, 8, 30, 60, 5, 70, 20, 7);
     run_phase("backpressure", 600, 10, 2, 30, 70, 5, 30, 40, 15);
+    check_memory();
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    directed_reset_accept(1'b1);
+    drain();
+    enable = 1'b1;
+    run_phase("after reset", 400, 10, 2, 30, 60, 5, 70, 20, 7);
     check_memory();
 
     // Every injected read error surfaced once
