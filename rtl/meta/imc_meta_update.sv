@@ -173,8 +173,12 @@ module imc_meta_update
 
   // Merge the new field into the bank row
   always_comb begin
+    // A failed write leaves POISON, at offset 0 in a packed page and at 4L in an unpacked one
     new_field = cur_r.field;
-    if (cur_error_r) new_field.code = CODE_POISON;
+    if (cur_error_r) begin
+      new_field.code = CODE_POISON;
+      if (cur_r.granules != '0) new_field.offset = '0;
+    end
     merge_base = cur_from_last_r ? last_data_r : i_bank_rdata[cur_r.line[1:0]];
     if (state_r == ST_HOLD) merge_base = hold_r;
     merged = merge_base;

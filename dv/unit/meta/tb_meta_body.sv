@@ -850,7 +850,9 @@ module tb_meta_body
     op = ops[uid];
     entry = get_model(op.page);
     if (error) begin
-      entry.field[op.line] = '{code: CODE_POISON, offset: op.new_field.offset};
+      // POISON owns no space: offset 0 in a packed page, 4L in an unpacked one
+      entry.field[op.line] = '{code: CODE_POISON, offset: (entry.header.state == PAGE_PACKED) ? '0
+                                                          : op.new_field.offset};
       if (entry.header.state == PAGE_PACKED) begin
         entry.header.dead = entry.header.dead + DEAD_W'(op.granules);
       end
