@@ -164,7 +164,7 @@ module imc_tracker_rd
   logic [RIDX_W-1:0] lk_idx;
   logic lk_any;
 
-  // Lowest set bit of a read vector
+  // Find the lowest set bit of a read vector
   function automatic logic [RIDX_W-1:0] first_read(logic [READ_TRACKERS-1:0] vector);
     first_read = '0;
     for (int i = READ_TRACKERS - 1; i >= 0; i--) begin
@@ -172,7 +172,7 @@ module imc_tracker_rd
     end
   endfunction
 
-  // Lowest set bit of a write vector
+  // Find the lowest set bit of a write vector
   function automatic logic [WIDX_W-1:0] first_write(logic [WRITE_TRACKERS-1:0] vector);
     first_write = '0;
     for (int i = WRITE_TRACKERS - 1; i >= 0; i--) begin
@@ -180,11 +180,11 @@ module imc_tracker_rd
     end
   endfunction
 
-  // Free entry
+  // Pick a free entry
   assign o_free_avail = !(&valid_r);
   assign o_free_tag = first_read(~valid_r);
 
-  // Youngest older write to the line; a write created in the same cycle comes first
+  // Find the youngest older write to the line, a write created in the same cycle first
   assign src_vec = i_match_w & i_w_ltail & ~i_w_done;
   assign src_any = settle_valid_r && (i_match_new || (|src_vec));
   assign src_tag = i_match_new ? i_new_wtag : first_write(src_vec);
@@ -196,12 +196,12 @@ module imc_tracker_rd
   assign o_direct_tag = settle_tag_r;
   assign o_direct_laddr = laddr_r[settle_tag_r];
 
-  // Code and slot size of an answer are for the metadata cache only
+  // Ignore the code and slot size of an answer
   logic [5:0] unused_mrsp_code;
 
   assign unused_mrsp_code = {i_mrsp.code, i_mrsp.gran};
 
-  // Metadata answer for a read
+  // Decode a metadata answer for a read
   assign mrsp_rd = i_mrsp_valid && (i_mrsp.kind == LK_READ);
   assign mrsp_tag = i_mrsp.tag[RIDX_W-1:0];
 
@@ -227,7 +227,7 @@ module imc_tracker_rd
     .o_fail(park_fail_prev)
   );
 
-  // Parked entries watch the events of this cycle
+  // Match parked entries against this cycle's events
   for (genvar r = 0; r < READ_TRACKERS; r++) begin : g_wake
     imc_up_wake #(
       .PAGE_BITS(PAGE_BITS)
@@ -241,7 +241,7 @@ module imc_tracker_rd
     );
   end
 
-  // Returned lines and the bypass into the R output stage
+  // Bypass a returned line into the R output stage
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       data_tag[p] = i_rd_tag[p][RIDX_W-1:0];
@@ -286,7 +286,7 @@ module imc_tracker_rd
   assign o_sel_bank = bank_r[sel_idx];
   assign o_sel_count = !err_r[sel_idx];
 
-  // Lookup requests, replays first
+  // Arbitrate lookup requests, replays first
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       lk_req[r] = valid_r[r] && (state_r[r] == RD_LOOKUP);
@@ -311,7 +311,7 @@ module imc_tracker_rd
   assign o_lk_tag   = lk_idx;
   assign o_lk_laddr = laddr_r[lk_idx];
 
-  // Forward requests whose source line is merged
+  // Arbitrate forwards whose source line is merged
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       fwd_req[r] = valid_r[r] && (state_r[r] == RD_FWD) && i_w_merged[fwd_wtag_r[r]]
@@ -332,7 +332,7 @@ module imc_tracker_rd
 
   assign o_fwd_wtag = fwd_wtag_r[o_fwd_rtag];
 
-  // Same-ID tail for the new operation
+  // Find the tail of the new operation's ID
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       tail_hit[r] = valid_r[r] && tail_r[r] && (id_r[r] == i_alloc_id);
@@ -342,7 +342,7 @@ module imc_tracker_rd
                && !(bypass_any && (bypass_tag == pred_hit_tag));
   end
 
-  // Table exports
+  // Export the table
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       o_laddr[r] = laddr_r[r];
@@ -352,7 +352,7 @@ module imc_tracker_rd
     end
   end
 
-  // Entry updates
+  // Update the entries
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       valid_nxt[r] = valid_r[r];
@@ -377,7 +377,7 @@ module imc_tracker_rd
         pred_valid_nxt[r] = 1'b0;
       end
 
-      // Settle: forward, or look the line up
+      // Settle by forwarding or by a lookup
       if (settle_valid_r && (settle_tag_r == RIDX_W'(r))) begin
         if (src_any) begin
           state_nxt[r] = RD_FWD;
@@ -389,13 +389,13 @@ module imc_tracker_rd
         end
       end
 
-      // Lookup granted
+      // Take a lookup grant
       if (i_lk_grant && (o_lk_tag == RIDX_W'(r))) begin
         state_nxt[r]  = RD_SENT;
         replay_nxt[r] = 1'b0;
       end
 
-      // Metadata answer
+      // Apply a metadata answer
       if (mrsp_rd && (mrsp_tag == RIDX_W'(r))) begin
         unique case (i_mrsp.status)
           MRSP_ISSUED: state_nxt[r] = RD_DATA;
@@ -438,7 +438,7 @@ module imc_tracker_rd
         end
       end
 
-      // Line returned; an error beat carries zero data
+      // Store a returned line; an error beat carries zero data
       for (int p = 0; p < 2; p++) begin
         if (data_ok[p] && (data_tag[p] == RIDX_W'(r))) begin
           state_nxt[r] = RD_READY;
@@ -448,7 +448,7 @@ module imc_tracker_rd
         end
       end
 
-      // Forward source failed its read, so look the line up instead
+      // Look the line up when the forward source failed its read
       if (valid_r[r] && (state_r[r] == RD_FWD) && i_w_fail[fwd_wtag_r[r]]) begin
         state_nxt[r] = RD_LOOKUP;
       end
@@ -462,13 +462,13 @@ module imc_tracker_rd
         resp_nxt[r]  = RESP_OKAY;
       end
 
-      // Leave for the R output
+      // Free the entry as it leaves for the R output
       if ((o_sel && (o_sel_tag == RIDX_W'(r))) || (bypass_any && (bypass_tag == RIDX_W'(r)))) begin
         valid_nxt[r] = 1'b0;
         tail_nxt[r]  = 1'b0;
       end
 
-      // A new operation takes over the tail of its ID
+      // Hand the ID tail to the new operation
       if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
 
       // Allocate
@@ -490,7 +490,7 @@ module imc_tracker_rd
     end
   end
 
-  // Control state
+  // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -509,7 +509,7 @@ module imc_tracker_rd
     end
   end
 
-  // Entry fields
+  // Register entry fields
   always_ff @(posedge i_clk) begin
     settle_tag_r <= o_free_tag;
     last_r <= last_nxt;

@@ -185,7 +185,7 @@ module imc_tracker_wr
   logic b_empty;
   logic [1:0] unused_b_count;
 
-  // Lowest set bit of a write vector
+  // Find the lowest set bit of a write vector
   function automatic logic [WIDX_W-1:0] first_write(logic [WRITE_TRACKERS-1:0] vector);
     first_write = '0;
     for (int i = WRITE_TRACKERS - 1; i >= 0; i--) begin
@@ -193,18 +193,18 @@ module imc_tracker_wr
     end
   endfunction
 
-  // Burst response: DECERR outranks SLVERR, which outranks OKAY
+  // Combine responses, DECERR over SLVERR over OKAY
   function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);
     if ((a == RESP_DECERR) || (b == RESP_DECERR)) worst = RESP_DECERR;
     else if ((a == RESP_SLVERR) || (b == RESP_SLVERR)) worst = RESP_SLVERR;
     else worst = RESP_OKAY;
   endfunction
 
-  // Free entry
+  // Pick a free entry
   assign o_free_avail = !(&valid_r);
   assign o_free_tag   = first_write(~valid_r);
 
-  // State seen by reads and the hazard compare
+  // Export state to reads and the hazard compare
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       done[w] = valid_r[w] && (state_r[w] == WR_DONE);
@@ -220,10 +220,10 @@ module imc_tracker_wr
   assign o_old_zero = old_zero_r;
   assign o_old_bank = old_bank_r;
 
-  // Youngest older write to the line
+  // Find the youngest older write to the line
   assign wpred_vec = i_match_w & ltail_r & valid_r & ~done;
 
-  // Reads still owing data to each write
+  // Collect the reads each write still waits for
   always_comb begin
     blocked = '0;
     for (int r = 0; r < READ_TRACKERS; r++) begin
@@ -231,12 +231,12 @@ module imc_tracker_wr
     end
   end
 
-  // Code and slot size of an answer are for the metadata cache only
+  // Ignore the code and slot size of an answer
   logic [5:0] unused_mrsp_code;
 
   assign unused_mrsp_code = {i_mrsp.code, i_mrsp.gran};
 
-  // Metadata answers
+  // Decode metadata answers
   assign mrsp_rmw = i_mrsp_valid && (i_mrsp.kind == LK_RMW);
   assign mrsp_wr = i_mrsp_valid && (i_mrsp.kind == LK_WRITE);
   assign mrsp_tag = i_mrsp.tag[WIDX_W-1:0];
@@ -279,7 +279,7 @@ module imc_tracker_wr
     );
   end
 
-  // Old lines and completions
+  // Match old lines and completions
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       rmw_tag[p] = i_rmw_wtag[p][WIDX_W-1:0];
@@ -290,7 +290,7 @@ module imc_tracker_wr
   assign wdone_tag = i_wdone.wtag[WIDX_W-1:0];
   assign wdone_ok  = i_wdone_valid && valid_r[wdone_tag] && (state_r[wdone_tag] == WR_WDONE);
 
-  // Lookup requests, replays first
+  // Arbitrate lookup requests, replays first
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       lk_req[w] = valid_r[w] && (state_r[w] == WR_LOOKUP);
@@ -315,7 +315,7 @@ module imc_tracker_wr
 
   assign o_lk_laddr  = laddr_r[o_lk_tag];
 
-  // Compressor requests, replays first
+  // Arbitrate compressor requests, replays first
   assign comp_replay = |comp_replay_req;
 
   imc_up_arb #(
@@ -354,7 +354,7 @@ module imc_tracker_wr
   assign retire_resp = worst(acc_r[retire_tag], resp_r[retire_tag]);
   assign o_wr_line   = retire && !err_r[retire_tag];
 
-  // Burst responses
+  // Queue burst responses
   imc_fifo #(
     .WIDTH(ID_W + 2),
     .DEPTH(B_DEPTH)
@@ -372,7 +372,7 @@ module imc_tracker_wr
 
   assign o_bvalid = !b_empty;
 
-  // Same-ID tail for the new operation
+  // Find the tail of the new operation's ID
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       tail_hit[w] = valid_r[w] && tail_r[w] && (id_r[w] == i_alloc_id);
@@ -381,7 +381,7 @@ module imc_tracker_wr
     pred_hit = (|tail_hit) && !(retire && (retire_tag == pred_hit_tag));
   end
 
-  // Entry updates
+  // Update the entries
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       rblk_nxt[r] = i_r_pending[r] ? rblk_r[r] : '0;
@@ -414,7 +414,7 @@ module imc_tracker_wr
       mshr_nxt[w] = mshr_r[w];
       refs_nxt[w] = refs_r[w];
 
-      // Forwarding references
+      // Count forwarding references
       if (i_attach && (i_attach_wtag == WIDX_W'(w))) refs_nxt[w] = refs_nxt[w] + 1'b1;
       if (i_fwd_release && (i_fwd_release_wtag == WIDX_W'(w))) refs_nxt[w] = refs_nxt[w] - 1'b1;
 
@@ -424,26 +424,26 @@ module imc_tracker_wr
         if (!last_r[retire_tag]) acc_nxt[w] = retire_resp;
       end
 
-      // Older write to the line finished
+      // Drop the wait on an older write that finished
       if (wpred_valid_r[w] && done[wpred_tag_r[w]]) wpred_valid_nxt[w] = 1'b0;
 
-      // A newer write takes over the line
+      // Hand the line tail to a newer write
       if (settle_valid_r && i_match_w[w]) ltail_nxt[w] = 1'b0;
 
-      // Settle
+      // Settle behind older operations
       if (settle_valid_r && (settle_tag_r == WIDX_W'(w))) begin
         state_nxt[w] = WR_DEPS;
         wpred_valid_nxt[w] = |wpred_vec;
         wpred_tag_nxt[w] = first_write(wpred_vec);
       end
 
-      // Older reads have their data and older writes finished
+      // Start once older reads have data and older writes finished
       if (valid_r[w] && (state_r[w] == WR_DEPS) && !blocked[w]
           && !(wpred_valid_r[w] && !done[wpred_tag_r[w]])) begin
         state_nxt[w] = partial_r[w] ? WR_LOOKUP : WR_COMP;
       end
 
-      // Requests granted
+      // Take grants
       if (i_lk_grant && (o_lk_tag == WIDX_W'(w))) begin
         state_nxt[w]  = WR_SENT;
         replay_nxt[w] = 1'b0;
@@ -453,7 +453,7 @@ module imc_tracker_wr
         replay_nxt[w] = 1'b0;
       end
 
-      // Answer to the read of a partial write
+      // Apply the answer to a partial write's read
       if (mrsp_rmw && (mrsp_tag == WIDX_W'(w))) begin
         unique case (i_mrsp.status)
           MRSP_ISSUED: state_nxt[w] = WR_RMW;
@@ -485,7 +485,7 @@ module imc_tracker_wr
         endcase
       end
 
-      // Answer to a compressed write
+      // Apply the answer to a compressed write
       if (mrsp_wr && (mrsp_tag == WIDX_W'(w))) begin
         unique case (i_mrsp.status)
           MRSP_ISSUED: state_nxt[w] = WR_WDONE;
@@ -526,7 +526,7 @@ module imc_tracker_wr
         end
       end
 
-      // Old line returned; a failed read ends the write
+      // Take the old line; a failed read ends the write
       for (int p = 0; p < 2; p++) begin
         if (rmw_ok[p] && (rmw_tag[p] == WIDX_W'(w))) begin
           if (i_rmw_error[p]) begin
@@ -542,20 +542,20 @@ module imc_tracker_wr
         end
       end
 
-      // Downstream write finished
+      // Finish on the downstream completion
       if (wdone_ok && (wdone_tag == WIDX_W'(w))) begin
         state_nxt[w] = WR_DONE;
         resp_nxt[w]  = i_wdone.error ? RESP_SLVERR : RESP_OKAY;
       end
 
-      // Retire
+      // Free a retiring entry
       if (retire && (retire_tag == WIDX_W'(w))) begin
         valid_nxt[w] = 1'b0;
         tail_nxt[w]  = 1'b0;
         ltail_nxt[w] = 1'b0;
       end
 
-      // A new operation takes over the tail of its ID
+      // Hand the ID tail to the new operation
       if (i_alloc && tail_hit[w]) tail_nxt[w] = 1'b0;
 
       // Allocate
@@ -584,7 +584,7 @@ module imc_tracker_wr
     end
   end
 
-  // Control state
+  // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -619,7 +619,7 @@ module imc_tracker_wr
     end
   end
 
-  // Entry fields
+  // Register entry fields
   always_ff @(posedge i_clk) begin
     settle_tag_r <= o_free_tag;
     last_r <= last_nxt;

@@ -15,7 +15,7 @@ module imc_up_arb #(
   logic [N-1:0] above_r;
   logic [N-1:0] masked;
 
-  // Lowest set bit of a vector
+  // Find the lowest set bit
   function automatic logic [IDX_W-1:0] first_set(logic [N-1:0] vector);
     first_set = '0;
     for (int i = N - 1; i >= 0; i--) begin

@@ -173,7 +173,7 @@ module imc_up_axi
   logic sel_bank;
   logic sel_count;
 
-  // Response of a beat that touches nothing
+  // Classify a beat that touches nothing
   function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr, logic enable,
                                            logic [31:0] page_count);
     logic [ADDR_W-1:0] above;
@@ -183,7 +183,7 @@ module imc_up_axi
     else beat_resp = RESP_OKAY;
   endfunction
 
-  // Read bursts, first beat straight from AR
+  // Split read bursts, the first beat straight from AR
   imc_up_burst #(
     .FIRST_FROM_INPUT(1'b1)
   ) u_ar_burst (
@@ -204,7 +204,7 @@ module imc_up_axi
     .i_beat_take(rd_alloc)
   );
 
-  // Write bursts, each beat paired with one W transfer
+  // Split write bursts, one beat per W transfer
   imc_up_burst #(
     .FIRST_FROM_INPUT(1'b0)
   ) u_aw_burst (
@@ -236,13 +236,13 @@ module imc_up_axi
     new_wtag_r <= wr_free_tag;
   end
 
-  // Wake events of the previous cycle
+  // Keep the previous cycle's wake events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wake_prev_r <= '0;
     else wake_prev_r <= i_wake;
   end
 
-  // Same-line compare
+  // Compare new operations by line
   imc_up_hazard #(
     .READ_TRACKERS(READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS),
@@ -264,7 +264,7 @@ module imc_up_axi
     .o_wr_match_r(wr_match_r)
   );
 
-  // Read tracker
+  // Track reads
   imc_tracker_rd #(
     .READ_TRACKERS(READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS),
@@ -328,7 +328,7 @@ module imc_up_axi
     .o_sel_count(sel_count)
   );
 
-  // Write tracker
+  // Track writes
   imc_tracker_wr #(
     .READ_TRACKERS(READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS),
@@ -384,7 +384,7 @@ module imc_up_axi
     .o_wr_line(o_wr_line)
   );
 
-  // Lookup port: a held request, else a settled read presented directly
+  // Drive the lookup port from a held request, else from a settled read
   assign pick_wr = wr_lk_any && (wr_lk_replay || !rd_lk_replay);
   assign lk_load = (!lk_out_valid_r || i_lk_ready) && (rd_lk_any || wr_lk_any);
   assign rd_lk_grant = lk_load && !pick_wr;
@@ -422,7 +422,7 @@ module imc_up_axi
   assign o_lk_valid = lk_out_valid_r || (direct_valid && direct_ok);
   assign o_lk = lk_out_valid_r ? lk_out_r : direct_req;
 
-  // Write buffer, merge and forwarding
+  // Buffer and merge write data
   imc_up_wbuf #(
     .READ_TRACKERS(READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS),
@@ -461,7 +461,7 @@ module imc_up_axi
     .o_fwd_data(fwd_data)
   );
 
-  // Read data buffer and R output
+  // Buffer read data and drive R
   imc_up_rdata #(
     .READ_TRACKERS(READ_TRACKERS)
   ) u_rdata (

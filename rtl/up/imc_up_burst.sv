@@ -43,14 +43,14 @@ module imc_up_burst
   logic [LOW_W-1:0] load_wrap_mask;
   logic load_active;
 
-  // Wrap boundary mask, valid for the power-of-two lengths of a wrapping burst
+  // Mask the wrap boundary, valid for the power-of-two lengths of a wrapping burst
   function automatic logic [LOW_W-1:0] wrap_mask(logic [3:0] len, logic [2:0] size);
     logic [LOW_W-1:0] lane_mask;
     lane_mask = (LOW_W'(1) << size) - LOW_W'(1);
     wrap_mask = (LOW_W'(len) << size) | lane_mask;
   endfunction
 
-  // Address of the following beat; bursts never cross 4 KiB
+  // Step to the next beat address; bursts never cross 4 KiB
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr, logic [2:0] size,
                                                   logic [1:0] burst, logic [LOW_W-1:0] mask);
     logic [LOW_W-1:0] aligned;

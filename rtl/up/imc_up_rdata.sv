@@ -70,7 +70,7 @@ module imc_up_rdata
   logic out_empty;
   logic bypass_port;
 
-  // Bank 0 takes port 0, bank 1 takes port 1 and forwarded lines
+  // Write port 0 to bank 0, and port 1 or a forwarded line to bank 1
   assign bank1_port = i_rd_valid[1] && !i_bypass[1];
 
   imc_ram_1r1w #(
@@ -99,7 +99,7 @@ module imc_up_rdata
     .i_wdata(bank1_port ? i_rd_data[1] : i_fwd_data)
   );
 
-  // Buffered line in flight from the bank
+  // Track the buffered line in flight from the bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= 1'b0;

@@ -78,7 +78,7 @@ module imc_up_wbuf
   logic [DATA_W-1:0] old_data;
   logic [DATA_W-1:0] merged;
 
-  // New data with its strobes
+  // Store new data with its strobes
   imc_ram_1r1w #(
     .WIDTH(ROW_W),
     .DEPTH(WRITE_TRACKERS)
@@ -92,7 +92,7 @@ module imc_up_wbuf
     .i_wdata({i_wstrb, i_wdata})
   );
 
-  // Old lines, one RAM per return port since both can arrive together
+  // Store old lines, one RAM per return port since both can arrive together
   imc_ram_1r1w #(
     .WIDTH(DATA_W),
     .DEPTH(WRITE_TRACKERS)
@@ -119,7 +119,7 @@ module imc_up_wbuf
     .i_wdata(i_rmw_data[1])
   );
 
-  // Forwards go first; the RAM output holds while the merge stage waits
+  // Issue forwards first; the RAM output holds while the merge stage waits
   assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : (!s2_valid_r || i_comp_ready));
   assign issue = (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
   assign o_fwd_grant = issue && i_fwd_any;
@@ -179,7 +179,7 @@ module imc_up_wbuf
     end
   end
 
-  // Compressor request with the page's base from the header probe
+  // Send the compressor request with the page's base from the header probe
   assign o_probe_page = page_t'(s2_laddr_r[LA_W-1:LINE_W]);
   assign o_comp_valid = s2_valid_r;
 
@@ -194,7 +194,7 @@ module imc_up_wbuf
     o_comp.base_idx = i_probe_base_idx;
   end
 
-  // Forwarded line
+  // Pass the forwarded line on
   assign o_fwd_valid = s1_valid_r && s1_fwd_r && !i_bank_busy;
   assign o_fwd_rtag  = s1_rtag_r;
   assign o_fwd_wtag  = s1_wtag_r;
