@@ -84,9 +84,32 @@ def run_module(module, seed, build, time_limit, simulator, seed_arguments, filel
     return outcomes, log
 
 
+def run_model_tests(build):
+    """Run the reference model's own unit tests under pytest."""
+    folder = build / "model"
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    log = folder / "pytest.log"
+    if results.exists():
+        results.unlink()
+    print("model unit tests: running", flush=True)
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results}",
+               str(DV / "model" / "tests")]
+    with open(log, "w") as output:
+        status = subprocess.run(command, cwd=DV, stdout=output, stderr=subprocess.STDOUT).returncode
+    if not results.exists():
+        return [("run", False, f"no results file (pytest exit status {status})")], log
+    outcomes = parse_results(results)
+    if not outcomes:
+        return [("run", False, "results file lists no test")], log
+    if status != 0 and all(ok for _, ok, _ in outcomes):
+        outcomes.append(("run", False, f"pytest exit status {status}"))
+    return outcomes, log
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", action="append", help="run only this module (may be repeated)")
+    parser.add_argument("--only", action="append", help="run only this cocotb module (may be repeated); skips the model unit tests")
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
     parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
@@ -111,9 +134,18 @@ def main():
     if arguments.seed is not None:
         modules = sorted({(m, arguments.seed) for m, _ in modules})
 
-    build = pathlib.Path(arguments.build)
+    build = pathlib.Path(arguments.build).resolve()
     passed = 0
     failed = 0
+    if not arguments.only:
+        outcomes, log = run_model_tests(build)
+        for name, ok, reason in outcomes:
+            if ok:
+                passed += 1
+            else:
+                failed += 1
+                print(f"  FAIL model.{name}: {reason}, log in {log}")
+        print(f"model unit tests: {sum(ok for _, ok, _ in outcomes)} of {len(outcomes)} passed", flush=True)
     for module, seed in modules:
         outcomes, log = run_module(module, seed, build, arguments.time_limit, simulator, seed_arguments,
                                    pathlib.Path(arguments.filelist).resolve())

@@ -101,7 +101,7 @@ class Env:
 
     def fault(self, text):
         self.faults.append(f"cycle {self.cycle()}: {text}")
-        if len(self.faults) <= 20:
+        if len(self.faults) <= 60:
             self.log.error("cycle %d: %s", self.cycle(), text)
 
     def finish(self):
