@@ -79,7 +79,7 @@ module imc_regs
   localparam logic [11:0] REG_BASE_DATA_END = REG_BASE_DATA + 12'(4 * BASE_WORDS);
   localparam logic [11:0] REG_CNT_END = REG_CNT_BASE + 12'(4 * CNT_COUNT);
 
-  // Counters that count pulses; the rest show live values
+  // Counters fed by pulses, as opposed to live values
   localparam logic [CNT_COUNT-1:0] CNT_EVENT_MASK = CNT_COUNT'(
     (1 << CNT_RD_LINES) | (1 << CNT_WR_LINES) | (1 << CNT_META_HIT) | (1 << CNT_META_MISS)
     | (1 << CNT_GROW) | (1 << CNT_UNPACK) | (1 << CNT_PACK) | (1 << CNT_REPACK)
