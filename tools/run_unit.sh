@@ -23,9 +23,27 @@ if [[ ! -f "$tb_list" ]]; then
   exit 1
 fi
 
+# List the design modules of a file list, one module a file
+list_modules() {
+  local first second
+  while read -r first second; do
+    case $first in
+      -f | -F) list_modules "$second" ;;
+      rtl/macros/* | *_pkg.sv) ;;
+      rtl/*.sv) basename "$first" .sv ;;
+    esac
+  done < "$1"
+}
+
+# Start every design register from a random value drawn from the seed
+random_start=(--two-state="random:$seed")
+for module in $(list_modules "$tb_list" | sort -u); do
+  random_start+=(--two-state-module "$module")
+done
+
 # Run the testbench, with a time limit
 timeout "$time_limit" poppy sim --timescale 1ns/1ps -f "$tb_list" \
-  --top "tb_$unit" --seed "$seed" > "$log" 2>&1
+  --top "tb_$unit" --seed "$seed" "${random_start[@]}" > "$log" 2>&1
 status=$?
 
 # Pass only on a clean exit with a PASS line and no error report

@@ -1,0 +1,99 @@
+# Synthesis and timing rules
+
+# Slow-corner synthesis of the whole top and of each unit alone, with the
+# RAM macros as black boxes timed by the platform's Liberty files.
+
+# Leave the default goal to the including Makefile
+synth_default_goal := $(.DEFAULT_GOAL)
+
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SYNTH_SDC ?= syn/imc.sdc
+SYNTH_SCRIPT := tools/synth_imc.tcl
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_VT ?= R
+SYNTH_EFFORT ?= medium
+SYNTH_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
+
+# Units synthesized alone: name, top module and file list
+SYNTH_UNITS := up meta comp decomp alloc mig dn regs
+SYNTH_TOP_up := imc_up_axi
+SYNTH_TOP_meta := imc_meta_cache
+SYNTH_TOP_comp := imc_comp
+SYNTH_TOP_decomp := imc_decomp
+SYNTH_TOP_alloc := imc_alloc
+SYNTH_TOP_mig := imc_mig
+SYNTH_TOP_dn := imc_dn_axi
+SYNTH_TOP_regs := imc_regs
+SYNTH_LIST_up := rtl/up/up.f
+SYNTH_LIST_meta := rtl/meta/meta.f
+SYNTH_LIST_comp := rtl/codec/codec.f
+SYNTH_LIST_decomp := rtl/codec/codec.f
+SYNTH_LIST_alloc := rtl/alloc/alloc.f
+SYNTH_LIST_mig := rtl/mig/mig.f
+SYNTH_LIST_dn := rtl/dn/dn.f
+SYNTH_LIST_regs := rtl/regs/regs.f
+SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
+
+# Largest array built from flops, in bits. The metadata cache keeps its tags
+# and its 512 page headers of 32 bits in flops by design, so runs that hold it
+# take that size; every other array past 4,096 bits must go to a macro.
+SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_FLOP_ARRAY_BITS := 16384
+SYNTH_MEMORY_top := $(SYNTH_FLOP_ARRAY_BITS)
+SYNTH_MEMORY_meta := $(SYNTH_FLOP_ARRAY_BITS)
+
+SYNTH_RUNS := top $(SYNTH_UNITS)
+
+SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_VT='$(SYNTH_VT)' \
+	SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_MACROS='$(SYNTH_MACROS)'
+
+# Run one synthesis and keep its log; a constraint that was not applied fails the run
+define synth_run
+	@rm -rf $(SYNTH_DIR)/$(1)
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth: $(1) ($(2)) started"
+	@$(SYNTH_ENV) SYNTH_MEMORY_MAX_BITS=$(or $(SYNTH_MEMORY_$(1)),$(SYNTH_MEMORY_MAX_BITS)) \
+	  gatesyn $(SYNTH_SCRIPT) $(2) $(SYNTH_DIR)/$(1) $(SYNTH_SDC) $(3) \
+	  > $(SYNTH_DIR)/$(1)/log 2>&1 \
+	  || { echo "synth: $(1) failed, see $(SYNTH_DIR)/$(1)/log"; tail -5 $(SYNTH_DIR)/$(1)/log; exit 1; }
+	@if grep -q 'SDC-00[0-9]' $(SYNTH_DIR)/$(1)/log; then \
+	  echo "synth: $(1) has constraints that were not applied:"; \
+	  grep 'SDC-00[0-9]' $(SYNTH_DIR)/$(1)/log; exit 1; fi
+	@grep -h 'FLOW-040' $(SYNTH_DIR)/$(1)/log > $(SYNTH_DIR)/$(1)/estimate_note.txt \
+	  || { echo "synth: $(1) has no layout estimate in its log"; exit 1; }
+	@echo "synth: $(1) done, worst setup slack $$(awk '/worst slack/ {print $$3}' $(SYNTH_DIR)/$(1)/worst_slack.rpt) ps"
+endef
+
+.PHONY: synth synth-top synth-units synth-summary $(addprefix synth-,$(SYNTH_UNITS))
+
+synth:
+	-@$(MAKE) --no-print-directory -k synth-top synth-units
+	@$(MAKE) --no-print-directory synth-summary
+
+synth-top:
+	$(call synth_run,top,$(TOP),$(SYNTH_COMMON) -f $(RTL_LIST))
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	$(call synth_run,$*,$(SYNTH_TOP_$*),$(SYNTH_COMMON) -f $(SYNTH_LIST_$*))
+
+# Summarize every run; a missing report or a negative slack fails
+synth-summary:
+	@failed=0; \
+	printf '%-8s %-16s %10s %8s %10s\n' run top slack_ps cells registers | tee $(SYNTH_DIR)/summary.txt; \
+	for run in $(SYNTH_RUNS); do \
+	  report=$(SYNTH_DIR)/$$run/results.rpt; \
+	  if [ ! -s $$report ] || [ ! -s $(SYNTH_DIR)/$$run/units.rpt ]; then \
+	    echo "synth: $$run has no reports" | tee -a $(SYNTH_DIR)/summary.txt; failed=$$((failed + 1)); continue; fi; \
+	  slack=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$report); \
+	  cells=$$(awk '$$1 == "cells" {print $$2}' $$report); \
+	  registers=$$(awk '$$1 == "registers" {print $$2}' $$report); \
+	  if [ "$$run" = top ]; then top=$(TOP); else top=$$(grep -m1 -o 'synth: [a-z_]* from' $(SYNTH_DIR)/$$run/log | cut -d' ' -f2); fi; \
+	  printf '%-8s %-16s %10s %8s %10s\n' $$run $$top "$$slack" "$$cells" "$$registers" | tee -a $(SYNTH_DIR)/summary.txt; \
+	  case "$$slack" in ''|none) failed=$$((failed + 1));; -*) failed=$$((failed + 1));; esac; \
+	done; \
+	echo "synth: $$failed of $(words $(SYNTH_RUNS)) runs failed or missed the clock" | tee -a $(SYNTH_DIR)/summary.txt; \
+	[ $$failed -eq 0 ]
+
+.DEFAULT_GOAL := $(synth_default_goal)
