@@ -16,7 +16,7 @@ FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=i
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
 
-.PHONY: all lint elab test unit top summary model format clean
+.PHONY: all lint elab test unit model-tests top summary model format clean
 
 all: lint elab test
 
@@ -46,13 +46,27 @@ elab-%:
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	-@$(MAKE) --no-print-directory -k unit top
+	-@$(MAKE) --no-print-directory -k unit model-tests top
 	@$(MAKE) --no-print-directory summary
 
 unit: $(UNIT_RESULTS)
 
 $(TEST_DIR)/%.result:
 	@$(UNIT_RUN) $(firstword $(subst .s, ,$*)) $(lastword $(subst .s, ,$*)) $(TEST_DIR)
+
+# Tests of the reference model, one result file each
+model-tests:
+	@mkdir -p $(TEST_DIR)
+	@echo "reference model tests: running"
+	@python3 -m pytest -q -rA -p no:cacheprovider dv/model/tests > $(TEST_DIR)/model.log 2>&1; \
+	status=$$?; tail -n 1 $(TEST_DIR)/model.log; \
+	awk -v dir=$(TEST_DIR) '$$1 == "PASSED" || $$1 == "FAILED" || $$1 == "ERROR" { \
+	  name = $$2; gsub(/[^A-Za-z0-9_.]/, "_", name); \
+	  print ($$1 == "PASSED" ? "pass" : "fail") > (dir "/model." name ".result") }' \
+	  $(TEST_DIR)/model.log; \
+	if [ $$status -ne 0 ] && ! grep -qE '^(FAILED|ERROR) ' $(TEST_DIR)/model.log; then \
+	  echo fail > $(TEST_DIR)/model.run.result; fi; \
+	exit $$status
 
 # Record one result file for each top-level test, and a failure if the runner fails
 top:
@@ -73,6 +87,7 @@ summary:
 	  [ -f $$result ] || { failed=$$((failed + 1)); echo "missing: $$result"; }; \
 	done; \
 	ls $(TEST_DIR)/top.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: top-level results"; }; \
+	ls $(TEST_DIR)/model.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: model results"; }; \
 	for result in $(TEST_DIR)/*.result; do \
 	  [ -f $$result ] || continue; \
 	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
