@@ -277,7 +277,7 @@ module imc_tracker_rd
     .o_idx(sel_idx)
   );
 
-  assign o_sel = sel_any && sel_room;
+  assign o_sel = i_rst_n && sel_any && sel_room;
   assign o_sel_tag = sel_idx;
   assign o_sel_id = id_r[sel_idx];
   assign o_sel_last = last_r[sel_idx];

@@ -121,7 +121,7 @@ module imc_up_wbuf
 
   // Issue forwards first; the RAM output holds while the merge stage waits
   assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : (!s2_valid_r || i_comp_ready));
-  assign issue = (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
+  assign issue = i_rst_n && (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
   assign o_fwd_grant = issue && i_fwd_any;
   assign o_comp_grant = issue && !i_fwd_any;
   assign issue_wtag = i_fwd_any ? i_fwd_wtag : i_comp_wtag;
