@@ -264,6 +264,10 @@ module tb_tracker;
   int b_count;
   int same_cycle_hits;
   int forward_checks;
+  int burst_seen[2][3][7];
+  int park_seen[3][6];
+  int early_wakes;
+  int fill_fails[3];
   int errors;
 
   // Write channel state
@@ -491,6 +495,7 @@ module tb_tracker;
     end else begin
       // AR accepted: expect its beats in ID order
       if (arvalid && arready) begin
+        if (arburst < 3) burst_seen[0][arburst][arsize]++;
         for (int k = 0; k <= int'(arlen); k++) begin
           addr = beat_addr(longint'(araddr), int'(arsize), int'(arlen), int'(arburst), k);
           beat.la = addr >> 6;
@@ -510,6 +515,7 @@ module tb_tracker;
 
       // AW accepted: expect one B
       if (awvalid && awready) begin
+        if (awburst < 3) burst_seen[1][awburst][awsize]++;
         bx.resp = RESP_OKAY;
         bx.bnum = aw_bnum;
         for (int k = 0; k <= int'(awlen); k++) begin
@@ -828,6 +834,7 @@ module tb_tracker;
 
   // A fill with an error ends every operation it wakes
   function automatic void wake_failed(park_t op);
+    fill_fails[op.kind]++;
     if (op.kind == LK_READ) begin
       rd_busy[op.tag] = 1'b0;
       read_failed(op.la);
@@ -962,11 +969,13 @@ module tb_tracker;
           op.t_park = cycle + 1;
           next_mrsp.rsp.reason = 3'(op.reason);
           next_mrsp.rsp.mshr = 3'(op.mshr);
+          park_seen[op.kind][op.reason]++;
           if (op.reason != PARK_REPLAY) begin
             parked.push_back(op);
             offset = $urandom_range(9);
             if (offset < 2) offset = offset - 1;
             else offset = $urandom_range(30);
+            if (offset < 1) early_wakes++;
             schedule(cycle + 1 + offset, op.reason, op.mshr, op.page,
                      (op.reason == PARK_MSHR_FILL) && ($urandom_range(99) < p_error));
           end
@@ -1442,6 +1451,28 @@ module tb_tracker;
       fail($sformatf("write line counter %0d, expected %0d", wr_lines_seen, wr_lines_expected));
     end
     if (same_cycle_hits == 0) fail("no read and write to one line were created in the same cycle");
+
+    // Every burst type and size in both directions, every park reason for every kind
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int burst = 0; burst < 3; burst++) begin
+        for (int size = 0; size < 7; size++) begin
+          if (burst_seen[dir][burst][size] == 0) begin
+            fail($sformatf(
+                 "no %s burst of type %0d and size %0d", dir ? "write" : "read", burst, size));
+          end
+        end
+      end
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int reason = 0; reason < 6; reason++) begin
+        if (park_seen[kind][reason] == 0)
+          fail($sformatf("no park of kind %0d for reason %0d", kind, reason));
+      end
+    end
+    if (early_wakes == 0) fail("no wake in the park cycle or the cycle before");
+    if (fill_fails[LK_READ] == 0) fail("no read failed by a fill error");
+    $display("failed fills: %0d reads, %0d partial writes, %0d writes; %0d early wakes",
+             fill_fails[LK_READ], fill_fails[LK_RMW], fill_fails[LK_WRITE], early_wakes);
 
     $display("checked %0d R beats, %0d B, %0d data checks, %0d write errors injected", r_beats,
              b_count, forward_checks, werr_injected);
