@@ -346,9 +346,9 @@ module imc_regs
     end
   end
 
-  // Start a command unless it is busy or was started in the previous cycle
+  // Start a command unless it is busy
   assign cmd_request = (write && addr == REG_CMD) ? CMD_COUNT'(write_bits) : '0;
-  assign cmd_refuse  = cmd_request & (i_cmd_busy | cmd_start_r);
+  assign cmd_refuse  = cmd_request & i_cmd_busy;
   assign cmd_accept  = cmd_request & ~cmd_refuse;
 
   always_ff @(posedge i_clk) begin
