@@ -106,7 +106,6 @@ module imc_meta_cache
   localparam int unsigned BANK_W = (PAGE_LINES / BANKS) * FIELD_BITS;
   localparam int unsigned MSHRS = 8;
   localparam int unsigned MSHR_W = 3;
-  localparam int unsigned PIN_W = WTAG_W + 1;
   localparam int unsigned ACCESS_W = 16;
   localparam int unsigned LOCK_SLOTS = 2;
 
@@ -120,11 +119,11 @@ module imc_meta_cache
   logic [PTAG_W-1:0] tag_r [META_ENTRIES];
   header_t hdr_r [META_ENTRIES];
   logic [ACCESS_W-1:0] access_r [META_ENTRIES];
-  logic [PIN_W-1:0] pins_r [META_ENTRIES];
   logic [META_ENTRIES-1:0] valid_r;
   logic [META_ENTRIES-1:0] dirty_r;
   logic [META_ENTRIES-1:0] lock_r;
   logic [META_ENTRIES-1:0] claim_r;
+  logic [META_ENTRIES-1:0] pinned_r;
   logic [2:0] plru_r [SETS];
 
   // Lookup stage 0
@@ -139,11 +138,12 @@ module imc_meta_cache
   page_t l0_page;
   line_t l0_line;
   logic [SET_W-1:0] l0_set;
-  logic [WAYS-1:0] l0_hits;
+  page_t [1:0] cand_page;
+  logic [1:0] cand_hit;
+  logic [1:0][1:0] cand_way;
   logic l0_hit;
   logic [1:0] l0_way;
   logic [ROW_W-1:0] l0_row;
-  header_t l0_hdr;
   logic rr_wr_r;
 
   // Lookup stage 1
@@ -161,7 +161,7 @@ module imc_meta_cache
   logic l1_hit_r;
   logic [1:0] l1_way_r;
   logic [SET_W-1:0] l1_set_r;
-  header_t l1_hdr_r;
+  header_t l1_hdr;
   logic l1_fix_valid_r;
   logic [2:0] l1_fix_idx_r;
   chunk_t l1_fix_chunk_r;
@@ -223,6 +223,7 @@ module imc_meta_cache
   logic [ROW_W-1:0] inst_row;
   page_t inst_page;
   logic inst_error;
+  addr_t inst_addr;
   entry_t inst_entry;
   logic mshr_freed;
   logic wb_err_valid;
@@ -239,6 +240,10 @@ module imc_meta_cache
 
   // Whole-entry accesses
   logic unlock_take;
+  logic unlock_seen_r;
+  logic unlock_slot_r;
+  logic unlock_write_r;
+  logic unlock_go;
   logic unlock_we;
   logic [ROW_W-1:0] unlock_row;
   logic whole_open;
@@ -278,6 +283,7 @@ module imc_meta_cache
   logic [WTAG_W-1:0] commit_wtag;
   logic commit_zero;
   logic commit_error;
+  logic commit_last;
   logic [GRAN_W-1:0] commit_granules;
   page_t commit_page;
   line_t commit_line;
@@ -346,9 +352,13 @@ module imc_meta_cache
 
   // Pages past PAGE_BITS never reach the cache, and the placement offset selects its pointer itself
   assign unused_bits = ^{i_wr.src, upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS],
-                         inst_page[PAGE_W-1:PAGE_BITS], i_probe_page[PAGE_W-1:PAGE_BITS]};
+                         inst_page[PAGE_W-1:PAGE_BITS], inst_page[SET_W-1:0],
+                         i_probe_page[PAGE_W-1:PAGE_BITS]};
 
   assign l1_hit = l1_hit_r;
+
+  // Headers are read in stage 1, where the placement of the previous cycle is already written
+  assign l1_hdr = hdr_r[l1_row];
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
@@ -363,38 +373,40 @@ module imc_meta_cache
   assign sel_lk = o_lk_ready && i_lk_valid;
   assign l0_go = sel_lock || sel_wr || sel_lk;
 
+  // Compare the tags for the read side and the write side at once, so the arbitration
+  // only picks a result and stays off the compare
+  always_comb begin
+    cand_page[0] = lock_lookup ? lock_lookup_page : i_lk.page;
+    cand_page[1] = i_wr.page;
+    for (int side = 0; side < 2; side++) begin
+      cand_hit[side] = 1'b0;
+      cand_way[side] = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        if (valid_r[{cand_page[side][SET_W-1:0], 2'(way)}]
+            && (tag_r[{cand_page[side][SET_W-1:0], 2'(way)}] == cand_page[side][PAGE_BITS-1:SET_W])) begin
+          cand_hit[side] = 1'b1;
+          cand_way[side] = 2'(way);
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (sel_lock) begin
       l0_src = LSRC_LOCK;
-      l0_page = lock_lookup_page;
       l0_line = '0;
     end else if (sel_wr) begin
       l0_src = LSRC_WR;
-      l0_page = i_wr.page;
       l0_line = i_wr.line;
     end else begin
       l0_src = LSRC_LK;
-      l0_page = i_lk.page;
       l0_line = i_lk.line;
     end
+    l0_page = sel_wr ? cand_page[1] : cand_page[0];
+    l0_hit = sel_wr ? cand_hit[1] : cand_hit[0];
+    l0_way = sel_wr ? cand_way[1] : cand_way[0];
     l0_set = l0_page[SET_W-1:0];
-
-    // Compare the tags of the set
-    l0_hit = 1'b0;
-    l0_way = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      l0_hits[way] = valid_r[{l0_set, 2'(way)}] && (tag_r[{l0_set, 2'(way)}] == l0_page[PAGE_BITS-1:SET_W]);
-      if (l0_hits[way]) begin
-        l0_hit = 1'b1;
-        l0_way = 2'(way);
-      end
-    end
     l0_row = {l0_set, l0_way};
-
-    // Take the header as the placement in stage 1 leaves it
-    l0_hdr = hdr_r[l0_row];
-    if (place_fire && (l1_row == l0_row)) l0_hdr = place_hdr;
-    else if (commit_hdr_we && (commit_row == l0_row)) l0_hdr = commit_hdr;
   end
 
   // Alternate between reads and writes
@@ -429,7 +441,6 @@ module imc_meta_cache
       l1_hit_r <= l0_hit && !(alloc && (victim_row == l0_row));
       l1_way_r <= l0_way;
       l1_set_r <= l0_set;
-      l1_hdr_r <= l0_hdr;
       l1_fix_valid_r <= place_fire && need_chunk && (l1_row == l0_row);
       l1_fix_idx_r <= place_hdr.chunks[2:0] - 3'd1;
       l1_fix_chunk_r <= i_chunk;
@@ -464,8 +475,8 @@ module imc_meta_cache
     ctx: '{
       code: l1_field.code,
       gran: l1_field.offset[1:0],
-      base_valid: l1_hdr_r.base_valid,
-      base_idx: l1_hdr_r.base_idx,
+      base_valid: l1_hdr.base_valid,
+      base_idx: l1_hdr.base_idx,
       counted: 1'b1,
       epoch: i_epoch
     }
@@ -474,7 +485,7 @@ module imc_meta_cache
 
   // Slot placement of a write
   imc_meta_place u_place (
-    .i_hdr(l1_hdr_r),
+    .i_hdr(l1_hdr),
     .i_field(l1_field),
     .i_ptr(l1_ptr),
     .i_line(l1_line_r),
@@ -532,7 +543,7 @@ module imc_meta_cache
 
     for (int way = 0; way < WAYS; way++) begin
       victim_cand[way] = !claim_r[{l1_set_r, 2'(way)}] && !lock_r[{l1_set_r, 2'(way)}]
-                         && (pins_r[{l1_set_r, 2'(way)}] == '0);
+                         && !pinned_r[{l1_set_r, 2'(way)}];
     end
     victim_found = |victim_cand;
     victim_way = '0;
@@ -570,12 +581,25 @@ module imc_meta_cache
   //--------------------------------------------------------------------------
   // Whole-entry accesses, pointer writes and the RAMs
 
-  // An unlock waits while stage 1 holds the same entry, whose RAM data it would make stale
-  assign o_unlock_ready = i_rst_n && !install && !pw_valid_r
-                          && !(l1_valid_r && l1_hit_r && (l1_row == ls_row[i_unlock_slot]));
+  // An unlock is taken one cycle after its request shows, from registered copies of its
+  // slot and write flag, so the unlock inputs never reach the lookup arbitration. It also
+  // waits while stage 1 holds the same entry, whose RAM data it would make stale.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unlock_seen_r <= 1'b0;
+    else unlock_seen_r <= i_unlock_valid && !unlock_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    unlock_slot_r <= i_unlock_slot;
+    unlock_write_r <= i_unlock_write;
+  end
+
+  assign unlock_row = ls_row[unlock_slot_r];
+  assign unlock_go = unlock_seen_r && !install && !pw_valid_r
+                     && !(l1_valid_r && l1_hit_r && (l1_row == unlock_row));
+  assign o_unlock_ready = i_rst_n && unlock_go;
   assign unlock_take = i_unlock_valid && o_unlock_ready;
-  assign unlock_we = unlock_take && i_unlock_write && ls_held[i_unlock_slot];
-  assign unlock_row = ls_row[i_unlock_slot];
+  assign unlock_we = unlock_go && unlock_write_r && ls_held[unlock_slot_r];
   assign pw_write = pw_valid_r && !install;
 
   // A write waits while a pointer of a new chunk is still pending, so no take overwrites it
@@ -673,7 +697,7 @@ module imc_meta_cache
   always_ff @(posedge i_clk) begin
     if (o_chunk_take) begin
       pw_row_r <= l1_row;
-      pw_idx_r <= l1_hdr_r.chunks[2:0];
+      pw_idx_r <= l1_hdr.chunks[2:0];
       pw_chunk_r <= i_chunk;
     end
   end
@@ -721,6 +745,7 @@ module imc_meta_cache
     .o_commit_wtag(commit_wtag),
     .o_commit_zero(commit_zero),
     .o_commit_error(commit_error),
+    .o_commit_last(commit_last),
     .o_commit_granules(commit_granules),
     .o_commit_page(commit_page),
     .o_commit_line(commit_line),
@@ -773,6 +798,7 @@ module imc_meta_cache
     .o_inst_row(inst_row),
     .o_inst_page(inst_page),
     .o_inst_error(inst_error),
+    .o_inst_addr(inst_addr),
     .o_inst_entry(inst_entry),
     .o_mshr_freed(mshr_freed),
     .o_wb_w_valid(o_wb_w_valid),
@@ -795,17 +821,17 @@ module imc_meta_cache
       dirty_r <= '0;
       lock_r <= '0;
       claim_r <= '0;
-      for (int row = 0; row < META_ENTRIES; row++) pins_r[row] <= '0;
+      pinned_r <= '0;
       for (int set = 0; set < SETS; set++) plru_r[set] <= '0;
     end else begin
       // Hit: recency, pins and dirty state
       if (l1_served) plru_r[l1_set_r] <= plru_touch(plru_r[l1_set_r], l1_way_r);
       if (place_fire) begin
-        pins_r[l1_row] <= pins_r[l1_row] + 1'b1;
+        pinned_r[l1_row] <= 1'b1;
         dirty_r[l1_row] <= 1'b1;
       end
       if (commit) begin
-        pins_r[commit_row] <= pins_r[commit_row] - 1'b1;
+        pinned_r[commit_row] <= !commit_last;
         dirty_r[commit_row] <= 1'b1;
       end
 
@@ -835,9 +861,9 @@ module imc_meta_cache
       end
 
       // Unlock, with or without a new entry
-      if (unlock_take && ls_held[i_unlock_slot]) begin
+      if (unlock_take && ls_held[unlock_slot_r]) begin
         lock_r[unlock_row] <= 1'b0;
-        if (i_unlock_write) dirty_r[unlock_row] <= 1'b1;
+        if (unlock_write_r) dirty_r[unlock_row] <= 1'b1;
       end
 
       if (inval_now) begin
@@ -870,7 +896,7 @@ module imc_meta_cache
   assign lock_result = l1_fire && (l1_src_r == LSRC_LOCK);
 
   always_comb begin
-    for (int slot = 0; slot < LOCK_SLOTS; slot++) ls_pins_clear[slot] = (pins_r[ls_row[slot]] == '0);
+    for (int slot = 0; slot < LOCK_SLOTS; slot++) ls_pins_clear[slot] = !pinned_r[ls_row[slot]];
   end
 
   imc_meta_lock #(
@@ -898,7 +924,7 @@ module imc_meta_cache
     .i_read_take(whole_lock),
     .o_held(ls_held),
     .i_unlock_take(unlock_take),
-    .i_unlock_slot(i_unlock_slot)
+    .i_unlock_slot(unlock_slot_r)
   );
 
   //--------------------------------------------------------------------------
@@ -959,11 +985,11 @@ module imc_meta_cache
       wake_r.fill <= install;
       wake_r.fill_error <= install && inst_error;
       wake_r.mshr_free <= mshr_freed;
-      wake_r.way_free <= install || (unlock_take && ls_held[i_unlock_slot])
-                         || (commit && (pins_r[commit_row] == PIN_W'(1)));
-      wake_r.unlock <= unlock_take && ls_held[i_unlock_slot];
+      wake_r.way_free <= install || (unlock_take && ls_held[unlock_slot_r])
+                         || (commit && commit_last);
+      wake_r.unlock <= unlock_take && ls_held[unlock_slot_r];
       evict_valid_r <= alloc && valid_r[victim_row];
-      hot_valid_r <= l1_served && (l1_hdr_r.state == PAGE_PACKED)
+      hot_valid_r <= l1_served && (l1_hdr.state == PAGE_PACKED)
                      && (count_up(access_r[l1_row]) == i_hot_threshold)
                      && (access_r[l1_row] != i_hot_threshold);
       gnt_valid_r <= rd_pending_r && rd_to_lock_r;
@@ -1070,7 +1096,7 @@ module imc_meta_cache
     err_set[0] = l1_fire && (l1_src_r == LSRC_LK) && l1_hit && !l1_locked && rd_bad_code;
     err_new[0] = '{valid: 1'b1, kind: ERR_CODE, addr: addr_t'({l1_page_r, l1_line_r, 6'b0})};
     err_set[1] = install && inst_error;
-    err_new[1] = '{valid: 1'b1, kind: ERR_FILL, addr: i_meta_base + addr_t'({inst_page, 7'b0})};
+    err_new[1] = '{valid: 1'b1, kind: ERR_FILL, addr: inst_addr};
     err_set[2] = commit && commit_error;
     err_new[2] = '{valid: 1'b1, kind: ERR_FG_WRITE, addr: addr_t'({commit_page, commit_line, 6'b0})};
     err_set[3] = wb_err_valid;
@@ -1150,24 +1176,28 @@ module imc_meta_cache
   end
 
   a_victim_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc |-> (pins_r[victim_row] == '0) && !lock_r[victim_row] && !claim_r[victim_row])
+    alloc |-> !pinned_r[victim_row] && !lock_r[victim_row] && !claim_r[victim_row])
     else $error("pinned, locked or claimed way chosen as victim");
   a_fg_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(o_fg_ar.addr)
                                         && $stable(o_fg_ar.id))
     else $error("read request changed while stalled");
+  a_unlock_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_unlock_valid && !o_unlock_ready |=> i_unlock_valid && $stable(i_unlock_slot)
+                                          && $stable(i_unlock_write) && $stable(i_unlock_page))
+    else $error("unlock request changed while stalled");
   a_unpack_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_unpack_valid && !i_unpack_ready |=> o_unpack_valid && $stable(o_unpack_page))
     else $error("unpack request changed while stalled");
   a_slot_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    place_fire && (l1_hdr_r.state == PAGE_PACKED)
+    place_fire && (l1_hdr.state == PAGE_PACKED)
     |-> (3'(place_gran) + place_granules) <= 3'(LINE_GRANULES))
     else $error("slot crosses a 64-byte block");
   a_bump_in_chunks: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire |-> place_hdr.bump <= BUMP_W'(place_hdr.chunks) * BUMP_W'(CHUNK_GRANULES))
     else $error("bump past the page's chunks");
   a_pin_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> pins_r[commit_row] != '0)
+    commit |-> pinned_r[commit_row])
     else $error("pin released twice");
   a_one_row_writer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && commit |-> l1_row != commit_row)

@@ -52,6 +52,7 @@ module imc_meta_miss
   output logic [ROW_W-1:0] o_inst_row,
   output page_t o_inst_page,
   output logic o_inst_error,
+  output addr_t o_inst_addr,
   output entry_t o_inst_entry,
   output logic o_mshr_freed,
 
@@ -79,6 +80,12 @@ module imc_meta_miss
   page_t [MSHRS-1:0] victim_page_r;
   logic [MSHRS-1:0] beat_error_r;
   logic [DATA_W-1:0] low_beat_r [MSHRS];
+  addr_t [MSHRS-1:0] addr_r;
+  addr_t meta_base_r;
+  addr_t ar_addr_r;
+  addr_t buf_addr_r;
+  logic err_valid_r;
+  logic [MSHR_W-1:0] err_slot_r;
 
   logic ar_valid_r;
   logic [MSHR_W-1:0] ar_mshr_r;
@@ -115,6 +122,12 @@ module imc_meta_miss
   function automatic addr_t entry_addr(addr_t base, page_t page);
     entry_addr = base + addr_t'({page, 7'b0});
   endfunction
+
+  // The table base only changes while the block is idle, so it is taken through a register
+  // and every entry address is formed between registers
+  always_ff @(posedge i_clk) begin
+    meta_base_r <= i_meta_base;
+  end
 
   // Find fills that may go: no write-back of their page is pending
   always_comb begin
@@ -193,11 +206,13 @@ module imc_meta_miss
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       page_r[i_alloc_idx] <= i_alloc_page;
+      addr_r[i_alloc_idx] <= entry_addr(meta_base_r, i_alloc_page);
       row_r[i_alloc_idx] <= i_alloc_row;
       victim_page_r[i_alloc_idx] <= i_alloc_victim_page;
     end
     if ((!ar_valid_r || i_fill_ar_ready) && issue_found) begin
       ar_mshr_r <= issue_idx;
+      ar_addr_r <= addr_r[issue_idx];
       beat_error_r[issue_idx] <= 1'b0;
     end
     if (fill_beat) begin
@@ -217,12 +232,14 @@ module imc_meta_miss
     if (!i_rst_n) begin
       slot_busy_r <= '0;
       load_pending_r <= 1'b0;
+      err_valid_r <= 1'b0;
       buf_valid_r <= 1'b0;
       buf_beat_r <= 1'b0;
     end else begin
       if (b_meta) slot_busy_r[b_slot] <= 1'b0;
       if (i_wb_read) slot_busy_r[slot_idx] <= 1'b1;
       load_pending_r <= i_wb_read;
+      err_valid_r <= b_meta && i_b.resp[1];
       if (i_wb_load) begin
         buf_valid_r <= 1'b1;
         buf_beat_r <= 1'b0;
@@ -242,7 +259,9 @@ module imc_meta_miss
     if (i_wb_load) begin
       buf_slot_r <= load_slot_r;
       buf_data_r <= i_wb_entry;
+      buf_addr_r <= entry_addr(meta_base_r, buf_page_r);
     end
+    err_slot_r <= b_slot;
   end
 
   // MSHR view
@@ -263,7 +282,7 @@ module imc_meta_miss
   // Fill request of two beats
   assign o_fill_ar_valid = ar_valid_r;
   assign o_fill_ar = '{
-    addr: entry_addr(i_meta_base, page_r[ar_mshr_r]),
+    addr: ar_addr_r,
     id: DNID_FILL_BASE | id_t'(ar_mshr_r),
     len: 1'b1,
     ctx: '0
@@ -275,6 +294,7 @@ module imc_meta_miss
   assign o_inst_row = row_r[inst_mshr_r];
   assign o_inst_page = page_r[inst_mshr_r];
   assign o_inst_error = inst_error_r;
+  assign o_inst_addr = addr_r[inst_mshr_r];
   assign o_inst_entry = {inst_high_r, low_beat_r[inst_mshr_r]};
 
   always_comb begin
@@ -287,7 +307,7 @@ module imc_meta_miss
   // Write-back burst, beats back to back
   assign o_wb_w_valid = buf_valid_r;
   assign o_wb_w = '{
-    addr: entry_addr(i_meta_base, buf_page_r),
+    addr: buf_addr_r,
     id: DNID_FILL_BASE | id_t'(buf_slot_r),
     len: 1'b1,
     data: buf_beat_r ? buf_data_r[ENTRY_BITS-1:DATA_W] : buf_data_r[DATA_W-1:0],
@@ -295,9 +315,9 @@ module imc_meta_miss
     last: buf_beat_r
   };
 
-  // Report a failed write-back
-  assign o_wb_err_valid = b_meta && i_b.resp[1];
-  assign o_wb_err_addr = entry_addr(i_meta_base, slot_page_r[b_slot]);
+  // Report a failed write-back a cycle after its response
+  assign o_wb_err_valid = err_valid_r;
+  assign o_wb_err_addr = entry_addr(meta_base_r, slot_page_r[err_slot_r]);
 
 `ifndef SYNTHESIS
   a_fill_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,6 +51,7 @@ module imc_meta_update
   output logic [WTAG_W-1:0] o_commit_wtag,
   output logic o_commit_zero,
   output logic o_commit_error,
+  output logic o_commit_last,
   output logic [GRAN_W-1:0] o_commit_granules,
   output page_t o_commit_page,
   output line_t o_commit_line,
@@ -91,6 +92,8 @@ module imc_meta_update
   logic [BANK_W-1:0] last_data_r;
   logic [2:0] wait_r;
   logic pick_zero_r;
+  logic [WTAGS-1:0] outstanding_r;
+  logic [WTAGS-1:0] same_row;
 
   logic bq_empty;
   logic bq_full;
@@ -156,6 +159,23 @@ module imc_meta_update
         granules: i_place_granules,
         zero: i_place_zero
       };
+    end
+  end
+
+  // Writes placed and not yet committed; the last one of an entry unpins it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      if (write_ok) outstanding_r[cur_wtag_r] <= 1'b0;
+      if (i_place_valid) outstanding_r[i_place_wtag] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int wtag = 0; wtag < WTAGS; wtag++) begin
+      same_row[wtag] = outstanding_r[wtag] && (placed_r[wtag].row == cur_r.row)
+                       && (WTAG_W'(wtag) != cur_wtag_r);
     end
   end
 
@@ -246,6 +266,7 @@ module imc_meta_update
   assign o_commit_wtag = cur_wtag_r;
   assign o_commit_zero = cur_r.zero;
   assign o_commit_error = cur_error_r;
+  assign o_commit_last = !(|same_row);
   assign o_commit_granules = cur_r.granules;
   assign o_commit_page = cur_r.page;
   assign o_commit_line = cur_r.line;
@@ -259,6 +280,12 @@ module imc_meta_update
   a_zero_queue_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_place_valid && i_place_zero |-> !zq_full)
     else $error("zero update queue overflow");
+  a_commit_placed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_ok |-> outstanding_r[cur_wtag_r])
+    else $error("field written for a write that was not placed");
+  a_place_free_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_place_valid |-> !outstanding_r[i_place_wtag])
+    else $error("write placed twice under one tag");
   a_merge_data_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok |-> !$isunknown(merged))
     else $error("field row written with unknown bits");
