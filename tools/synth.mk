@@ -14,6 +14,10 @@ SYNTH_VT ?= R
 SYNTH_EFFORT ?= medium
 SYNTH_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
 
+# Build the buffer trees of wide nets into the netlist, so that its own timing
+# report counts them; by default they are left to layout and timed unbuffered.
+SYNTH_FIGURES ?= pin_trees 4
+
 # Units synthesized alone: name, top module and file list
 SYNTH_UNITS := up meta comp decomp alloc mig dn regs
 SYNTH_TOP_up := imc_up_axi
@@ -45,7 +49,7 @@ SYNTH_MEMORY_meta := $(SYNTH_FLOP_ARRAY_BITS)
 SYNTH_RUNS := top $(SYNTH_UNITS)
 
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_VT='$(SYNTH_VT)' \
-	SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_MACROS='$(SYNTH_MACROS)'
+	SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_MACROS='$(SYNTH_MACROS)' SYNTH_FIGURES='$(SYNTH_FIGURES)'
 
 # Run one synthesis and keep its log; a constraint that was not applied fails the run
 define synth_run
@@ -66,9 +70,11 @@ endef
 
 .PHONY: synth synth-top synth-units synth-summary $(addprefix synth-,$(SYNTH_UNITS))
 
+SYNTH_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
 synth:
-	-@$(MAKE) --no-print-directory -k synth-top synth-units
-	@$(MAKE) --no-print-directory synth-summary
+	-@$(SYNTH_MAKE) -k synth-top synth-units
+	@$(SYNTH_MAKE) synth-summary
 
 synth-top:
 	$(call synth_run,top,$(TOP),$(SYNTH_COMMON) -f $(RTL_LIST))
