@@ -223,6 +223,7 @@ module tb_meta_body
   bit unpack_expected [page_t];
   bit wb_pending [page_t];
   bit line_busy [int];
+  bit poisoned_by_write [int];
   logic [DATA_W-1:0] mem [addr_t];
 
   op_t ops [int];
@@ -288,7 +289,8 @@ module tb_meta_body
   string cover_names [] = '{
     "read", "read of a poison line", "read of an invalid code", "write slot 0", "write slot 1",
     "write slot 2", "write slot 3", "new chunk", "poison line rewritten raw", "miss joins an MSHR",
-    "miss while the page is written back", "dirty victim", "lookup in the first cycle after reset"
+    "miss while the page is written back", "dirty victim", "lookup in the first cycle after reset",
+    "read of a line poisoned by a failed write", "hot page"
   };
   bit chunk_avail_prev;
   wake_t wake_prev;
@@ -768,6 +770,9 @@ module tb_meta_body
     op = ops[uid];
     entry = get_model(op.page);
     field = entry.field[op.line];
+    if ((field.code == CODE_POISON) && poisoned_by_write.exists(line_key(op.page, op.line))) begin
+      cover_hit("read of a line poisoned by a failed write");
+    end
     cover_hit((field.code == CODE_POISON) ? "read of a poison line" :
               (field.code > CODE_RAW) ? "read of an invalid code" : "read");
     if (field.code == CODE_ZERO) begin
@@ -850,6 +855,7 @@ module tb_meta_body
     op = ops[uid];
     entry = get_model(op.page);
     if (error) begin
+      poisoned_by_write[line_key(op.page, op.line)] = 1'b1;
       // POISON owns no space: offset 0 in a packed page, 4L in an unpacked one
       entry.field[op.line] = '{code: CODE_POISON, offset: (entry.header.state == PAGE_PACKED) ? '0
                                                           : op.new_field.offset};
@@ -1237,6 +1243,13 @@ module tb_meta_body
       end
       if (m < 0) fail($sformatf("unexpected error report kind %0d address %0h", err.kind, err.addr));
       else err_expected.delete(m);
+    end
+
+    // A hot page is a resident packed page
+    if (hot_valid) begin
+      check(resident.exists(hot_page) && resident[hot_page]
+            && (get_model(hot_page).header.state == PAGE_PACKED), "hot pulse for a page that is not resident and packed");
+      cover_hit("hot page");
     end
 
     if (hit) hit_count++;
