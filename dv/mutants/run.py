@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+# Run the mutation table
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+import operators
+import table
+
+# Units whose own testbench passes, and so whose rows run
+JOINED = ["alloc", "mig", "dn", "regs", "codec", "meta", "up"]
+
+MAX_WAIVED = 2
+
+
+def root_dir():
+    return os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+
+def make_copy(source, folder, bench):
+    """Copy the RTL tree and one testbench folder, in the project layout."""
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    shutil.copytree(os.path.join(source, "rtl"), os.path.join(folder, "rtl"))
+    shutil.copytree(os.path.join(source, bench), os.path.join(folder, bench))
+
+
+def locate(lines, number, old):
+    """Find the mutated line by its text, at its recorded number or nearest to it."""
+    def text(index):
+        return operators.strip_comment(lines[index]).strip()
+
+    if 0 < number <= len(lines) and text(number - 1) == old:
+        return number - 1
+    matches = [index for index in range(len(lines)) if text(index) == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - (number - 1)))
+
+
+def apply(folder, row):
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row["line"], row["old"])
+    if index is None:
+        return None
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return index + 1
+
+
+def bench_name(row_test):
+    return row_test.rstrip("/").split("/")[-1]
+
+
+def run_bench(folder, bench, args):
+    """Build, then run every seed; return (result, detail)."""
+    name = bench_name(bench)
+    build = shlex.split(args.build) + ["-f", f"{bench}/tb.f", "--top", f"tb_{name}"]
+    with open(os.path.join(folder, "build.log"), "w") as log:
+        status = subprocess.run(build, cwd=folder, stdout=log, stderr=subprocess.STDOUT).returncode
+    if status != 0:
+        return "build error", "see build.log"
+
+    env = dict(os.environ, UNIT_TIME_LIMIT=str(args.time_limit))
+    for seed in args.seeds.split():
+        finished = subprocess.run(
+            [args.unit_run, name, seed, "out"], cwd=folder, env=env,
+            capture_output=True, text=True,
+        )
+        with open(os.path.join(folder, f"run.s{seed}.log"), "w") as log:
+            log.write(finished.stdout + finished.stderr)
+        if finished.returncode == 0:
+            continue
+        verdict = [line for line in finished.stdout.splitlines() if ": FAIL" in line]
+        reason = verdict[0].split("FAIL", 1)[1].split(", log")[0].strip(" ()") if verdict else \
+            f"exit status {finished.returncode}"
+        if "exit status 124" in reason:
+            return "time-out", f"seed {seed}"
+        return "killed", f"seed {seed}: {reason}"
+    return "survived", f"seeds {args.seeds}"
+
+
+def run_row(row, args, source):
+    folder = os.path.join(args.out, row["id"])
+    if not row["test"].startswith("dv/unit/"):
+        return "error", f"no runner for test {row['test']}"
+    make_copy(source, folder, row["test"])
+    placed = apply(folder, row)
+    if placed is None:
+        return "gone", "line not found"
+    result, detail = run_bench(folder, row["test"], args)
+    if placed != row["line"]:
+        detail += f", line now {placed}"
+    return result, detail
+
+
+def run_baseline(bench, args, source):
+    folder = os.path.join(args.out, "base-" + bench_name(bench))
+    make_copy(source, folder, bench)
+    return run_bench(folder, bench, args)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
+    parser.add_argument("--build", required=True, help="build command, given the file list and top")
+    parser.add_argument("--unit-run", required=True, help="unit test runner script")
+    parser.add_argument("--seeds", default="1 2 3")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--time-limit", type=int, default=300, help="seconds for one seed")
+    parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"))
+    parser.add_argument("--tree", default=root_dir(), help="tree whose rtl/ is copied")
+    parser.add_argument("--ids", nargs="*", help="run these rows only")
+    parser.add_argument("--record", action="store_true", help="write results into the table")
+    args = parser.parse_args()
+    args.unit_run = os.path.abspath(args.unit_run)
+    args.out = os.path.abspath(args.out)
+    source = os.path.abspath(args.tree)
+
+    rows = table.load()
+    if not rows:
+        print("mutants: table is empty or missing")
+        return 1
+    chosen = [row for row in rows if row["unit"] in JOINED]
+    if args.ids:
+        chosen = [row for row in chosen if row["id"] in args.ids]
+    for row in rows:
+        if row not in chosen and not args.ids:
+            print(f"{row['id']} {row['unit']}: not run, unit has not joined")
+    waived = [row for row in rows if row["note"].startswith("waived:")]
+    os.makedirs(args.out, exist_ok=True)
+    start = time.time()
+
+    # Check each testbench unmutated first, so that a kill means the fault
+    benches = sorted({row["test"] for row in chosen})
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_baseline, bench, args, source): bench for bench in benches}
+        for future in concurrent.futures.as_completed(futures):
+            bench = futures[future]
+            baseline[bench] = future.result()
+            result, detail = baseline[bench]
+            verdict = "pass" if result == "survived" else f"FAIL, {result}"
+            print(f"baseline {bench}: {verdict} ({detail})", flush=True)
+
+    # Run the mutants in parallel
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in chosen:
+            if baseline[row["test"]][0] != "survived":
+                outcome[row["id"]] = ("error", f"{row['test']} fails unmutated")
+                continue
+            futures[pool.submit(run_row, row, args, source)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome[row["id"]] = future.result()
+
+    # Report per row, in table order
+    passed = failed = 0
+    counts = {}
+    for row in chosen:
+        result, detail = outcome[row["id"]]
+        counts[result] = counts.get(result, 0) + 1
+        accepted = result == "survived" and row["note"].startswith(("equivalent:", "waived:"))
+        label = result
+        if result == "survived" and accepted:
+            label = "survived, " + row["note"].split(":", 1)[0]
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+              f"{label} ({detail})")
+        if result == "killed" or accepted:
+            passed += 1
+        else:
+            failed += 1
+        row["result"] = result
+
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+        failed += 1
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"mutants: {summary} in {time.time() - start:.0f} s")
+    print(f"{passed} passed, {failed} failed")
+
+    if args.record:
+        table.save(rows)
+        print(f"mutants: results written to {table.table_path()}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
