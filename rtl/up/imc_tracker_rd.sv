@@ -69,7 +69,7 @@ module imc_tracker_rd
   input logic [RIDX_W-1:0] i_fwd_done_rtag,
 
   // R output stage
-  input logic [1:0] i_out_count,
+  input logic [2:0] i_out_count,
   input logic i_out_inflight,
   output logic [1:0] o_bypass,
   output logic [ID_W-1:0] o_bypass_id,
@@ -84,7 +84,7 @@ module imc_tracker_rd
   output logic o_sel_count
 );
 
-  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
 
   typedef enum logic [2:0] {
     RD_SETTLE   = 3'd0,
@@ -135,12 +135,25 @@ module imc_tracker_rd
   logic settle_valid_r;
   logic [RIDX_W-1:0] settle_tag_r;
 
+  logic [READ_TRACKERS-1:0] free_onehot;
+  logic [READ_TRACKERS-1:0] unused_free_above;
+  logic [READ_TRACKERS-1:0] sel_grant;
+  logic [READ_TRACKERS-1:0] lk_grant;
+  logic [READ_TRACKERS-1:0] fwd_grant;
+  logic [ID_W-1:0] port_id[2];
+  logic [1:0] port_last;
   logic [READ_TRACKERS-1:0] wake_hit;
   logic [READ_TRACKERS-1:0] wake_fail;
   logic [READ_TRACKERS-1:0] tail_hit;
   logic [READ_TRACKERS-1:0] lk_req;
   logic [READ_TRACKERS-1:0] lk_replay_req;
   logic [READ_TRACKERS-1:0] fwd_req;
+  logic fwd_any;
+  logic [RIDX_W-1:0] fwd_idx;
+  logic fwd_load;
+  logic fwd_pick_valid_r;
+  logic [RIDX_W-1:0] fwd_pick_rtag_r;
+  logic [WIDX_W-1:0] fwd_pick_wtag_r;
   logic [READ_TRACKERS-1:0] sel_req;
   logic [WRITE_TRACKERS-1:0] src_vec;
   logic src_any;
@@ -164,30 +177,37 @@ module imc_tracker_rd
   logic [RIDX_W-1:0] lk_idx;
   logic lk_any;
 
-  // Find the lowest set bit of a read vector
-  function automatic logic [RIDX_W-1:0] first_read(logic [READ_TRACKERS-1:0] vector);
-    first_read = '0;
-    for (int i = READ_TRACKERS - 1; i >= 0; i--) begin
-      if (vector[i]) first_read = RIDX_W'(i);
+  // Encode a read vector with at most one bit set
+  function automatic logic [RIDX_W-1:0] read_index(logic [READ_TRACKERS-1:0] vector);
+    read_index = '0;
+    for (int i = 0; i < READ_TRACKERS; i++) begin
+      if (vector[i]) read_index = read_index | RIDX_W'(i);
     end
   endfunction
 
-  // Find the lowest set bit of a write vector
-  function automatic logic [WIDX_W-1:0] first_write(logic [WRITE_TRACKERS-1:0] vector);
-    first_write = '0;
-    for (int i = WRITE_TRACKERS - 1; i >= 0; i--) begin
-      if (vector[i]) first_write = WIDX_W'(i);
+  // Encode a write vector with at most one bit set
+  function automatic logic [WIDX_W-1:0] write_index(logic [WRITE_TRACKERS-1:0] vector);
+    write_index = '0;
+    for (int i = 0; i < WRITE_TRACKERS; i++) begin
+      if (vector[i]) write_index = write_index | WIDX_W'(i);
     end
   endfunction
 
   // Pick a free entry
-  assign o_free_avail = !(&valid_r);
-  assign o_free_tag = first_read(~valid_r);
+  imc_up_first #(
+    .N(READ_TRACKERS)
+  ) u_free (
+    .i_vector(~valid_r),
+    .o_any(o_free_avail),
+    .o_onehot(free_onehot),
+    .o_above(unused_free_above),
+    .o_idx(o_free_tag)
+  );
 
   // Find the youngest older write to the line, a write created in the same cycle first
   assign src_vec = i_match_w & i_w_ltail & ~i_w_done;
   assign src_any = settle_valid_r && (i_match_new || (|src_vec));
-  assign src_tag = i_match_new ? i_new_wtag : first_write(src_vec);
+  assign src_tag = i_match_new ? i_new_wtag : write_index(src_vec);
   assign o_attach = src_any;
   assign o_attach_wtag = src_tag;
 
@@ -247,14 +267,18 @@ module imc_tracker_rd
       data_tag[p] = i_rd_tag[p][RIDX_W-1:0];
       data_ok[p]  = i_rd_valid[p] && valid_r[data_tag[p]] && (state_r[data_tag[p]] == RD_DATA);
     end
-    bypass_room = !i_out_inflight && (i_out_count < 2'(OUT_DEPTH));
+    bypass_room = !i_out_inflight && (i_out_count < 3'(OUT_DEPTH));
     o_bypass = '0;
     if (bypass_room && data_ok[0] && !pred_valid_r[data_tag[0]]) o_bypass[0] = 1'b1;
     else if (bypass_room && data_ok[1] && !pred_valid_r[data_tag[1]]) o_bypass[1] = 1'b1;
     bypass_any = |o_bypass;
     bypass_tag = o_bypass[0] ? data_tag[0] : data_tag[1];
-    o_bypass_id = id_r[bypass_tag];
-    o_bypass_last = last_r[bypass_tag];
+    port_id[0] = id_r[data_tag[0]];
+    port_id[1] = id_r[data_tag[1]];
+    port_last[0] = last_r[data_tag[0]];
+    port_last[1] = last_r[data_tag[1]];
+    o_bypass_id = o_bypass[0] ? port_id[0] : port_id[1];
+    o_bypass_last = o_bypass[0] ? port_last[0] : port_last[1];
   end
 
   // Pick a buffered line that is next in its ID's order
@@ -264,7 +288,8 @@ module imc_tracker_rd
     end
   end
 
-  assign sel_room = (3'(i_out_count) + 3'(i_out_inflight) + 3'(bypass_any)) < 3'(OUT_DEPTH);
+  // Leave room for a bypass next cycle, so the pick does not wait on this cycle's returns
+  assign sel_room = (i_out_count + 3'(i_out_inflight)) <= 3'(OUT_DEPTH - 2);
 
   imc_up_arb #(
     .N(READ_TRACKERS)
@@ -274,7 +299,8 @@ module imc_tracker_rd
     .i_req(sel_req),
     .i_advance(sel_room),
     .o_any(sel_any),
-    .o_idx(sel_idx)
+    .o_idx(sel_idx),
+    .o_grant(sel_grant)
   );
 
   assign o_sel = i_rst_n && sel_any && sel_room;
@@ -304,7 +330,8 @@ module imc_tracker_rd
     .i_req(o_lk_replay ? lk_replay_req : lk_req),
     .i_advance(i_lk_grant),
     .o_any(lk_any),
-    .o_idx(lk_idx)
+    .o_idx(lk_idx),
+    .o_grant(lk_grant)
   );
 
   assign o_lk_any   = lk_any;
@@ -325,19 +352,42 @@ module imc_tracker_rd
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(fwd_req),
-    .i_advance(i_fwd_grant),
-    .o_any(o_fwd_any),
-    .o_idx(o_fwd_rtag)
+    .i_advance(fwd_load),
+    .o_any(fwd_any),
+    .o_idx(fwd_idx),
+    .o_grant(fwd_grant)
   );
 
-  assign o_fwd_wtag = fwd_wtag_r[o_fwd_rtag];
+  // Hold the picked forward, so the write buffer read starts from flops
+  assign fwd_load = fwd_any && (!fwd_pick_valid_r || i_fwd_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_pick_valid_r <= 1'b0;
+    end else if (fwd_load) begin
+      fwd_pick_valid_r <= 1'b1;
+    end else if (i_fwd_grant) begin
+      fwd_pick_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_load) begin
+      fwd_pick_rtag_r <= fwd_idx;
+      fwd_pick_wtag_r <= fwd_wtag_r[fwd_idx];
+    end
+  end
+
+  assign o_fwd_any  = fwd_pick_valid_r;
+  assign o_fwd_rtag = fwd_pick_rtag_r;
+  assign o_fwd_wtag = fwd_pick_wtag_r;
 
   // Find the tail of the new operation's ID
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       tail_hit[r] = valid_r[r] && tail_r[r] && (id_r[r] == i_alloc_id);
     end
-    pred_hit_tag = first_read(tail_hit);
+    pred_hit_tag = read_index(tail_hit);
     pred_hit = (|tail_hit) && !(o_sel && (o_sel_tag == pred_hit_tag))
                && !(bypass_any && (bypass_tag == pred_hit_tag));
   end
@@ -346,8 +396,7 @@ module imc_tracker_rd
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       o_laddr[r] = laddr_r[r];
-      o_live[r] = valid_r[r] && !err_r[r] && !(o_sel && (o_sel_tag == RIDX_W'(r)))
-                  && !(bypass_any && (bypass_tag == RIDX_W'(r)));
+      o_live[r] = valid_r[r] && !err_r[r];
       o_pending[r] = valid_r[r] && (state_r[r] != RD_READY);
     end
   end
@@ -390,7 +439,7 @@ module imc_tracker_rd
       end
 
       // Take a lookup grant
-      if (i_lk_grant && (o_lk_tag == RIDX_W'(r))) begin
+      if (i_lk_grant && lk_grant[r]) begin
         state_nxt[r]  = RD_SENT;
         replay_nxt[r] = 1'b0;
       end
@@ -452,7 +501,7 @@ module imc_tracker_rd
       if (valid_r[r] && (state_r[r] == RD_FWD) && i_w_fail[fwd_wtag_r[r]]) begin
         state_nxt[r] = RD_LOOKUP;
       end
-      if (i_fwd_grant && (o_fwd_rtag == RIDX_W'(r))) begin
+      if (fwd_load && fwd_grant[r]) begin
         state_nxt[r] = RD_FWD_BUSY;
       end
       if (i_fwd_done && (i_fwd_done_rtag == RIDX_W'(r))) begin
@@ -463,7 +512,7 @@ module imc_tracker_rd
       end
 
       // Free the entry as it leaves for the R output
-      if ((o_sel && (o_sel_tag == RIDX_W'(r))) || (bypass_any && (bypass_tag == RIDX_W'(r)))) begin
+      if ((o_sel && sel_grant[r]) || (bypass_any && (bypass_tag == RIDX_W'(r)))) begin
         valid_nxt[r] = 1'b0;
         tail_nxt[r]  = 1'b0;
       end
@@ -472,7 +521,7 @@ module imc_tracker_rd
       if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
 
       // Allocate
-      if (i_alloc && (o_free_tag == RIDX_W'(r))) begin
+      if (i_alloc && free_onehot[r]) begin
         valid_nxt[r] = 1'b1;
         state_nxt[r] = (i_alloc_err != RESP_OKAY) ? RD_READY : RD_SETTLE;
         id_nxt[r] = i_alloc_id;

@@ -152,6 +152,12 @@ module imc_tracker_wr
   logic settle_valid_r;
   logic [WIDX_W-1:0] settle_tag_r;
 
+  logic [WRITE_TRACKERS-1:0] free_onehot;
+  logic [WRITE_TRACKERS-1:0] unused_free_above;
+  logic [WRITE_TRACKERS-1:0] lk_grant;
+  logic [WRITE_TRACKERS-1:0] comp_grant;
+  logic [WRITE_TRACKERS-1:0] retire_grant;
+  logic [1:0] pred_resp[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] done;
   logic [WRITE_TRACKERS-1:0] wake_hit;
   logic [WRITE_TRACKERS-1:0] wake_fail;
@@ -163,6 +169,12 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] comp_replay_req;
   logic [WRITE_TRACKERS-1:0] retire_req;
   logic comp_replay;
+  logic comp_any;
+  logic [WIDX_W-1:0] comp_idx;
+  logic comp_load;
+  logic comp_pick_valid_r;
+  logic [WIDX_W-1:0] comp_pick_tag_r;
+  logic [LA_W-1:0] comp_pick_laddr_r;
   logic [WIDX_W-1:0] pred_hit_tag;
   logic pred_hit;
   logic mrsp_rmw;
@@ -185,11 +197,11 @@ module imc_tracker_wr
   logic b_empty;
   logic [1:0] unused_b_count;
 
-  // Find the lowest set bit of a write vector
-  function automatic logic [WIDX_W-1:0] first_write(logic [WRITE_TRACKERS-1:0] vector);
-    first_write = '0;
-    for (int i = WRITE_TRACKERS - 1; i >= 0; i--) begin
-      if (vector[i]) first_write = WIDX_W'(i);
+  // Encode a write vector with at most one bit set
+  function automatic logic [WIDX_W-1:0] write_index(logic [WRITE_TRACKERS-1:0] vector);
+    write_index = '0;
+    for (int i = 0; i < WRITE_TRACKERS; i++) begin
+      if (vector[i]) write_index = write_index | WIDX_W'(i);
     end
   endfunction
 
@@ -201,15 +213,22 @@ module imc_tracker_wr
   endfunction
 
   // Pick a free entry
-  assign o_free_avail = !(&valid_r);
-  assign o_free_tag   = first_write(~valid_r);
+  imc_up_first #(
+    .N(WRITE_TRACKERS)
+  ) u_free (
+    .i_vector(~valid_r),
+    .o_any(o_free_avail),
+    .o_onehot(free_onehot),
+    .o_above(unused_free_above),
+    .o_idx(o_free_tag)
+  );
 
   // Export state to reads and the hazard compare
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       done[w] = valid_r[w] && (state_r[w] == WR_DONE);
       o_laddr[w] = laddr_r[w];
-      o_live[w] = valid_r[w] && !err_r[w] && !(retire && (retire_tag == WIDX_W'(w)));
+      o_live[w] = valid_r[w] && !err_r[w];
     end
   end
 
@@ -310,7 +329,8 @@ module imc_tracker_wr
     .i_req(o_lk_replay ? lk_replay_req : lk_req),
     .i_advance(i_lk_grant),
     .o_any(o_lk_any),
-    .o_idx(o_lk_tag)
+    .o_idx(o_lk_tag),
+    .o_grant(lk_grant)
   );
 
   assign o_lk_laddr  = laddr_r[o_lk_tag];
@@ -324,12 +344,35 @@ module imc_tracker_wr
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(comp_replay ? comp_replay_req : comp_req),
-    .i_advance(i_comp_grant),
-    .o_any(o_comp_any),
-    .o_idx(o_comp_tag)
+    .i_advance(comp_load),
+    .o_any(comp_any),
+    .o_idx(comp_idx),
+    .o_grant(comp_grant)
   );
 
-  assign o_comp_laddr = laddr_r[o_comp_tag];
+  // Hold the picked write, so the write buffer read starts from flops
+  assign comp_load = comp_any && (!comp_pick_valid_r || i_comp_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_pick_valid_r <= 1'b0;
+    end else if (comp_load) begin
+      comp_pick_valid_r <= 1'b1;
+    end else if (i_comp_grant) begin
+      comp_pick_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (comp_load) begin
+      comp_pick_tag_r   <= comp_idx;
+      comp_pick_laddr_r <= laddr_r[comp_idx];
+    end
+  end
+
+  assign o_comp_any   = comp_pick_valid_r;
+  assign o_comp_tag   = comp_pick_tag_r;
+  assign o_comp_laddr = comp_pick_laddr_r;
 
   // Retire finished writes in ID order; a beat other than the last waits for the next beat,
   // which inherits the burst's response
@@ -348,11 +391,19 @@ module imc_tracker_wr
     .i_req(retire_req),
     .i_advance(1'b1),
     .o_any(retire),
-    .o_idx(retire_tag)
+    .o_idx(retire_tag),
+    .o_grant(retire_grant)
   );
 
   assign retire_resp = worst(acc_r[retire_tag], resp_r[retire_tag]);
   assign o_wr_line   = retire && !err_r[retire_tag];
+
+  // Take the predecessor's burst response ahead of the retire pick
+  always_comb begin
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      pred_resp[w] = worst(acc_r[pred_tag_r[w]], resp_r[pred_tag_r[w]]);
+    end
+  end
 
   // Queue burst responses
   imc_fifo #(
@@ -377,7 +428,7 @@ module imc_tracker_wr
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       tail_hit[w] = valid_r[w] && tail_r[w] && (id_r[w] == i_alloc_id);
     end
-    pred_hit_tag = first_write(tail_hit);
+    pred_hit_tag = write_index(tail_hit);
     pred_hit = (|tail_hit) && !(retire && (retire_tag == pred_hit_tag));
   end
 
@@ -419,9 +470,9 @@ module imc_tracker_wr
       if (i_fwd_release && (i_fwd_release_wtag == WIDX_W'(w))) refs_nxt[w] = refs_nxt[w] - 1'b1;
 
       // Release the order link when the predecessor retires
-      if (pred_valid_r[w] && retire && (pred_tag_r[w] == retire_tag)) begin
+      if (pred_valid_r[w] && retire && retire_grant[pred_tag_r[w]]) begin
         pred_valid_nxt[w] = 1'b0;
-        if (!last_r[retire_tag]) acc_nxt[w] = retire_resp;
+        if (!last_r[pred_tag_r[w]]) acc_nxt[w] = pred_resp[w];
       end
 
       // Drop the wait on an older write that finished
@@ -434,7 +485,7 @@ module imc_tracker_wr
       if (settle_valid_r && (settle_tag_r == WIDX_W'(w))) begin
         state_nxt[w] = WR_DEPS;
         wpred_valid_nxt[w] = |wpred_vec;
-        wpred_tag_nxt[w] = first_write(wpred_vec);
+        wpred_tag_nxt[w] = write_index(wpred_vec);
       end
 
       // Start once older reads have data and older writes finished
@@ -444,11 +495,11 @@ module imc_tracker_wr
       end
 
       // Take grants
-      if (i_lk_grant && (o_lk_tag == WIDX_W'(w))) begin
+      if (i_lk_grant && lk_grant[w]) begin
         state_nxt[w]  = WR_SENT;
         replay_nxt[w] = 1'b0;
       end
-      if (i_comp_grant && (o_comp_tag == WIDX_W'(w))) begin
+      if (comp_load && comp_grant[w]) begin
         state_nxt[w]  = WR_CBUSY;
         replay_nxt[w] = 1'b0;
       end
@@ -549,7 +600,7 @@ module imc_tracker_wr
       end
 
       // Free a retiring entry
-      if (retire && (retire_tag == WIDX_W'(w))) begin
+      if (retire && retire_grant[w]) begin
         valid_nxt[w] = 1'b0;
         tail_nxt[w]  = 1'b0;
         ltail_nxt[w] = 1'b0;
@@ -559,7 +610,7 @@ module imc_tracker_wr
       if (i_alloc && tail_hit[w]) tail_nxt[w] = 1'b0;
 
       // Allocate
-      if (i_alloc && (o_free_tag == WIDX_W'(w))) begin
+      if (i_alloc && free_onehot[w]) begin
         valid_nxt[w] = 1'b1;
         state_nxt[w] = (i_alloc_err != RESP_OKAY) ? WR_DONE : WR_SETTLE;
         id_nxt[w] = i_alloc_id;
@@ -677,7 +728,7 @@ module imc_tracker_wr
   else $error("two youngest writes for one line");
   a_comp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_comp_grant |-> !wpred_valid_r[o_comp_tag] || done[wpred_tag_r[o_comp_tag]])
+    comp_load |-> !wpred_valid_r[comp_idx] || done[wpred_tag_r[comp_idx]])
   else $error("write entered the compressor ahead of an older write to its line");
   a_retire_hands_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

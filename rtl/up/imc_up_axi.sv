@@ -159,7 +159,7 @@ module imc_up_axi
   logic [DATA_W-1:0] fwd_data;
 
   // R output
-  logic [1:0] out_count;
+  logic [2:0] out_count;
   logic out_inflight;
   logic [1:0] bypass;
   logic [ID_W-1:0] bypass_id;

@@ -34,7 +34,7 @@ module imc_up_rdata
   input logic i_sel_zero,
   input logic i_sel_bank,
   input logic i_sel_count,
-  output logic [1:0] o_count,
+  output logic [2:0] o_count,
   output logic o_inflight,
 
   // Upstream R channel
@@ -47,7 +47,7 @@ module imc_up_rdata
   output logic o_rd_line
 );
 
-  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_W = ID_W + 2 + 1 + DATA_W;
 
   logic [DATA_W-1:0] bank0_row;

@@ -1,3 +1,4 @@
+rtl/up/imc_up_first.sv
 rtl/up/imc_up_arb.sv
 rtl/up/imc_up_wake.sv
 rtl/up/imc_up_burst.sv
