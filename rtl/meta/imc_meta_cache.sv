@@ -330,10 +330,8 @@ module imc_meta_cache
   logic grow_r;
   logic inval_done_r;
   logic flush_done_r;
-  err_report_t [3:0] err_pend_r;
   logic [3:0] err_set;
   err_report_t [3:0] err_new;
-  logic [1:0] err_pick;
 
   // Saturating access count
   function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
@@ -1101,26 +1099,17 @@ module imc_meta_cache
     err_new[2] = '{valid: 1'b1, kind: ERR_FG_WRITE, addr: addr_t'({commit_page, commit_line, 6'b0})};
     err_set[3] = wb_err_valid;
     err_new[3] = '{valid: 1'b1, kind: ERR_WRITEBACK, addr: wb_err_addr};
-    err_pick = 2'd0;
-    for (int kind = 3; kind >= 0; kind--) begin
-      if (err_pend_r[kind].valid) err_pick = 2'(kind);
-    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_pend_r <= '0;
-    end else begin
-      if (|{err_pend_r[3].valid, err_pend_r[2].valid, err_pend_r[1].valid, err_pend_r[0].valid}) begin
-        err_pend_r[err_pick].valid <= 1'b0;
-      end
-      for (int kind = 0; kind < 4; kind++) begin
-        if (err_set[kind]) err_pend_r[kind] <= err_new[kind];
-      end
-    end
-  end
-
-  assign o_err = err_pend_r[err_pick];
+  imc_meta_err #(
+    .SOURCES(4)
+  ) u_err (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_set(err_set),
+    .i_report(err_new),
+    .o_err(o_err)
+  );
 
   //--------------------------------------------------------------------------
   // Header probe
