@@ -111,8 +111,11 @@ class Upstream:
         key = (kind, RESP_NAMES.get(response, response))
         self.responses[key] = self.responses.get(key, 0) + 1
 
-    async def write(self, address, data, awid=0, burst=INCR, size=6, strobes=None):
-        """Write data; strobes optionally gives a 64-bit lane mask per beat. Returns the B response."""
+    async def write(self, address, data, awid=0, burst=INCR, size=6, strobes=None, **sideband):
+        """Write data; strobes optionally gives a 64-bit lane mask per beat. Returns the B response.
+
+        sideband passes lock, cache, prot and qos to the master.
+        """
         data = bytes(data)
         beats = beat_count(address, len(data), size)
         lanes = master_lanes(address, len(data), size, beats)
@@ -128,7 +131,7 @@ class Upstream:
             self.strobe_masks.append(strobe if strobes is not None else FULL_STROBE)
             records.append((beat_address(address, size, beats, burst, index), strobe, bytes(image)))
         ticket = self.memory.begin_write(records)
-        result = await self.master.write(address, data, awid=awid, burst=burst, size=size)
+        result = await self.master.write(address, data, awid=awid, burst=burst, size=size, **sideband)
         if result is None:
             self.aborted += 1
             return None
@@ -139,13 +142,13 @@ class Upstream:
         self.writes_done += 1
         return response
 
-    async def read(self, address, length, arid=0, burst=INCR, size=6):
+    async def read(self, address, length, arid=0, burst=INCR, size=6, **sideband):
         """Read length bytes and check every beat. Returns (response, data)."""
         beats = beat_count(address, length, size)
         lanes = master_lanes(address, length, size, beats)
         addresses = [beat_address(address, size, beats, burst, index) for index in range(beats)]
         ticket = self.memory.begin_read(addresses)
-        result = await self.master.read(address, length, arid=arid, burst=burst, size=size)
+        result = await self.master.read(address, length, arid=arid, burst=burst, size=size, **sideband)
         if result is None:
             self.aborted += 1
             return None

@@ -4,6 +4,7 @@ import os
 import random
 
 import cocotb
+from cocotbext.axi import AxiLockType
 
 from tb import Env, EnvConfig
 from tb import regs as reg
@@ -16,6 +17,9 @@ WORKERS = 48
 HOT_PAGES = 8
 HOT_LINES = 8
 IDS = 16
+
+# Downstream accept and response rates and upstream ready rate, chosen by seed
+PROFILES = [(1.0, 1.0, 1.0), (0.75, 0.8, 0.85), (0.5, 0.6, 0.6)]
 
 
 class Traffic:
@@ -85,6 +89,16 @@ class Traffic:
             return None
         return [self.rng.getrandbits(64) | (1 << self.rng.randrange(64)) for _ in range(beats)]
 
+    def sideband(self):
+        """Lock, cache, prot and qos, which the block ignores; an exclusive access must still get OKAY."""
+        rng = self.rng
+        return {
+            "lock": AxiLockType.EXCLUSIVE if rng.random() < 0.05 else AxiLockType.NORMAL,
+            "cache": rng.randrange(16),
+            "prot": rng.randrange(8),
+            "qos": rng.randrange(16),
+        }
+
     async def worker(self, count):
         up = self.env.up
         rng = self.rng
@@ -96,20 +110,22 @@ class Traffic:
                 self.issued["write"] += 1
                 beats = (length + address % (1 << size) + (1 << size) - 1) // (1 << size)
                 await up.write(address, self.data(length), awid=ident, burst=kind, size=size,
-                               strobes=self.strobes(beats))
+                               strobes=self.strobes(beats), **self.sideband())
             else:
                 self.issued["read"] += 1
-                await up.read(address, length, arid=ident, burst=kind, size=size)
+                await up.read(address, length, arid=ident, burst=kind, size=size, **self.sideband())
 
 
 @cocotb.test()
 async def test_random(dut):
     """Random bursts with downstream latency and backpressure, then FLUSH and the image check."""
     rng = random.Random(SEED)
+    accept, respond, ready = PROFILES[SEED % len(PROFILES)]
     config = EnvConfig(seed=SEED, page_count=64, pool_count=384, latency=80, jitter=8,
-                       dn_accept_rate=0.75, dn_response_rate=0.8)
+                       dn_accept_rate=accept, dn_response_rate=respond)
     env = Env(dut, config)
-    env.up.set_backpressure(random.Random(SEED + 1), 0.85)
+    env.up.set_backpressure(random.Random(SEED + 1), ready)
+    env.note(f"downstream accept rate {accept}, response rate {respond}, upstream ready rate {ready}")
     await env.reset()
     await env.bring_up()
 
