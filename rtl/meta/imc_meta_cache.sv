@@ -7,22 +7,22 @@ module imc_meta_cache
   parameter int unsigned META_ENTRIES = 512,
   parameter int unsigned PAGE_BITS = 24
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  addr_t i_meta_base,
+  input logic  i_clk,
+  input logic  i_rst_n,
+  input addr_t i_meta_base,
 
   // Lookups from the tracker
-  input  logic i_lk_valid,
-  input  meta_rd_req_t i_lk,
+  input logic i_lk_valid,
+  input meta_rd_req_t i_lk,
   output logic o_lk_ready,
 
   // Compressed foreground writes
-  input  logic i_wr_valid,
-  input  comp_rsp_t i_wr,
+  input logic i_wr_valid,
+  input comp_rsp_t i_wr,
   output logic o_wr_ready,
 
   // Header probe
-  input  page_t i_probe_page,
+  input page_t i_probe_page,
   output logic o_probe_base_valid,
   output logic [BASE_IDX_W-1:0] o_probe_base_idx,
 
@@ -34,47 +34,47 @@ module imc_meta_cache
   output wake_t o_wake,
 
   // Downstream requests
-  output logic o_fg_ar_valid,
+  output logic   o_fg_ar_valid,
   output dn_ar_t o_fg_ar,
-  input  logic i_fg_ar_ready,
-  output logic o_fg_w_valid,
-  output dn_w_t o_fg_w,
-  input  logic i_fg_w_ready,
-  output logic o_fill_ar_valid,
+  input  logic   i_fg_ar_ready,
+  output logic   o_fg_w_valid,
+  output dn_w_t  o_fg_w,
+  input  logic   i_fg_w_ready,
+  output logic   o_fill_ar_valid,
   output dn_ar_t o_fill_ar,
-  input  logic i_fill_ar_ready,
-  input  logic i_fill_r_valid,
-  input  dn_r_t i_fill_r,
-  output logic o_wb_w_valid,
-  output dn_w_t o_wb_w,
-  input  logic i_wb_w_ready,
-  input  logic i_b_valid,
-  input  dn_b_t i_b,
-  input  logic i_epoch,
-  output logic o_epoch_inc,
+  input  logic   i_fill_ar_ready,
+  input  logic   i_fill_r_valid,
+  input  dn_r_t  i_fill_r,
+  output logic   o_wb_w_valid,
+  output dn_w_t  o_wb_w,
+  input  logic   i_wb_w_ready,
+  input  logic   i_b_valid,
+  input  dn_b_t  i_b,
+  input  logic   i_epoch,
+  output logic   o_epoch_inc,
 
   // Chunks for growing lines
-  input  logic i_chunk_avail,
+  input  logic   i_chunk_avail,
   input  chunk_t i_chunk,
-  output logic o_chunk_take,
+  output logic   o_chunk_take,
 
   // Page locks
-  input  logic i_lock_req_valid,
-  input  logic i_lock_req_slot,
-  input  page_t i_lock_req_page,
-  output logic o_lock_req_ready,
-  output logic o_lock_gnt_valid,
-  output logic o_lock_gnt_slot,
+  input  logic   i_lock_req_valid,
+  input  logic   i_lock_req_slot,
+  input  page_t  i_lock_req_page,
+  output logic   o_lock_req_ready,
+  output logic   o_lock_gnt_valid,
+  output logic   o_lock_gnt_slot,
   output entry_t o_lock_gnt_entry,
-  input  logic i_unlock_valid,
-  input  logic i_unlock_slot,
-  input  page_t i_unlock_page,
-  input  logic i_unlock_write,
+  input  logic   i_unlock_valid,
+  input  logic   i_unlock_slot,
+  input  page_t  i_unlock_page,
+  input  logic   i_unlock_write,
   input  entry_t i_unlock_entry,
-  output logic o_unlock_ready,
-  output logic o_unpack_valid,
-  output page_t o_unpack_page,
-  input  logic i_unpack_ready,
+  output logic   o_unlock_ready,
+  output logic   o_unpack_valid,
+  output page_t  o_unpack_page,
+  input  logic   i_unpack_ready,
 
   // Policy
   output logic o_evict_valid,
@@ -83,7 +83,7 @@ module imc_meta_cache
   output logic [15:0] o_evict_access,
   output logic o_hot_valid,
   output page_t o_hot_page,
-  input  logic [15:0] i_hot_threshold,
+  input logic [15:0] i_hot_threshold,
 
   // Invalidate and flush
   input  logic i_inval_req,
@@ -116,15 +116,15 @@ module imc_meta_cache
   } flush_state_e;
 
   // Entry state in flops
-  logic [PTAG_W-1:0] tag_r [META_ENTRIES];
-  header_t hdr_r [META_ENTRIES];
-  logic [ACCESS_W-1:0] access_r [META_ENTRIES];
+  logic [PTAG_W-1:0] tag_r[META_ENTRIES];
+  header_t hdr_r[META_ENTRIES];
+  logic [ACCESS_W-1:0] access_r[META_ENTRIES];
   logic [META_ENTRIES-1:0] valid_r;
   logic [META_ENTRIES-1:0] dirty_r;
   logic [META_ENTRIES-1:0] lock_r;
   logic [META_ENTRIES-1:0] claim_r;
   logic [META_ENTRIES-1:0] pinned_r;
-  logic [2:0] plru_r [SETS];
+  logic [2:0] plru_r[SETS];
 
   // Lookup stage 0
   logic l0_open;
@@ -348,7 +348,7 @@ module imc_meta_cache
 
   assign l1_row = {l1_set_r, l1_way_r};
 
-  // Pages past PAGE_BITS never reach the cache, and the placement offset selects its pointer itself
+  // Bits with no use here: the page above PAGE_BITS, the set bits of a filled page, the write source
   assign unused_bits = ^{i_wr.src, upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS],
                          inst_page[PAGE_W-1:PAGE_BITS], inst_page[SET_W-1:0],
                          i_probe_page[PAGE_W-1:PAGE_BITS]};
@@ -360,7 +360,7 @@ module imc_meta_cache
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
-  // Lookup stage 0: arbitrate, compare tags, address the RAMs
+  // Lookup stage 0
 
   assign l0_open = i_rst_n && !install && !pw_valid_r && !unlock_we && !whole_read
                    && !upd_urgent && !inval_pend_r && (!l1_valid_r || l1_fire);
@@ -391,20 +391,20 @@ module imc_meta_cache
 
   always_comb begin
     if (sel_lock) begin
-      l0_src = LSRC_LOCK;
+      l0_src  = LSRC_LOCK;
       l0_line = '0;
     end else if (sel_wr) begin
-      l0_src = LSRC_WR;
+      l0_src  = LSRC_WR;
       l0_line = i_wr.line;
     end else begin
-      l0_src = LSRC_LK;
+      l0_src  = LSRC_LK;
       l0_line = i_lk.line;
     end
     l0_page = sel_wr ? cand_page[1] : cand_page[0];
-    l0_hit = sel_wr ? cand_hit[1] : cand_hit[0];
-    l0_way = sel_wr ? cand_way[1] : cand_way[0];
-    l0_set = l0_page[SET_W-1:0];
-    l0_row = {l0_set, l0_way};
+    l0_hit  = sel_wr ? cand_hit[1] : cand_hit[0];
+    l0_way  = sel_wr ? cand_way[1] : cand_way[0];
+    l0_set  = l0_page[SET_W-1:0];
+    l0_row  = {l0_set, l0_way};
   end
 
   // Alternate between reads and writes
@@ -446,16 +446,16 @@ module imc_meta_cache
   end
 
   //--------------------------------------------------------------------------
-  // Lookup stage 1: field, pointers and the answer
+  // Lookup stage 1
 
   always_comb begin
     l1_ptr = ram_ptr;
     if (l1_fix_valid_r) l1_ptr[l1_fix_idx_r] = l1_fix_chunk_r;
-    l1_field = ram_bank[l1_line_r[1:0]][l1_line_r[5:2]*FIELD_BITS+:FIELD_BITS];
+    l1_field  = ram_bank[l1_line_r[1:0]][l1_line_r[5:2]*FIELD_BITS+:FIELD_BITS];
     l1_locked = l1_hit && lock_r[l1_row];
   end
 
-  // Read of a resident line
+  // Decode the field of a read
   always_comb begin
     rd_zero = (l1_field.code == CODE_ZERO);
     rd_error = (l1_field.code == CODE_POISON) || !code_is_valid(l1_field.code);
@@ -466,19 +466,27 @@ module imc_meta_cache
 
   assign o_fg_ar_valid = l1_valid_r && rd_issue;
   assign o_fg_ar = '{
-    addr: rd_addr,
-    id: (l1_kind_r == LK_RMW) ? (DNID_RMW_BASE | id_t'(l1_tag_r[WTAG_W-1:0]))
-                              : id_t'(l1_tag_r[RTAG_W-1:0]),
-    len: 1'b0,
-    ctx: '{
-      code: l1_field.code,
-      gran: l1_field.offset[1:0],
-      base_valid: l1_hdr.base_valid,
-      base_idx: l1_hdr.base_idx,
-      counted: 1'b1,
-      epoch: i_epoch
-    }
-  };
+          addr: rd_addr,
+          id:
+          (
+          l1_kind_r == LK_RMW
+          ) ?
+          (DNID_RMW_BASE | id_t'(l1_tag_r[WTAG_W-1:0]))
+          :
+          id_t
+          '(
+          l1_tag_r[RTAG_W-1:0]
+          ),
+          len: 1'b0,
+          ctx: '{
+              code: l1_field.code,
+              gran: l1_field.offset[1:0],
+              base_valid: l1_hdr.base_valid,
+              base_idx: l1_hdr.base_idx,
+              counted: 1'b1,
+              epoch: i_epoch
+          }
+      };
   assign o_epoch_inc = o_fg_ar_valid && i_fg_ar_ready;
 
   // Slot placement of a write
@@ -510,19 +518,19 @@ module imc_meta_cache
   imc_skid #(
     .WIDTH($bits(dn_w_t))
   ) u_w_skid (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(l1_fire && w_issue),
-    .i_data(w_req),
+    .i_data (w_req),
     .o_ready(w_ready),
     .o_valid(o_fg_w_valid),
-    .o_data(o_fg_w),
+    .o_data (o_fg_w),
     .i_ready(i_fg_w_ready)
   );
 
   assign o_chunk_take = place_fire && need_chunk;
 
-  // Miss: join the MSHR of the page or claim an MSHR and a victim way
+  // Join the MSHR of a missing page, or claim an MSHR and a victim way
   always_comb begin
     mshr_hit = 1'b0;
     mshr_hit_idx = '0;
@@ -535,7 +543,7 @@ module imc_meta_cache
       end
       if (!mshr_valid[m]) begin
         mshr_free_found = 1'b1;
-        mshr_free_idx = MSHR_W'(m);
+        mshr_free_idx   = MSHR_W'(m);
       end
     end
 
@@ -544,7 +552,7 @@ module imc_meta_cache
                          && !pinned_r[{l1_set_r, 2'(way)}];
     end
     victim_found = |victim_cand;
-    victim_way = '0;
+    victim_way   = '0;
     if (|(victim_cand & ~{valid_r[{l1_set_r, 2'd3}], valid_r[{l1_set_r, 2'd2}],
                           valid_r[{l1_set_r, 2'd1}], valid_r[{l1_set_r, 2'd0}]})) begin
       // Prefer an empty way
@@ -561,7 +569,7 @@ module imc_meta_cache
         victim_way[0] = plru_r[l1_set_r][1] ? victim_cand[1] : !victim_cand[0];
       end
     end
-    victim_row = {l1_set_r, victim_way};
+    victim_row  = {l1_set_r, victim_way};
     victim_page = page_t'({tag_r[victim_row], l1_set_r});
   end
 
@@ -588,7 +596,7 @@ module imc_meta_cache
   end
 
   always_ff @(posedge i_clk) begin
-    unlock_slot_r <= i_unlock_slot;
+    unlock_slot_r  <= i_unlock_slot;
     unlock_write_r <= i_unlock_write;
   end
 
@@ -621,7 +629,7 @@ module imc_meta_cache
     ram_whole_row = whole_read_row;
     ram_whole_entry = i_unlock_entry;
     if (install) begin
-      ram_whole_row = inst_row;
+      ram_whole_row   = inst_row;
       ram_whole_entry = inst_entry;
     end else if (unlock_we) begin
       ram_whole_row = unlock_row;
@@ -650,7 +658,7 @@ module imc_meta_cache
     end
   end
 
-  // Banks left for field updates
+  // Leave the other banks to field updates
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_wr_free[bank] = !ram_whole_en && !(l0_go && (l0_line[1:0] == 2'(bank)));
@@ -685,7 +693,7 @@ module imc_meta_cache
     .o_bank(ram_bank)
   );
 
-  // Pointer of a new chunk waits one cycle for its RAM
+  // Hold the pointer of a new chunk for one cycle until its RAM is free
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pw_valid_r <= 1'b0;
     else if (o_chunk_take) pw_valid_r <= 1'b1;
@@ -694,8 +702,8 @@ module imc_meta_cache
 
   always_ff @(posedge i_clk) begin
     if (o_chunk_take) begin
-      pw_row_r <= l1_row;
-      pw_idx_r <= l1_hdr.chunks[2:0];
+      pw_row_r   <= l1_row;
+      pw_idx_r   <= l1_hdr.chunks[2:0];
       pw_chunk_r <= i_chunk;
     end
   end
@@ -704,8 +712,7 @@ module imc_meta_cache
   // Field updates
 
   assign b_fg = i_b_valid && (dn_wr_class(i_b.id) == DNC_FG_WRITE);
-  assign commit_block = (l1_valid_r && (l1_row == upd_cur_row))
-                        || (upd_cur_zero && l1_valid_r);
+  assign commit_block = (l1_valid_r && (l1_row == upd_cur_row)) || (upd_cur_zero && l1_valid_r);
 
   imc_meta_update #(
     .META_ENTRIES(META_ENTRIES)
@@ -751,7 +758,7 @@ module imc_meta_cache
     .o_urgent(upd_urgent)
   );
 
-  // A failed write gives its slot to the dead count
+  // Add the slot of a failed write to the dead count
   always_comb begin
     commit_hdr = hdr_r[commit_row];
     commit_hdr.dead = commit_hdr.dead + DEAD_W'(commit_granules);
@@ -815,25 +822,25 @@ module imc_meta_cache
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      dirty_r <= '0;
-      lock_r <= '0;
-      claim_r <= '0;
+      valid_r  <= '0;
+      dirty_r  <= '0;
+      lock_r   <= '0;
+      claim_r  <= '0;
       pinned_r <= '0;
       for (int set = 0; set < SETS; set++) plru_r[set] <= '0;
     end else begin
-      // Hit: recency, pins and dirty state
+      // Update recency, pins and dirty state
       if (l1_served) plru_r[l1_set_r] <= plru_touch(plru_r[l1_set_r], l1_way_r);
       if (place_fire) begin
         pinned_r[l1_row] <= 1'b1;
-        dirty_r[l1_row] <= 1'b1;
+        dirty_r[l1_row]  <= 1'b1;
       end
       if (commit) begin
         pinned_r[commit_row] <= !commit_last;
-        dirty_r[commit_row] <= 1'b1;
+        dirty_r[commit_row]  <= 1'b1;
       end
 
-      // Lock set by a lock lookup
+      // Set the lock of a lock lookup
       if (l1_fire && (l1_src_r == LSRC_LOCK) && l1_hit && !l1_locked) lock_r[l1_row] <= 1'b1;
 
       // Claim the victim way of a new miss
@@ -843,7 +850,7 @@ module imc_meta_cache
         dirty_r[victim_row] <= 1'b0;
       end
 
-      // Flush read leaves the entry clean unless written in the same cycle
+      // Leave a flushed entry clean unless it is written in the same cycle
       if (whole_flush && !(place_fire && (l1_row == fl_row_r))
           && !(commit && (commit_row == fl_row_r))) begin
         dirty_r[fl_row_r] <= 1'b0;
@@ -938,7 +945,7 @@ module imc_meta_cache
         FL_IDLE: begin
           if (i_flush_req) begin
             fl_state_r <= FL_WALK;
-            fl_row_r <= '0;
+            fl_row_r   <= '0;
           end
         end
         FL_WALK: begin
@@ -948,7 +955,7 @@ module imc_meta_cache
           end
         end
         FL_DRAIN: if (wb_idle && !rd_pending_r) fl_state_r <= FL_IDLE;
-        default: fl_state_r <= FL_IDLE;
+        default:  fl_state_r <= FL_IDLE;
       endcase
       if (i_inval_req) inval_pend_r <= 1'b1;
       else if (inval_now) inval_pend_r <= 1'b0;
@@ -987,9 +994,9 @@ module imc_meta_cache
                          || (commit && commit_last);
       wake_r.unlock <= unlock_take && ls_held[unlock_slot_r];
       evict_valid_r <= alloc && valid_r[victim_row];
-      hot_valid_r <= l1_served && (l1_hdr.state == PAGE_PACKED)
-                     && (count_up(access_r[l1_row]) == i_hot_threshold)
-                     && (access_r[l1_row] != i_hot_threshold);
+      hot_valid_r <= l1_served && (l1_hdr.state == PAGE_PACKED) && (count_up(
+          access_r[l1_row]
+      ) == i_hot_threshold) && (access_r[l1_row] != i_hot_threshold);
       gnt_valid_r <= rd_pending_r && rd_to_lock_r;
       hit_r <= l1_fire && (l1_src_r != LSRC_LOCK) && l1_hit;
       miss_r <= l1_fire && (l1_src_r != LSRC_LOCK) && !l1_hit;
@@ -1008,13 +1015,13 @@ module imc_meta_cache
   always_ff @(posedge i_clk) begin
     if (commit && commit_zero) begin
       mrsp_r <= '{
-        kind: 2'(LK_WRITE),
-        tag: tag_t'(commit_wtag),
-        status: 3'(MRSP_DONE),
-        reason: '0,
-        mshr: '0,
-        code: CODE_ZERO,
-        gran: '0
+          kind: 2'(LK_WRITE),
+          tag: tag_t'(commit_wtag),
+          status: 3'(MRSP_DONE),
+          reason: '0,
+          mshr: '0,
+          code: CODE_ZERO,
+          gran: '0
       };
     end else begin
       mrsp_r.kind <= l1_kind_r;
@@ -1027,14 +1034,14 @@ module imc_meta_cache
         mrsp_r.status <= 3'(MRSP_PARK);
         if (mshr_hit) begin
           mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr <= mshr_hit_idx;
+          mrsp_r.mshr   <= mshr_hit_idx;
         end else if (!mshr_free_found) begin
           mrsp_r.reason <= 3'(PARK_MSHR_FREE);
         end else if (!victim_found) begin
           mrsp_r.reason <= 3'(PARK_WAY_FREE);
         end else begin
           mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr <= mshr_free_idx;
+          mrsp_r.mshr   <= mshr_free_idx;
         end
       end else if (l1_locked) begin
         mrsp_r.status <= 3'(MRSP_PARK);
@@ -1056,7 +1063,7 @@ module imc_meta_cache
             mrsp_r.status <= 3'(MRSP_PARK);
             mrsp_r.reason <= 3'(PARK_LOCK);
           end
-          default: mrsp_r.status <= 3'(MRSP_DONE);
+          default:  mrsp_r.status <= 3'(MRSP_DONE);
         endcase
       end else if (rd_zero) begin
         mrsp_r.status <= 3'(MRSP_ZERO);
@@ -1075,13 +1082,13 @@ module imc_meta_cache
     wake_r.unlock_page <= i_unlock_page;
     wake_r.chunk_refill <= 1'b0;
     if (alloc) begin
-      evict_page_r <= victim_page;
+      evict_page_r   <= victim_page;
       evict_header_r <= hdr_r[victim_row];
       evict_access_r <= access_r[victim_row];
     end
     hot_page_r <= l1_page_r;
     if (rd_pending_r && rd_to_lock_r) begin
-      gnt_slot_r <= rd_lock_slot_r;
+      gnt_slot_r  <= rd_lock_slot_r;
       gnt_entry_r <= rd_entry;
     end
     if (l1_fire && place_write && (place == PL_UNPACK) && !(unpack_valid_r && !i_unpack_ready)) begin
@@ -1089,14 +1096,18 @@ module imc_meta_cache
     end
   end
 
-  // Error reports wait per kind and leave one per cycle
+  // Report errors
   always_comb begin
     err_set[0] = l1_fire && (l1_src_r == LSRC_LK) && l1_hit && !l1_locked && rd_bad_code;
     err_new[0] = '{valid: 1'b1, kind: ERR_CODE, addr: addr_t'({l1_page_r, l1_line_r, 6'b0})};
     err_set[1] = install && inst_error;
     err_new[1] = '{valid: 1'b1, kind: ERR_FILL, addr: inst_addr};
     err_set[2] = commit && commit_error;
-    err_new[2] = '{valid: 1'b1, kind: ERR_FG_WRITE, addr: addr_t'({commit_page, commit_line, 6'b0})};
+    err_new[2] = '{
+        valid: 1'b1,
+        kind: ERR_FG_WRITE,
+        addr: addr_t'({commit_page, commit_line, 6'b0})
+    };
     err_set[3] = wb_err_valid;
     err_new[3] = '{valid: 1'b1, kind: ERR_WRITEBACK, addr: wb_err_addr};
   end
@@ -1116,12 +1127,12 @@ module imc_meta_cache
 
   always_comb begin
     o_probe_base_valid = 1'b0;
-    o_probe_base_idx = '0;
+    o_probe_base_idx   = '0;
     for (int way = 0; way < WAYS; way++) begin
       if (valid_r[{i_probe_page[SET_W-1:0], 2'(way)}]
           && (tag_r[{i_probe_page[SET_W-1:0], 2'(way)}] == i_probe_page[PAGE_BITS-1:SET_W])) begin
         o_probe_base_valid = hdr_r[{i_probe_page[SET_W-1:0], 2'(way)}].base_valid;
-        o_probe_base_idx = hdr_r[{i_probe_page[SET_W-1:0], 2'(way)}].base_idx;
+        o_probe_base_idx   = hdr_r[{i_probe_page[SET_W-1:0], 2'(way)}].base_idx;
       end
     end
   end
@@ -1156,44 +1167,63 @@ module imc_meta_cache
   always_comb begin
     if (i_rst_n && unlock_we && (i_unlock_entry.header.state == PAGE_UNPACKED)) begin
       for (int line = 0; line < PAGE_LINES; line++) begin
-        a_unpacked_fields: assert (((i_unlock_entry.field[line].code == CODE_RAW)
+        a_unpacked_fields :
+        assert (((i_unlock_entry.field[line].code == CODE_RAW)
                                     || (i_unlock_entry.field[line].code == CODE_POISON))
                                    && (i_unlock_entry.field[line].offset == OFFSET_W'(line * 4)))
-          else $error("unpacked entry line %0d not raw at 4L", line);
+        else $error("unpacked entry line %0d not raw at 4L", line);
       end
     end
   end
 
-  a_victim_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_victim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc |-> !pinned_r[victim_row] && !lock_r[victim_row] && !claim_r[victim_row])
-    else $error("pinned, locked or claimed way chosen as victim");
-  a_fg_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(o_fg_ar.addr)
-                                        && $stable(o_fg_ar.id))
-    else $error("read request changed while stalled");
-  a_unlock_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unlock_valid && !o_unlock_ready |=> i_unlock_valid && $stable(i_unlock_slot)
-                                          && $stable(i_unlock_write) && $stable(i_unlock_page))
-    else $error("unlock request changed while stalled");
-  a_unpack_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpack_valid && !i_unpack_ready |=> o_unpack_valid && $stable(o_unpack_page))
-    else $error("unpack request changed while stalled");
-  a_slot_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("pinned, locked or claimed way chosen as victim");
+  a_fg_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(
+      o_fg_ar.addr
+  ) && $stable(
+      o_fg_ar.id
+  ))
+  else $error("read request changed while stalled");
+  a_unlock_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_unlock_valid && !o_unlock_ready |=> i_unlock_valid && $stable(
+      i_unlock_slot
+  ) && $stable(
+      i_unlock_write
+  ) && $stable(
+      i_unlock_page
+  ))
+  else $error("unlock request changed while stalled");
+  a_unpack_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unpack_valid && !i_unpack_ready |=> o_unpack_valid && $stable(
+      o_unpack_page
+  ))
+  else $error("unpack request changed while stalled");
+  a_slot_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && (l1_hdr.state == PAGE_PACKED)
     |-> (3'(place_gran) + place_granules) <= 3'(LINE_GRANULES))
-    else $error("slot crosses a 64-byte block");
-  a_bump_in_chunks: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("slot crosses a 64-byte block");
+  a_bump_in_chunks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire |-> place_hdr.bump <= BUMP_W'(place_hdr.chunks) * BUMP_W'(CHUNK_GRANULES))
-    else $error("bump past the page's chunks");
-  a_pin_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> pinned_r[commit_row])
-    else $error("pin released twice");
-  a_one_row_writer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("bump past the page's chunks");
+  a_pin_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> pinned_r[commit_row])
+  else $error("pin released twice");
+  a_one_row_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && commit |-> l1_row != commit_row)
-    else $error("placement and field commit on one entry");
-  a_lock_row_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("placement and field commit on one entry");
+  a_lock_row_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     whole_lock |-> valid_r[whole_read_row] && lock_r[whole_read_row])
-    else $error("lock grant read of an entry that is not locked");
+  else $error("lock grant read of an entry that is not locked");
 `endif
 
 endmodule

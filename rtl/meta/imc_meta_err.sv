@@ -3,13 +3,13 @@
 module imc_meta_err
   import imc_pkg::*;
 #(
-  parameter int unsigned SOURCES = 4,
-  localparam int unsigned PICK_W = $clog2(SOURCES)
+  parameter  int unsigned SOURCES = 4,
+  localparam int unsigned PICK_W  = $clog2(SOURCES)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [SOURCES-1:0] i_set,
-  input  err_report_t [SOURCES-1:0] i_report,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [SOURCES-1:0] i_set,
+  input err_report_t [SOURCES-1:0] i_report,
   output err_report_t o_err
 );
 
@@ -20,11 +20,11 @@ module imc_meta_err
   // Lowest source first
   always_comb begin
     pick = '0;
-    any = 1'b0;
+    any  = 1'b0;
     for (int source = SOURCES - 1; source >= 0; source--) begin
       if (pend_r[source].valid) begin
         pick = PICK_W'(source);
-        any = 1'b1;
+        any  = 1'b1;
       end
     end
   end
@@ -45,9 +45,9 @@ module imc_meta_err
   assign o_err = pend_r[pick];
 
 `ifndef SYNTHESIS
-  a_report_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_err.valid |-> pend_r[pick].valid)
-    else $error("error report without a pending source");
+  a_report_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> pend_r[pick].valid)
+  else $error("error report without a pending source");
 `endif
 
 endmodule

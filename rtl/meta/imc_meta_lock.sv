@@ -7,37 +7,37 @@ module imc_meta_lock
   localparam int unsigned ROW_W = $clog2(META_ENTRIES),
   localparam int unsigned SLOTS = 2
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Lock requests
-  input  logic i_req_valid,
-  input  logic i_req_slot,
+  input  logic  i_req_valid,
+  input  logic  i_req_slot,
   input  page_t i_req_page,
-  output logic o_req_ready,
+  output logic  o_req_ready,
 
   // Lookup of the page, and its result in stage 1
   output logic o_lookup_valid,
   output logic o_lookup_slot,
   output page_t o_lookup_page,
-  input  logic i_lookup_take,
-  input  logic i_result_valid,
-  input  logic i_result_slot,
-  input  logic [ROW_W-1:0] i_result_row,
-  input  logic i_result_locked,
-  input  logic i_retry,
+  input logic i_lookup_take,
+  input logic i_result_valid,
+  input logic i_result_slot,
+  input logic [ROW_W-1:0] i_result_row,
+  input logic i_result_locked,
+  input logic i_retry,
 
   // Pins drained, then the whole entry is read
   output logic [SLOTS-1:0][ROW_W-1:0] o_row,
-  input  logic [SLOTS-1:0] i_pins_clear,
+  input logic [SLOTS-1:0] i_pins_clear,
   output logic o_read_valid,
   output logic o_read_slot,
-  input  logic i_read_take,
+  input logic i_read_take,
 
   // Unlock
   output logic [SLOTS-1:0] o_held,
-  input  logic i_unlock_take,
-  input  logic i_unlock_slot
+  input logic i_unlock_take,
+  input logic i_unlock_slot
 );
 
   localparam int unsigned RETRY_W = 4;
@@ -69,11 +69,11 @@ module imc_meta_lock
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (state_r[slot] == LS_LOOKUP) begin
         o_lookup_valid = 1'b1;
-        o_lookup_slot = 1'(slot);
+        o_lookup_slot  = 1'(slot);
       end
       if (state_r[slot] == LS_READ) begin
         o_read_valid = 1'b1;
-        o_read_slot = 1'(slot);
+        o_read_slot  = 1'(slot);
       end
     end
     o_lookup_page = page_r[o_lookup_slot];
@@ -98,12 +98,12 @@ module imc_meta_lock
             end
           end
           // Retry on any event, and now and then without one
-          LS_WAIT: if (i_retry || (retry_r == '0)) state_r[slot] <= LS_LOOKUP;
-          LS_DRAIN: if (i_pins_clear[slot]) state_r[slot] <= LS_READ;
-          LS_READ: if (i_read_take && (o_read_slot == 1'(slot))) state_r[slot] <= LS_GRANT;
-          LS_GRANT: state_r[slot] <= LS_HELD;
-          LS_HELD: if (i_unlock_take && (i_unlock_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
-          default: ;
+          LS_WAIT:   if (i_retry || (retry_r == '0)) state_r[slot] <= LS_LOOKUP;
+          LS_DRAIN:  if (i_pins_clear[slot]) state_r[slot] <= LS_READ;
+          LS_READ:   if (i_read_take && (o_read_slot == 1'(slot))) state_r[slot] <= LS_GRANT;
+          LS_GRANT:  state_r[slot] <= LS_HELD;
+          LS_HELD:   if (i_unlock_take && (i_unlock_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
+          default:   ;
         endcase
       end
       if (i_req_valid && o_req_ready) state_r[i_req_slot] <= LS_LOOKUP;
@@ -117,15 +117,17 @@ module imc_meta_lock
   end
 
 `ifndef SYNTHESIS
-  a_grant_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read_take |-> o_read_valid)
-    else $error("lock read without a request");
-  a_held_until_unlock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_take |-> o_read_valid)
+  else $error("lock read without a request");
+  a_held_until_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r[0] == LS_HELD) && !(i_unlock_take && !i_unlock_slot) |=> (state_r[0] == LS_HELD))
-    else $error("lock slot 0 left its lock without an unlock");
-  a_held_until_unlock_1: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("lock slot 0 left its lock without an unlock");
+  a_held_until_unlock_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r[1] == LS_HELD) && !(i_unlock_take && i_unlock_slot) |=> (state_r[1] == LS_HELD))
-    else $error("lock slot 1 left its lock without an unlock");
+  else $error("lock slot 1 left its lock without an unlock");
 `endif
 
 endmodule

@@ -9,42 +9,42 @@ module imc_meta_miss
   localparam int unsigned MSHR_W = 3,
   localparam int unsigned WB_SLOTS = 8
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  addr_t i_meta_base,
+  input logic  i_clk,
+  input logic  i_rst_n,
+  input addr_t i_meta_base,
 
   // MSHR view for the lookup
-  output logic [MSHRS-1:0] o_mshr_valid,
+  output logic  [MSHRS-1:0] o_mshr_valid,
   output page_t [MSHRS-1:0] o_mshr_page,
 
   // Allocation by the lookup
-  input  logic i_alloc_valid,
-  input  logic [MSHR_W-1:0] i_alloc_idx,
-  input  page_t i_alloc_page,
-  input  logic [ROW_W-1:0] i_alloc_row,
-  input  logic i_alloc_dirty,
-  input  page_t i_alloc_victim_page,
+  input logic i_alloc_valid,
+  input logic [MSHR_W-1:0] i_alloc_idx,
+  input page_t i_alloc_page,
+  input logic [ROW_W-1:0] i_alloc_row,
+  input logic i_alloc_dirty,
+  input page_t i_alloc_victim_page,
 
   // Dirty victim to be read whole
   output logic o_victim_valid,
   output logic [ROW_W-1:0] o_victim_row,
   output page_t o_victim_page,
-  input  logic i_victim_grant,
+  input logic i_victim_grant,
 
   // Write-back buffer load, the entry one cycle after its read
-  output logic o_wb_ready,
-  input  logic i_wb_read,
-  input  page_t i_wb_read_page,
-  input  logic i_wb_load,
+  output logic   o_wb_ready,
+  input  logic   i_wb_read,
+  input  page_t  i_wb_read_page,
+  input  logic   i_wb_load,
   input  entry_t i_wb_entry,
-  output logic o_wb_idle,
+  output logic   o_wb_idle,
 
   // Fill requests and data
-  output logic o_fill_ar_valid,
+  output logic   o_fill_ar_valid,
   output dn_ar_t o_fill_ar,
-  input  logic i_fill_ar_ready,
-  input  logic i_fill_r_valid,
-  input  dn_r_t i_fill_r,
+  input  logic   i_fill_ar_ready,
+  input  logic   i_fill_r_valid,
+  input  dn_r_t  i_fill_r,
 
   // Completed fill, installed in this cycle
   output logic o_inst_valid,
@@ -57,12 +57,12 @@ module imc_meta_miss
   output logic o_mshr_freed,
 
   // Write-back bursts and their responses
-  output logic o_wb_w_valid,
+  output logic  o_wb_w_valid,
   output dn_w_t o_wb_w,
-  input  logic i_wb_w_ready,
-  input  logic i_b_valid,
+  input  logic  i_wb_w_ready,
+  input  logic  i_b_valid,
   input  dn_b_t i_b,
-  output logic o_wb_err_valid,
+  output logic  o_wb_err_valid,
   output addr_t o_wb_err_addr
 );
 
@@ -79,7 +79,7 @@ module imc_meta_miss
   logic [MSHRS-1:0][ROW_W-1:0] row_r;
   page_t [MSHRS-1:0] victim_page_r;
   logic [MSHRS-1:0] beat_error_r;
-  logic [DATA_W-1:0] low_beat_r [MSHRS];
+  logic [DATA_W-1:0] low_beat_r[MSHRS];
   addr_t [MSHRS-1:0] addr_r;
   addr_t meta_base_r;
   addr_t ar_addr_r;
@@ -129,7 +129,7 @@ module imc_meta_miss
     meta_base_r <= i_meta_base;
   end
 
-  // Find fills that may go: no write-back of their page is pending
+  // Let a fill go only when no write-back of its page is pending
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       ready_to_issue[m] = (state_r[m] == MS_ISSUE);
@@ -149,19 +149,19 @@ module imc_meta_miss
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (ready_to_issue[m]) begin
         issue_found = 1'b1;
-        issue_idx = MSHR_W'(m);
+        issue_idx   = MSHR_W'(m);
       end
       if (state_r[m] == MS_VICTIM) begin
         victim_found = 1'b1;
-        victim_idx = MSHR_W'(m);
+        victim_idx   = MSHR_W'(m);
       end
     end
     slot_found = 1'b0;
-    slot_idx = '0;
+    slot_idx   = '0;
     for (int s = WB_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_r[s]) begin
         slot_found = 1'b1;
-        slot_idx = MSHR_W'(s);
+        slot_idx   = MSHR_W'(s);
       end
     end
   end
@@ -217,12 +217,12 @@ module imc_meta_miss
     end
     if (fill_beat) begin
       if (!i_fill_r.last) begin
-        low_beat_r[fill_idx] <= i_fill_r.data;
+        low_beat_r[fill_idx]   <= i_fill_r.data;
         beat_error_r[fill_idx] <= i_fill_r.resp[1];
       end else begin
-        inst_mshr_r <= fill_idx;
+        inst_mshr_r  <= fill_idx;
         inst_error_r <= beat_error_r[fill_idx] || i_fill_r.resp[1];
-        inst_high_r <= i_fill_r.data;
+        inst_high_r  <= i_fill_r.data;
       end
     end
   end
@@ -242,7 +242,7 @@ module imc_meta_miss
       err_valid_r <= b_meta && i_b.resp[1];
       if (i_wb_load) begin
         buf_valid_r <= 1'b1;
-        buf_beat_r <= 1'b0;
+        buf_beat_r  <= 1'b0;
       end else if (wb_take) begin
         buf_beat_r <= 1'b1;
         if (buf_beat_r) buf_valid_r <= 1'b0;
@@ -268,7 +268,7 @@ module imc_meta_miss
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       o_mshr_valid[m] = (state_r[m] != MS_FREE);
-      o_mshr_page[m] = page_r[m];
+      o_mshr_page[m]  = page_r[m];
     end
   end
 
@@ -282,11 +282,11 @@ module imc_meta_miss
   // Fill request of two beats
   assign o_fill_ar_valid = ar_valid_r;
   assign o_fill_ar = '{
-    addr: ar_addr_r,
-    id: DNID_FILL_BASE | id_t'(ar_mshr_r),
-    len: 1'b1,
-    ctx: '0
-  };
+          addr: ar_addr_r,
+          id: DNID_FILL_BASE | id_t'(ar_mshr_r),
+          len: 1'b1,
+          ctx: '0
+      };
 
   // Install in the cycle after the last beat
   assign o_inst_valid = inst_valid_r;
@@ -307,37 +307,45 @@ module imc_meta_miss
   // Write-back burst, beats back to back
   assign o_wb_w_valid = buf_valid_r;
   assign o_wb_w = '{
-    addr: buf_addr_r,
-    id: DNID_FILL_BASE | id_t'(buf_slot_r),
-    len: 1'b1,
-    data: buf_beat_r ? buf_data_r[ENTRY_BITS-1:DATA_W] : buf_data_r[DATA_W-1:0],
-    strb: '1,
-    last: buf_beat_r
-  };
+          addr: buf_addr_r,
+          id: DNID_FILL_BASE | id_t'(buf_slot_r),
+          len: 1'b1,
+          data: buf_beat_r ? buf_data_r[ENTRY_BITS-1:DATA_W] : buf_data_r[DATA_W-1:0],
+          strb: '1,
+          last: buf_beat_r
+      };
 
   // Report a failed write-back a cycle after its response
   assign o_wb_err_valid = err_valid_r;
   assign o_wb_err_addr = entry_addr(meta_base_r, slot_page_r[err_slot_r]);
 
 `ifndef SYNTHESIS
-  a_fill_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_ar_valid && !i_fill_ar_ready |=> o_fill_ar_valid && $stable(o_fill_ar))
-    else $error("fill request changed while stalled");
-  a_wb_w_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wb_w_valid && !i_wb_w_ready |=> o_wb_w_valid && $stable(o_wb_w))
-    else $error("write-back beat changed while stalled");
-  a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fill_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_ar_valid && !i_fill_ar_ready |=> o_fill_ar_valid && $stable(
+      o_fill_ar
+  ))
+  else $error("fill request changed while stalled");
+  a_wb_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_w_valid && !i_wb_w_ready |=> o_wb_w_valid && $stable(
+      o_wb_w
+  ))
+  else $error("write-back beat changed while stalled");
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> state_r[i_alloc_idx] == MS_FREE)
-    else $error("MSHR allocated twice");
-  a_fill_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("MSHR allocated twice");
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_beat |-> state_r[fill_idx] == MS_DATA)
-    else $error("fill beat for an MSHR that issued no fill");
-  a_wb_read_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wb_read |-> o_wb_ready)
-    else $error("write-back read without a free buffer");
-  a_b_slot_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_meta |-> slot_busy_r[b_slot])
-    else $error("write-back response for an idle slot");
+  else $error("fill beat for an MSHR that issued no fill");
+  a_wb_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_read |-> o_wb_ready)
+  else $error("write-back read without a free buffer");
+  a_b_slot_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_meta |-> slot_busy_r[b_slot])
+  else $error("write-back response for an idle slot");
 `endif
 
 endmodule

@@ -4,17 +4,17 @@ module imc_meta_place
   import imc_pkg::*;
   import imc_meta_pkg::*;
 (
-  input  header_t i_hdr,
-  input  field_t i_field,
-  input  chunk_t [PAGE_CHUNKS-1:0] i_ptr,
-  input  line_t i_line,
-  input  logic [3:0] i_code,
-  input  logic i_base_valid,
-  input  logic [BASE_IDX_W-1:0] i_base_idx,
-  input  logic [WTAG_W-1:0] i_wtag,
-  input  data_t i_data,
-  input  logic i_chunk_avail,
-  input  chunk_t i_chunk,
+  input header_t i_hdr,
+  input field_t i_field,
+  input chunk_t [PAGE_CHUNKS-1:0] i_ptr,
+  input line_t i_line,
+  input logic [3:0] i_code,
+  input logic i_base_valid,
+  input logic [BASE_IDX_W-1:0] i_base_idx,
+  input logic [WTAG_W-1:0] i_wtag,
+  input data_t i_data,
+  input logic i_chunk_avail,
+  input chunk_t i_chunk,
 
   output place_e o_place,
   output header_t o_hdr,
@@ -75,7 +75,7 @@ module imc_meta_place
     end else if (g_new <= g_old) begin
       // In place at the old slot
       o_field.code = i_code;
-      o_hdr.dead = i_hdr.dead + DEAD_W'(g_old - g_new);
+      o_hdr.dead   = i_hdr.dead + DEAD_W'(g_old - g_new);
     end else begin
       // Bump, skipping to the next 64-byte block when the slot would cross it
       if ((3'(i_hdr.bump[1:0]) + g_new) > 3'(LINE_GRANULES)) begin
@@ -105,8 +105,8 @@ module imc_meta_place
   // Downstream write of the slot
   always_comb begin
     o_w.addr = addr_t'({ptr, offset[4:2], 6'b0});
-    o_w.id = DNID_RMW_BASE | id_t'(i_wtag);
-    o_w.len = 1'b0;
+    o_w.id   = DNID_RMW_BASE | id_t'(i_wtag);
+    o_w.len  = 1'b0;
     o_w.last = 1'b1;
     if (i_hdr.state == PAGE_UNPACKED) begin
       o_w.data = i_data;

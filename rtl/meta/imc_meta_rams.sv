@@ -8,33 +8,33 @@ module imc_meta_rams
   localparam int unsigned BANKS = 4,
   localparam int unsigned BANK_W = (PAGE_LINES / BANKS) * FIELD_BITS
 ) (
-  input  logic i_clk,
+  input logic i_clk,
 
   // Lookup: every pointer and one line-field bank
-  input  logic i_lookup_en,
-  input  logic [ROW_W-1:0] i_lookup_row,
-  input  logic [1:0] i_lookup_bank,
+  input logic i_lookup_en,
+  input logic [ROW_W-1:0] i_lookup_row,
+  input logic [1:0] i_lookup_bank,
 
   // Whole-entry access on every RAM
-  input  logic i_whole_en,
-  input  logic i_whole_we,
-  input  logic [ROW_W-1:0] i_whole_row,
-  input  entry_t i_whole_entry,
+  input logic i_whole_en,
+  input logic i_whole_we,
+  input logic [ROW_W-1:0] i_whole_row,
+  input entry_t i_whole_entry,
 
   // One pointer written for a new chunk
-  input  logic i_ptr_we,
-  input  logic [ROW_W-1:0] i_ptr_row,
-  input  logic [2:0] i_ptr_idx,
-  input  chunk_t i_ptr_chunk,
+  input logic i_ptr_we,
+  input logic [ROW_W-1:0] i_ptr_row,
+  input logic [2:0] i_ptr_idx,
+  input chunk_t i_ptr_chunk,
 
   // Field update read and write
-  input  logic i_field_re,
-  input  logic [1:0] i_field_rd_bank,
-  input  logic [ROW_W-1:0] i_field_rd_row,
-  input  logic i_field_we,
-  input  logic [1:0] i_field_wr_bank,
-  input  logic [ROW_W-1:0] i_field_wr_row,
-  input  logic [BANK_W-1:0] i_field_wdata,
+  input logic i_field_re,
+  input logic [1:0] i_field_rd_bank,
+  input logic [ROW_W-1:0] i_field_rd_row,
+  input logic i_field_we,
+  input logic [1:0] i_field_wr_bank,
+  input logic [ROW_W-1:0] i_field_wr_row,
+  input logic [BANK_W-1:0] i_field_wdata,
 
   output chunk_t [PAGE_CHUNKS-1:0] o_ptr,
   output logic [BANKS-1:0][BANK_W-1:0] o_bank
@@ -71,8 +71,8 @@ module imc_meta_rams
       ptr_addr[idx] = i_lookup_row;
       ptr_wdata[idx] = i_whole_entry.ptr[idx];
       if (i_whole_en) begin
-        ptr_en[idx] = 1'b1;
-        ptr_we[idx] = i_whole_we;
+        ptr_en[idx]   = 1'b1;
+        ptr_we[idx]   = i_whole_we;
         ptr_addr[idx] = i_whole_row;
       end else if (i_ptr_we && (i_ptr_idx == 3'(idx))) begin
         ptr_en[idx] = 1'b1;
@@ -93,8 +93,8 @@ module imc_meta_rams
       bank_addr[bank] = i_lookup_row;
       bank_wdata[bank] = whole_rows[bank];
       if (i_whole_en) begin
-        bank_en[bank] = 1'b1;
-        bank_we[bank] = i_whole_we;
+        bank_en[bank]   = 1'b1;
+        bank_we[bank]   = i_whole_we;
         bank_addr[bank] = i_whole_row;
       end else if (i_lookup_en && (i_lookup_bank == 2'(bank))) begin
         bank_en[bank] = 1'b1;
@@ -104,7 +104,7 @@ module imc_meta_rams
         bank_addr[bank] = i_field_wr_row;
         bank_wdata[bank] = i_field_wdata;
       end else if (i_field_re && (i_field_rd_bank == 2'(bank))) begin
-        bank_en[bank] = 1'b1;
+        bank_en[bank]   = 1'b1;
         bank_addr[bank] = i_field_rd_row;
       end
     end
@@ -142,20 +142,22 @@ module imc_meta_rams
 
 `ifndef SYNTHESIS
   // Port users are exclusive per RAM
-  a_whole_alone: assert property (@(posedge i_clk)
+  a_whole_alone :
+  assert property (@(posedge i_clk)
     i_whole_en |-> !i_lookup_en && !i_ptr_we && !i_field_re && !i_field_we)
-    else $error("whole-entry access shares the RAMs");
-  a_ptr_alone: assert property (@(posedge i_clk) i_ptr_we |-> !i_lookup_en)
-    else $error("pointer write meets a lookup");
-  a_field_write_free: assert property (@(posedge i_clk)
-    i_field_we && i_lookup_en |-> i_field_wr_bank != i_lookup_bank)
-    else $error("field write meets a lookup on one bank");
-  a_field_read_free: assert property (@(posedge i_clk)
-    i_field_re && i_lookup_en |-> i_field_rd_bank != i_lookup_bank)
-    else $error("field read meets a lookup on one bank");
-  a_field_rw_free: assert property (@(posedge i_clk)
-    i_field_re && i_field_we |-> i_field_rd_bank != i_field_wr_bank)
-    else $error("field read and write on one bank");
+  else $error("whole-entry access shares the RAMs");
+  a_ptr_alone :
+  assert property (@(posedge i_clk) i_ptr_we |-> !i_lookup_en)
+  else $error("pointer write meets a lookup");
+  a_field_write_free :
+  assert property (@(posedge i_clk) i_field_we && i_lookup_en |-> i_field_wr_bank != i_lookup_bank)
+  else $error("field write meets a lookup on one bank");
+  a_field_read_free :
+  assert property (@(posedge i_clk) i_field_re && i_lookup_en |-> i_field_rd_bank != i_lookup_bank)
+  else $error("field read meets a lookup on one bank");
+  a_field_rw_free :
+  assert property (@(posedge i_clk) i_field_re && i_field_we |-> i_field_rd_bank != i_field_wr_bank)
+  else $error("field read and write on one bank");
 `endif
 
 endmodule

@@ -8,30 +8,30 @@ module imc_meta_update
   localparam int unsigned BANKS = 4,
   localparam int unsigned BANK_W = (PAGE_LINES / BANKS) * FIELD_BITS
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Write placed by the lookup
-  input  logic i_place_valid,
-  input  logic [WTAG_W-1:0] i_place_wtag,
-  input  logic [ROW_W-1:0] i_place_row,
-  input  page_t i_place_page,
-  input  line_t i_place_line,
-  input  field_t i_place_field,
-  input  logic [GRAN_W-1:0] i_place_granules,
-  input  logic i_place_zero,
+  input logic i_place_valid,
+  input logic [WTAG_W-1:0] i_place_wtag,
+  input logic [ROW_W-1:0] i_place_row,
+  input page_t i_place_page,
+  input line_t i_place_line,
+  input field_t i_place_field,
+  input logic [GRAN_W-1:0] i_place_granules,
+  input logic i_place_zero,
 
   // Downstream response of a foreground write
-  input  logic i_b_valid,
-  input  logic [WTAG_W-1:0] i_b_wtag,
-  input  logic i_b_error,
+  input logic i_b_valid,
+  input logic [WTAG_W-1:0] i_b_wtag,
+  input logic i_b_error,
 
   // Bank access
-  input  logic [BANKS-1:0] i_bank_rd_free,
-  input  logic [BANKS-1:0] i_bank_wr_free,
-  input  logic i_commit_block,
-  input  logic i_last_kill,
-  input  logic [BANKS-1:0][BANK_W-1:0] i_bank_rdata,
+  input logic [BANKS-1:0] i_bank_rd_free,
+  input logic [BANKS-1:0] i_bank_wr_free,
+  input logic i_commit_block,
+  input logic i_last_kill,
+  input logic [BANKS-1:0][BANK_W-1:0] i_bank_rdata,
   output logic o_rd_en,
   output logic [1:0] o_rd_bank,
   output logic [ROW_W-1:0] o_rd_row,
@@ -79,7 +79,7 @@ module imc_meta_update
     ST_HOLD
   } state_e;
 
-  placed_t placed_r [WTAGS];
+  placed_t placed_r[WTAGS];
   state_e state_r;
   logic [WTAG_W-1:0] cur_wtag_r;
   logic cur_error_r;
@@ -122,13 +122,13 @@ module imc_meta_update
     .WIDTH(WTAG_W + 1),
     .DEPTH(WTAGS)
   ) u_b_queue (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_b_valid),
-    .i_data({i_b_error, i_b_wtag}),
-    .o_full(bq_full),
-    .i_pop(start && !head_zero_queue),
-    .o_data(bq_data),
+    .i_push (i_b_valid),
+    .i_data ({i_b_error, i_b_wtag}),
+    .o_full (bq_full),
+    .i_pop  (start && !head_zero_queue),
+    .o_data (bq_data),
     .o_empty(bq_empty),
     .o_count(bq_count)
   );
@@ -137,13 +137,13 @@ module imc_meta_update
     .WIDTH(WTAG_W),
     .DEPTH(WTAGS)
   ) u_zero_queue (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_place_valid && i_place_zero),
-    .i_data(i_place_wtag),
-    .o_full(zq_full),
-    .i_pop(start && head_zero_queue),
-    .o_data(zq_data),
+    .i_push (i_place_valid && i_place_zero),
+    .i_data (i_place_wtag),
+    .o_full (zq_full),
+    .i_pop  (start && head_zero_queue),
+    .o_data (zq_data),
     .o_empty(zq_empty),
     .o_count(zq_count)
   );
@@ -152,17 +152,17 @@ module imc_meta_update
   always_ff @(posedge i_clk) begin
     if (i_place_valid) begin
       placed_r[i_place_wtag] <= '{
-        row: i_place_row,
-        page: i_place_page,
-        line: i_place_line,
-        field: i_place_field,
-        granules: i_place_granules,
-        zero: i_place_zero
+          row: i_place_row,
+          page: i_place_page,
+          line: i_place_line,
+          field: i_place_field,
+          granules: i_place_granules,
+          zero: i_place_zero
       };
     end
   end
 
-  // Writes placed and not yet committed; the last one of an entry unpins it
+  // Track placed writes, so the last one of an entry unpins it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
@@ -187,8 +187,7 @@ module imc_meta_update
     head_error = head_zero_queue ? 1'b0 : bq_data[WTAG_W];
     head = placed_r[head_wtag];
     head_bypass = last_valid_r && (last_row_r == head.row) && (last_bank_r == head.line[1:0]);
-    start = (state_r == ST_IDLE) && head_valid
-            && (head_bypass || i_bank_rd_free[head.line[1:0]]);
+    start = (state_r == ST_IDLE) && head_valid && (head_bypass || i_bank_rd_free[head.line[1:0]]);
   end
 
   // Merge the new field into the bank row
@@ -241,7 +240,7 @@ module imc_meta_update
     end
     if (state_r == ST_MERGE) hold_r <= merged;
     if (write_ok) begin
-      last_row_r <= cur_r.row;
+      last_row_r  <= cur_r.row;
       last_bank_r <= cur_r.line[1:0];
       last_data_r <= merged;
     end
@@ -275,20 +274,23 @@ module imc_meta_update
   assign o_urgent = (wait_r >= 3'(WAIT_LIMIT));
 
 `ifndef SYNTHESIS
-  a_b_queue_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !bq_full)
-    else $error("field update queue overflow");
-  a_zero_queue_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_b_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !bq_full)
+  else $error("field update queue overflow");
+  a_zero_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_place_valid && i_place_zero |-> !zq_full)
-    else $error("zero update queue overflow");
-  a_commit_placed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_ok |-> outstanding_r[cur_wtag_r])
-    else $error("field written for a write that was not placed");
-  a_place_free_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("zero update queue overflow");
+  a_commit_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> outstanding_r[cur_wtag_r])
+  else $error("field written for a write that was not placed");
+  a_place_free_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_place_valid |-> !outstanding_r[i_place_wtag])
-    else $error("write placed twice under one tag");
-  a_merge_data_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_ok |-> !$isunknown(merged))
-    else $error("field row written with unknown bits");
+  else $error("write placed twice under one tag");
+  a_merge_data_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> !$isunknown(merged))
+  else $error("field row written with unknown bits");
 `endif
 
 endmodule
