@@ -6,7 +6,7 @@ module tb_meta_body
   parameter int unsigned META_ENTRIES = 128
 ) (
   output logic o_done,
-  output int o_errors
+  output int   o_errors
 );
 
   localparam int unsigned PAGE_BITS = 24;
@@ -214,46 +214,46 @@ module tb_meta_body
   //--------------------------------------------------------------------------
   // Expected model state
 
-  entry_t model [page_t];
-  bit resident [page_t];
-  bit model_dirty [page_t];
-  int page_writes [page_t];
-  bit lock_active [page_t];
-  longint unlock_cycle [page_t];
-  bit unpack_expected [page_t];
-  bit wb_pending [page_t];
-  bit line_busy [int];
-  bit poisoned_by_write [int];
-  logic [DATA_W-1:0] mem [addr_t];
+  entry_t model[page_t];
+  bit resident[page_t];
+  bit model_dirty[page_t];
+  int page_writes[page_t];
+  bit lock_active[page_t];
+  longint unlock_cycle[page_t];
+  bit unpack_expected[page_t];
+  bit wb_pending[page_t];
+  bit line_busy[int];
+  bit poisoned_by_write[int];
+  logic [DATA_W-1:0] mem[addr_t];
 
-  op_t ops [int];
+  op_t ops[int];
   int next_uid;
-  int lk_queue [$];
-  int wr_queue [$];
-  int inflight [$];
-  int parked [$];
-  int zero_waiting [int];
-  exp_w_t exp_w [int];
-  int read_tags [$];
-  int write_tags [$];
-  dn_ar_t ar_seen [$];
-  b_item_t b_queue [$];
-  fill_item_t fill_queue [$];
-  chunk_t chunks_taken [$];
-  page_t fill_page [int];
-  bit fill_active [int];
-  bit fill_done_wait [int];
-  bit fill_error_page [page_t];
+  int lk_queue[$];
+  int wr_queue[$];
+  int inflight[$];
+  int parked[$];
+  int zero_waiting[int];
+  exp_w_t exp_w[int];
+  int read_tags[$];
+  int write_tags[$];
+  dn_ar_t ar_seen[$];
+  b_item_t b_queue[$];
+  fill_item_t fill_queue[$];
+  chunk_t chunks_taken[$];
+  page_t fill_page[int];
+  bit fill_active[int];
+  bit fill_done_wait[int];
+  bit fill_error_page[page_t];
   bit wb_error_next;
-  bit fill_error_mark [int];
-  int wait_by_tag [int];
+  bit fill_error_mark[int];
+  int wait_by_tag[int];
   int lk_presented;
   int wr_presented;
   int reset_count;
   bit force_lookup;
   bit check_first_accept;
-  page_t wb_slot_page [int];
-  err_report_t err_expected [$];
+  page_t wb_slot_page[int];
+  err_report_t err_expected[$];
 
   // Knobs set by the scenarios
   int fill_lat_min;
@@ -280,17 +280,28 @@ module tb_meta_body
   int miss_count;
   int grow_count;
   int chunk_take_count;
-  int park_count [8];
+  int park_count[8];
   int fill_errors_seen;
   int write_errors_seen;
   int wb_seen;
   int unpacks_seen;
-  int reached [string];
-  string cover_names [] = '{
-    "read", "read of a poison line", "read of an invalid code", "write slot 0", "write slot 1",
-    "write slot 2", "write slot 3", "new chunk", "poison line rewritten raw", "miss joins an MSHR",
-    "miss while the page is written back", "dirty victim", "lookup in the first cycle after reset",
-    "read of a line poisoned by a failed write", "hot page"
+  int reached[string];
+  string cover_names[] = '{
+      "read",
+      "read of a poison line",
+      "read of an invalid code",
+      "write slot 0",
+      "write slot 1",
+      "write slot 2",
+      "write slot 3",
+      "new chunk",
+      "poison line rewritten raw",
+      "miss joins an MSHR",
+      "miss while the page is written back",
+      "dirty victim",
+      "lookup in the first cycle after reset",
+      "read of a line poisoned by a failed write",
+      "hot page"
   };
   bit chunk_avail_prev;
   wake_t wake_prev;
@@ -299,14 +310,14 @@ module tb_meta_body
   int lock_want_slot;
   page_t lock_want_page;
   bit lock_want;
-  bit lock_granted [2];
-  page_t lock_page_of [2];
-  entry_t lock_entry_of [2];
+  bit lock_granted[2];
+  page_t lock_page_of[2];
+  entry_t lock_entry_of[2];
   bit unlock_want;
   int unlock_want_slot;
   bit unlock_want_write;
   entry_t unlock_want_entry;
-  page_t unpack_jobs [$];
+  page_t unpack_jobs[$];
   bit flush_seen;
   bit inval_seen;
   int wb_beat_index;
@@ -381,17 +392,26 @@ module tb_meta_body
   function automatic data_t random_payload(logic [3:0] code);
     data_t data;
     int count;
-    data = '0;
+    data  = '0;
     count = bytes_of(code);
     for (int i = 0; i < count; i++) data[i*8+:8] = 8'($urandom);
     return data;
   endfunction
 
   function automatic logic [3:0] random_code(bit with_base);
-    logic [3:0] codes [9];
+    logic [3:0] codes[9];
     int pick;
-    codes = '{CODE_ZERO, CODE_REPEAT, CODE_B8D1, CODE_B8D2, CODE_B8D4, CODE_B4D1, CODE_B4D2,
-              CODE_B2D1, CODE_RAW};
+    codes = '{
+        CODE_ZERO,
+        CODE_REPEAT,
+        CODE_B8D1,
+        CODE_B8D2,
+        CODE_B8D4,
+        CODE_B4D1,
+        CODE_B4D2,
+        CODE_B2D1,
+        CODE_RAW
+    };
     if (with_base && ($urandom_range(0, 4) == 0)) return 4'(CODE_BASE1 + $urandom_range(0, 2));
     pick = $urandom_range(0, 8);
     return codes[pick];
@@ -443,8 +463,8 @@ module tb_meta_body
       bump += grans;
     end
     entry.header.chunks = COUNT_W'(chunks);
-    entry.header.bump = BUMP_W'(bump);
-    entry.header.dead = DEAD_W'(dead);
+    entry.header.bump   = BUMP_W'(bump);
+    entry.header.dead   = DEAD_W'(dead);
     return entry;
   endfunction
 
@@ -461,8 +481,8 @@ module tb_meta_body
     end
     for (int line = 0; line < PAGE_LINES; line++) begin
       entry.field[line] = '{
-        code: (old.field[line].code == CODE_POISON) ? CODE_POISON : CODE_RAW,
-        offset: OFFSET_W'(line * 4)
+          code: (old.field[line].code == CODE_POISON) ? CODE_POISON : CODE_RAW,
+          offset: OFFSET_W'(line * 4)
       };
     end
     return entry;
@@ -470,7 +490,7 @@ module tb_meta_body
 
   function automatic void store_entry(page_t page, entry_t entry);
     mem[entry_addr(page)] = entry[DATA_W-1:0];
-    mem[entry_addr(page) + 64] = entry[ENTRY_BITS-1:DATA_W];
+    mem[entry_addr(page)+64] = entry[ENTRY_BITS-1:DATA_W];
     model[page] = entry;
   endfunction
 
@@ -478,7 +498,7 @@ module tb_meta_body
     entry_t entry;
     entry = '0;
     if (mem.exists(entry_addr(page))) entry[DATA_W-1:0] = mem[entry_addr(page)];
-    if (mem.exists(entry_addr(page) + 64)) entry[ENTRY_BITS-1:DATA_W] = mem[entry_addr(page) + 64];
+    if (mem.exists(entry_addr(page) + 64)) entry[ENTRY_BITS-1:DATA_W] = mem[entry_addr(page)+64];
     return entry;
   endfunction
 
@@ -502,7 +522,7 @@ module tb_meta_body
     op.base_idx = entry.header.base_idx;
     if (bad_base) begin
       op.base_valid = 1'b1;
-      op.base_idx = entry.header.base_idx + 1'b1;
+      op.base_idx   = entry.header.base_idx + 1'b1;
     end
     op.state = OP_QUEUED;
     op.failed = 1'b0;
@@ -610,7 +630,8 @@ module tb_meta_body
       result.outcome = PL_REPLAY;
     end else if (entry.header.state == PAGE_UNPACKED) begin
       result.offset = OFFSET_W'(op.line * 4);
-      if (old.code == CODE_POISON) result.field = '{code: CODE_RAW, offset: OFFSET_W'(op.line * 4)};
+      if (old.code == CODE_POISON)
+        result.field = '{code: CODE_RAW, offset: OFFSET_W'(op.line * 4)};
     end else if (op.code == CODE_ZERO) begin
       result.outcome = PL_ZERO;
       result.field = '{code: CODE_ZERO, offset: '0};
@@ -653,12 +674,13 @@ module tb_meta_body
   // Answer checks
 
   function automatic int count_busy_ways(int set);
-    page_t busy [page_t];
+    page_t busy[page_t];
     foreach (page_writes[page]) begin
       if ((page_writes[page] > 0) && (set_of(page) == set)) busy[page] = 1'b1;
     end
     foreach (lock_active[page]) begin
-      if ((lock_active[page] || recently_unlocked(page)) && (set_of(page) == set)) busy[page] = 1'b1;
+      if ((lock_active[page] || recently_unlocked(page)) && (set_of(page) == set))
+        busy[page] = 1'b1;
     end
     foreach (fill_active[m]) begin
       if (fill_active[m] && (set_of(fill_page[m]) == set)) busy[fill_page[m]] = 1'b1;
@@ -679,14 +701,15 @@ module tb_meta_body
   endfunction
 
   function automatic int count_busy_mshrs();
-    bit busy [int];
+    bit busy[int];
     foreach (fill_active[m]) if (fill_active[m] || fill_done_wait[m]) busy[m] = 1'b1;
-    foreach (parked[i]) if (ops[parked[i]].reason == PARK_MSHR_FILL) busy[ops[parked[i]].mshr] = 1'b1;
+    foreach (parked[i])
+    if (ops[parked[i]].reason == PARK_MSHR_FILL) busy[ops[parked[i]].mshr] = 1'b1;
     return busy.num();
   endfunction
 
   function automatic bit event_now(op_t op);
-    wake_t events [2];
+    wake_t events[2];
     events = '{wake, wake_prev};
     foreach (events[i]) begin
       case (op.reason)
@@ -703,14 +726,15 @@ module tb_meta_body
   // Park an operation, or replay it when its event has already fired
   function automatic void park(int uid, int reason, int mshr);
     ops[uid].reason = reason;
-    ops[uid].mshr = mshr;
+    ops[uid].mshr   = mshr;
     park_count[reason]++;
     if (reason == PARK_REPLAY) begin
       replay(uid);
       return;
     end
-    if ((reason == PARK_MSHR_FILL) && event_now(ops[uid]) && wake.fill_error
-        && (wake.fill_mshr == 3'(mshr))) begin
+    if ((reason == PARK_MSHR_FILL) && event_now(
+            ops[uid]
+        ) && wake.fill_error && (wake.fill_mshr == 3'(mshr))) begin
       fail_parked(uid);
       return;
     end
@@ -730,9 +754,10 @@ module tb_meta_body
   function automatic void check_miss_park(int uid, int reason, int mshr);
     op_t op;
     op = ops[uid];
-    check(!(resident.exists(op.page) && resident[op.page]),
-          $sformatf("miss answer for resident page %0h", op.page));
-    if (wb_pending.exists(op.page) && wb_pending[op.page]) cover_hit("miss while the page is written back");
+    check(!(resident.exists(op.page) && resident[op.page]), $sformatf(
+          "miss answer for resident page %0h", op.page));
+    if (wb_pending.exists(op.page) && wb_pending[op.page])
+      cover_hit("miss while the page is written back");
     foreach (parked[i]) begin
       if ((reason == PARK_MSHR_FILL) && (ops[parked[i]].reason == PARK_MSHR_FILL)
           && (ops[parked[i]].mshr == mshr)) begin
@@ -743,11 +768,19 @@ module tb_meta_body
     end
     case (reason)
       PARK_MSHR_FILL: check(mshr < MSHRS, "MSHR index out of range");
-      PARK_MSHR_FREE: check(count_busy_mshrs() + 2 >= MSHRS,
-                            $sformatf("PARK_MSHR_FREE with %0d MSHRs busy", count_busy_mshrs()));
-      PARK_WAY_FREE: check(count_busy_ways(set_of(op.page)) >= 4,
-                           $sformatf("PARK_WAY_FREE with %0d ways busy in set %0d",
-                                     count_busy_ways(set_of(op.page)), set_of(op.page)));
+      PARK_MSHR_FREE:
+      check(count_busy_mshrs() + 2 >= MSHRS, $sformatf(
+            "PARK_MSHR_FREE with %0d MSHRs busy", count_busy_mshrs()));
+      PARK_WAY_FREE:
+      check(count_busy_ways(set_of(op.page)) >= 4, $sformatf(
+            "PARK_WAY_FREE with %0d ways busy in set %0d",
+            count_busy_ways(
+                set_of(op.page)
+            ),
+            set_of(
+                op.page
+            )
+            ));
       default: fail($sformatf("miss answered with reason %0d", reason));
     endcase
   endfunction
@@ -773,22 +806,24 @@ module tb_meta_body
     if ((field.code == CODE_POISON) && poisoned_by_write.exists(line_key(op.page, op.line))) begin
       cover_hit("read of a line poisoned by a failed write");
     end
-    cover_hit((field.code == CODE_POISON) ? "read of a poison line" :
+    cover_hit(
+        (field.code == CODE_POISON) ? "read of a poison line" :
               (field.code > CODE_RAW) ? "read of an invalid code" : "read");
     if (field.code == CODE_ZERO) begin
-      check(rsp.status == MRSP_ZERO, $sformatf("page %0h line %0d: ZERO line answered %0d",
-                                               op.page, op.line, rsp.status));
+      check(rsp.status == MRSP_ZERO, $sformatf(
+            "page %0h line %0d: ZERO line answered %0d", op.page, op.line, rsp.status));
     end else if ((field.code == CODE_POISON) || (field.code > CODE_RAW)) begin
-      check(rsp.status == MRSP_ERROR, $sformatf("page %0h line %0d: code %0d answered %0d",
-                                                op.page, op.line, field.code, rsp.status));
+      check(rsp.status == MRSP_ERROR, $sformatf(
+            "page %0h line %0d: code %0d answered %0d", op.page, op.line, field.code, rsp.status));
       if (field.code != CODE_POISON) begin
         err_expected.push_back('{valid: 1'b1, kind: ERR_CODE,
-                                 addr: addr_t'({op.page, op.line, 6'b0})});
+                               addr: addr_t'({op.page, op.line, 6'b0})});
       end
     end else begin
-      check(rsp.status == MRSP_ISSUED, $sformatf("page %0h line %0d: code %0d answered %0d",
-                                                 op.page, op.line, field.code, rsp.status));
-      check((rsp.code == field.code) && (rsp.gran == field.offset[1:0]), "read answer code or gran");
+      check(rsp.status == MRSP_ISSUED, $sformatf(
+            "page %0h line %0d: code %0d answered %0d", op.page, op.line, field.code, rsp.status));
+      check((rsp.code == field.code) && (rsp.gran == field.offset[1:0]),
+            "read answer code or gran");
       expected.addr = addr_t'({entry.ptr[field.offset[7:5]], field.offset[4:2], 6'b0});
       expected.id = (op.kind == LK_RMW) ? (DNID_RMW_BASE | id_t'(op.tag)) : id_t'(op.tag);
       found = -1;
@@ -796,14 +831,16 @@ module tb_meta_body
       if (found < 0) begin
         fail($sformatf("no read request seen for tag %0d", op.tag));
       end else begin
-        check(ar_seen[found].addr == expected.addr,
-              $sformatf("read address %0h, expected %0h", ar_seen[found].addr, expected.addr));
+        check(ar_seen[found].addr == expected.addr, $sformatf(
+              "read address %0h, expected %0h", ar_seen[found].addr, expected.addr));
         check(ar_seen[found].len == 1'b0, "read length");
-        check((ar_seen[found].ctx.code == field.code)
+        check(
+            (ar_seen[found].ctx.code == field.code)
               && (ar_seen[found].ctx.gran == field.offset[1:0])
               && (ar_seen[found].ctx.base_valid == entry.header.base_valid)
               && (ar_seen[found].ctx.base_idx == entry.header.base_idx)
-              && ar_seen[found].ctx.counted, "read context");
+              && ar_seen[found].ctx.counted,
+            "read context");
         ar_seen.delete(found);
       end
     end
@@ -835,7 +872,7 @@ module tb_meta_body
     if (!page_writes.exists(op.page)) page_writes[op.page] = 0;
     page_writes[op.page]++;
     if (pl.outcome == PL_ZERO) return;
-    w.uid = uid;
+    w.uid  = uid;
     w.addr = addr_t'({entry.ptr[pl.offset[7:5]], pl.offset[4:2], 6'b0});
     if (entry.header.state == PAGE_UNPACKED) begin
       w.data = op.data;
@@ -843,7 +880,7 @@ module tb_meta_body
     end else begin
       w.data = op.data << (128 * pl.offset[1:0]);
       w.strb = '0;
-      for (int g = 0; g < pl.granules; g++) w.strb[(pl.offset[1:0] + g)*16+:16] = 16'hFFFF;
+      for (int g = 0; g < pl.granules; g++) w.strb[(pl.offset[1:0]+g)*16+:16] = 16'hFFFF;
     end
     exp_w[op.tag] = w;
   endfunction
@@ -857,8 +894,10 @@ module tb_meta_body
     if (error) begin
       poisoned_by_write[line_key(op.page, op.line)] = 1'b1;
       // POISON owns no space: offset 0 in a packed page, 4L in an unpacked one
-      entry.field[op.line] = '{code: CODE_POISON, offset: (entry.header.state == PAGE_PACKED) ? '0
-                                                          : op.new_field.offset};
+      entry.field[op.line] = '{
+          code: CODE_POISON,
+          offset: (entry.header.state == PAGE_PACKED) ? '0 : op.new_field.offset
+      };
       if (entry.header.state == PAGE_PACKED) begin
         entry.header.dead = entry.header.dead + DEAD_W'(op.granules);
       end
@@ -874,23 +913,27 @@ module tb_meta_body
   function automatic void check_write(int uid, meta_rsp_t rsp);
     op_t op;
     place_t pl;
+    entry_t entry;
+    logic [3:0] old_code;
     op = ops[uid];
+    entry = get_model(op.page);
+    old_code = entry.field[op.line].code;
     pl = expect_place(op, chunk_avail_prev);
     case (pl.outcome)
       PL_REPLAY: begin
-        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_REPLAY),
-              $sformatf("write with a stale base answered %0d/%0d", rsp.status, rsp.reason));
+        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_REPLAY), $sformatf(
+              "write with a stale base answered %0d/%0d", rsp.status, rsp.reason));
         ops[uid].bad_base = 1'b0;
         park(uid, PARK_REPLAY, 0);
       end
       PL_CHUNK: begin
-        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_CHUNK),
-              $sformatf("write needing a chunk answered %0d/%0d", rsp.status, rsp.reason));
+        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_CHUNK), $sformatf(
+              "write needing a chunk answered %0d/%0d", rsp.status, rsp.reason));
         park(uid, PARK_CHUNK, 0);
       end
       PL_UNPACK: begin
-        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK),
-              $sformatf("write to a full page answered %0d/%0d", rsp.status, rsp.reason));
+        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK), $sformatf(
+              "write to a full page answered %0d/%0d", rsp.status, rsp.reason));
         unpack_expected[op.page] = 1'b1;
         park(uid, PARK_LOCK, 0);
       end
@@ -900,13 +943,18 @@ module tb_meta_body
         write_finished(uid, 1'b0);
       end
       default: begin
-        check(rsp.status == MRSP_ISSUED, $sformatf("page %0h line %0d write answered %0d/%0d",
-                                                   op.page, op.line, rsp.status, rsp.reason));
+        check(rsp.status == MRSP_ISSUED, $sformatf(
+              "page %0h line %0d write answered %0d/%0d", op.page, op.line, rsp.status, rsp.reason
+              ));
         if (rsp.status == MRSP_ISSUED) begin
           check(rsp.gran == pl.offset[1:0], "write answer gran");
           cover_hit($sformatf("write slot %0d", pl.how));
           if (pl.need_chunk) cover_hit("new chunk");
-          if ((pl.how == HOW_UNPACKED) && (get_model(op.page).field[op.line].code == CODE_POISON)) begin
+          if ((pl.how == HOW_UNPACKED) && (pl.field.code == CODE_RAW)
+              && (op.code != CODE_RAW) && (op.code != CODE_ZERO)) begin
+            cover_hit("unpacked write of a compressed code");
+          end
+          if ((pl.how == HOW_UNPACKED) && (old_code == CODE_POISON)) begin
             cover_hit("poison line rewritten raw");
           end
           apply_place(uid, pl);
@@ -950,8 +998,13 @@ module tb_meta_body
           continue;
         end
       end
-      fail($sformatf("answer kind %0d tag %0d, oldest lookup kind %0d tag %0d", rsp.kind, rsp.tag,
-                     ops[uid].kind, ops[uid].tag));
+      fail($sformatf(
+           "answer kind %0d tag %0d, oldest lookup kind %0d tag %0d",
+           rsp.kind,
+           rsp.tag,
+           ops[uid].kind,
+           ops[uid].tag
+           ));
       inflight.pop_front();
       return;
     end
@@ -974,20 +1027,25 @@ module tb_meta_body
       park(uid, rsp.reason, rsp.mshr);
       return;
     end
-    check(resident.exists(ops[uid].page) && resident[ops[uid].page],
-          $sformatf("hit answer for page %0h that is not resident", ops[uid].page));
-    if ((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK)
-        && (is_locked(ops[uid].page) || recently_unlocked(ops[uid].page))) begin
+    check(resident.exists(ops[uid].page) && resident[ops[uid].page], $sformatf(
+          "hit answer for page %0h that is not resident", ops[uid].page));
+    if ((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK) && (is_locked(
+            ops[uid].page
+        ) || recently_unlocked(
+            ops[uid].page
+        ))) begin
       // A write to a full page may still ask for another unpack
-      if (ops[uid].is_write && (expect_place(ops[uid], chunk_avail_prev).outcome == PL_UNPACK)) begin
+      if (ops[uid].is_write && (expect_place(
+              ops[uid], chunk_avail_prev
+          ).outcome == PL_UNPACK)) begin
         unpack_expected[ops[uid].page] = 1'b1;
       end
       park(uid, PARK_LOCK, 0);
       return;
     end
-    check(!(lock_active.exists(ops[uid].page) && lock_active[ops[uid].page]
-            && lock_granted_page(ops[uid].page)),
-          $sformatf("answer %0d for page %0h while its lock is granted", rsp.status, ops[uid].page));
+    check(!(lock_active.exists(ops[uid].page) && lock_active[ops[uid].page] && lock_granted_page(
+          ops[uid].page)), $sformatf(
+          "answer %0d for page %0h while its lock is granted", rsp.status, ops[uid].page));
 
     if (ops[uid].is_write) check_write(uid, rsp);
     else check_read(uid, rsp);
@@ -1038,13 +1096,21 @@ module tb_meta_body
     // Lookups accepted in this cycle enter the lookup in order
     if (wr_valid && wr_ready) begin
       uid = wr_presented;
-      foreach (wr_queue[i]) if (wr_queue[i] == uid) begin wr_queue.delete(i); break; end
+      foreach (wr_queue[i])
+      if (wr_queue[i] == uid) begin
+        wr_queue.delete(i);
+        break;
+      end
       ops[uid].state = OP_INFLIGHT;
       inflight.push_back(uid);
     end
     if (lk_valid && lk_ready) begin
       uid = lk_presented;
-      foreach (lk_queue[i]) if (lk_queue[i] == uid) begin lk_queue.delete(i); break; end
+      foreach (lk_queue[i])
+      if (lk_queue[i] == uid) begin
+        lk_queue.delete(i);
+        break;
+      end
       ops[uid].state = OP_INFLIGHT;
       inflight.push_back(uid);
     end
@@ -1083,11 +1149,9 @@ module tb_meta_body
         end
         check(fg_w.last && (fg_w.len == 1'b0), "write is one beat");
         exp_w.delete(fg_w.id[5:0]);
-        b_queue.push_back('{
-          due: cycle + $urandom_range(b_lat_min, b_lat_max),
-          id: fg_w.id,
-          resp: ($urandom_range(0, 99) < write_err_pct) ? RESP_SLVERR : RESP_OKAY
-        });
+        b_queue.push_back('{due: cycle + $urandom_range(b_lat_min, b_lat_max), id: fg_w.id,
+                          resp: ($urandom_range(0, 99) < write_err_pct) ? RESP_SLVERR : RESP_OKAY
+                          });
       end
     end
 
@@ -1101,7 +1165,7 @@ module tb_meta_body
         if (wdone.error) begin
           write_errors_seen++;
           err_expected.push_back('{valid: 1'b1, kind: ERR_FG_WRITE,
-                                   addr: addr_t'({ops[uid].page, ops[uid].line, 6'b0})});
+                                 addr: addr_t'({ops[uid].page, ops[uid].line, 6'b0})});
         end
         check(wdone.error == ops[uid].failed, "write done error flag");
         write_finished(uid, wdone.error);
@@ -1117,19 +1181,16 @@ module tb_meta_body
       check(fill_ar.addr[6:0] == '0, "fill address aligned");
       check(!(fill_active.exists(m) && fill_active[m]), "fill on a busy MSHR");
       foreach (fill_active[k]) begin
-        check(!(fill_active[k] && (fill_page[k] == page)), $sformatf("two fills for page %0h", page));
+        check(!(fill_active[k] && (fill_page[k] == page)), $sformatf("two fills for page %0h", page
+              ));
       end
-      check(!(wb_pending.exists(page) && wb_pending[page]),
-            $sformatf("fill of page %0h before its write-back completed", page));
+      check(!(wb_pending.exists(page) && wb_pending[page]), $sformatf(
+            "fill of page %0h before its write-back completed", page));
       check(!(resident.exists(page) && resident[page]), "fill of a resident page");
-      fill_page[m] = page;
+      fill_page[m]   = page;
       fill_active[m] = 1'b1;
-      fill_queue.push_back('{
-        due: cycle + $urandom_range(fill_lat_min, fill_lat_max),
-        mshr: m,
-        page: page,
-        error: fill_error_page.exists(page)
-      });
+      fill_queue.push_back('{due: cycle + $urandom_range(fill_lat_min, fill_lat_max), mshr: m,
+                           page: page, error: fill_error_page.exists(page)});
       if (fill_error_page.exists(page)) fill_error_page.delete(page);
     end
 
@@ -1139,19 +1200,20 @@ module tb_meta_body
       check(wb_w.len == 1'b1 && wb_w.strb == '1, "write-back is two full beats");
       check(wb_w.last == (wb_beat_index == 1), "write-back last beat");
       if (wb_beat_index == 0) begin
-        wb_low_beat = wb_w.data;
+        wb_low_beat   = wb_w.data;
         wb_beat_index = 1;
       end else begin
         wb_beat_index = 0;
         page = page_t'((wb_w.addr - META_BASE) >> 7);
         entry = {wb_w.data, wb_low_beat};
-        check(entry == get_model(page), $sformatf("write-back of page %0h differs from the model", page));
+        check(entry == get_model(page), $sformatf(
+              "write-back of page %0h differs from the model", page));
         mem[entry_addr(page)] = entry[DATA_W-1:0];
-        mem[entry_addr(page) + 64] = entry[ENTRY_BITS-1:DATA_W];
+        mem[entry_addr(page)+64] = entry[ENTRY_BITS-1:DATA_W];
         wb_slot_page[int'(wb_w.id[2:0])] = page;
         wb_seen++;
         b_queue.push_back('{due: cycle + wb_b_lat, id: wb_w.id,
-                            resp: wb_error_next ? RESP_SLVERR : RESP_OKAY});
+                          resp: wb_error_next ? RESP_SLVERR : RESP_OKAY});
         if (wb_error_next) begin
           err_expected.push_back('{valid: 1'b1, kind: ERR_WRITEBACK, addr: entry_addr(page)});
           wb_error_next = 1'b0;
@@ -1161,8 +1223,8 @@ module tb_meta_body
 
     // Evictions
     if (evict_valid) begin
-      check(resident.exists(evict_page) && resident[evict_page],
-            $sformatf("eviction of page %0h that is not resident", evict_page));
+      check(resident.exists(evict_page) && resident[evict_page], $sformatf(
+            "eviction of page %0h that is not resident", evict_page));
       check(evict_header == get_model(evict_page).header, "evicted header differs from the model");
       check(!(page_writes.exists(evict_page) && page_writes[evict_page] > 0),
             "page with writes in flight evicted");
@@ -1194,9 +1256,9 @@ module tb_meta_body
         end
         foreach (parked[i]) begin
           if ((ops[parked[i]].reason == PARK_MSHR_FILL) && (ops[parked[i]].mshr == m)) begin
-            check(ops[parked[i]].page == page,
-                  $sformatf("operation on page %0h parked on the fill of page %0h",
-                            ops[parked[i]].page, page));
+            check(ops[parked[i]].page == page, $sformatf(
+                  "operation on page %0h parked on the fill of page %0h", ops[parked[i]].page, page
+                  ));
           end
         end
       end
@@ -1207,9 +1269,9 @@ module tb_meta_body
       check(lock_want_granted_check(lock_gnt_slot), "grant for a slot that asked for no lock");
       page = lock_page_of[lock_gnt_slot];
       check(lock_gnt_entry == get_model(page), $sformatf("locked entry of page %0h differs", page));
-      check(!(page_writes.exists(page) && (page_writes[page] > 0)),
-            $sformatf("lock of page %0h granted with writes in flight", page));
-      lock_granted[lock_gnt_slot] = 1'b1;
+      check(!(page_writes.exists(page) && (page_writes[page] > 0)), $sformatf(
+            "lock of page %0h granted with writes in flight", page));
+      lock_granted[lock_gnt_slot]  = 1'b1;
       lock_entry_of[lock_gnt_slot] = lock_gnt_entry;
     end
     if (unlock_valid && unlock_ready) begin
@@ -1228,8 +1290,8 @@ module tb_meta_body
       lock_want = 1'b0;
     end
     if (unpack_valid && unpack_ready) begin
-      check(unpack_expected.exists(unpack_page) && unpack_expected[unpack_page],
-            $sformatf("unpack of page %0h that no write needs", unpack_page));
+      check(unpack_expected.exists(unpack_page) && unpack_expected[unpack_page], $sformatf(
+            "unpack of page %0h that no write needs", unpack_page));
       unpack_expected[unpack_page] = 1'b0;
       unpack_jobs.push_back(unpack_page);
       unpacks_seen++;
@@ -1239,16 +1301,18 @@ module tb_meta_body
     if (err.valid) begin
       m = -1;
       foreach (err_expected[i]) begin
-        if ((m < 0) && (err_expected[i].kind == err.kind) && (err_expected[i].addr == err.addr)) m = i;
+        if ((m < 0) && (err_expected[i].kind == err.kind) && (err_expected[i].addr == err.addr))
+          m = i;
       end
-      if (m < 0) fail($sformatf("unexpected error report kind %0d address %0h", err.kind, err.addr));
+      if (m < 0)
+        fail($sformatf("unexpected error report kind %0d address %0h", err.kind, err.addr));
       else err_expected.delete(m);
     end
 
     // A hot page is a resident packed page
     if (hot_valid) begin
-      check(resident.exists(hot_page) && resident[hot_page]
-            && (get_model(hot_page).header.state == PAGE_PACKED), "hot pulse for a page that is not resident and packed");
+      check(resident.exists(hot_page) && resident[hot_page] && (get_model(hot_page
+            ).header.state == PAGE_PACKED), "hot pulse for a page that is not resident and packed");
       cover_hit("hot page");
     end
 
@@ -1268,18 +1332,23 @@ module tb_meta_body
           && (wake.fill_mshr == 3'(ops[uid].mshr))) begin
         parked.delete(i);
         fail_parked(uid);
-      end else if (event_now(ops[uid])
-                   || ((ops[uid].reason == PARK_CHUNK) && chunk_avail)) begin
+      end else if (event_now(ops[uid]) || ((ops[uid].reason == PARK_CHUNK) && chunk_avail)) begin
         parked.delete(i);
         replay(uid);
       end
     end
 
     // Probe answers follow the model when the page is resident
-    if (resident.exists(probe_page) && resident[probe_page] && !is_locked(probe_page)
-        && !recently_unlocked(probe_page)) begin
-      check((probe_base_valid == get_model(probe_page).header.base_valid)
-            && (probe_base_idx == get_model(probe_page).header.base_idx), "probe of a resident page");
+    if (resident.exists(
+            probe_page
+        ) && resident[probe_page] && !is_locked(
+            probe_page
+        ) && !recently_unlocked(
+            probe_page
+        )) begin
+      check((probe_base_valid == get_model(probe_page
+            ).header.base_valid) && (probe_base_idx == get_model(probe_page).header.base_idx),
+            "probe of a resident page");
     end else if (!(resident.exists(probe_page) && resident[probe_page])) begin
       check(!probe_base_valid && (probe_base_idx == '0), "probe of a page that is not resident");
     end
@@ -1289,8 +1358,8 @@ module tb_meta_body
   endtask
 
   function automatic bit lock_want_granted_check(logic slot);
-    return lock_active.exists(lock_page_of[slot]) && lock_active[lock_page_of[slot]]
-           && !lock_granted[slot];
+    return lock_active.exists(lock_page_of[slot]) && lock_active[lock_page_of[slot]] &&
+        !lock_granted[slot];
   endfunction
 
   // Drive the inputs for the next cycle
@@ -1317,8 +1386,12 @@ module tb_meta_body
         uid = lk_queue[0];
         lk_presented = uid;
         lk_valid <= 1'b1;
-        lk <= '{kind: ops[uid].kind, tag: tag_t'(ops[uid].tag), page: ops[uid].page,
-                line: ops[uid].line};
+        lk <= '{
+            kind: ops[uid].kind,
+            tag: tag_t'(ops[uid].tag),
+            page: ops[uid].page,
+            line: ops[uid].line
+        };
       end else begin
         lk_valid <= 1'b0;
       end
@@ -1333,9 +1406,16 @@ module tb_meta_body
           ops[uid].base_idx = entry.header.base_idx;
         end
         wr_valid <= 1'b1;
-        wr <= '{src: SRC_FG, tag: tag_t'(ops[uid].tag), page: ops[uid].page, line: ops[uid].line,
-                code: ops[uid].code, data: ops[uid].data, base_valid: ops[uid].base_valid,
-                base_idx: ops[uid].base_idx};
+        wr <= '{
+            src: SRC_FG,
+            tag: tag_t'(ops[uid].tag),
+            page: ops[uid].page,
+            line: ops[uid].line,
+            code: ops[uid].code,
+            data: ops[uid].data,
+            base_valid: ops[uid].base_valid,
+            base_idx: ops[uid].base_idx
+        };
       end else begin
         wr_valid <= 1'b0;
       end
@@ -1362,7 +1442,7 @@ module tb_meta_body
     fill_r_valid <= 1'b0;
     if (fill_r_valid && !fill_r.last) begin
       fill_r_valid <= 1'b1;
-      fill_r.last <= 1'b1;
+      fill_r.last  <= 1'b1;
       entry = dram_entry(fill_page[int'(fill_r.id[2:0])]);
       fill_r.data <= entry[ENTRY_BITS-1:DATA_W];
       fill_r.resp <= fill_queue_error_of(int'(fill_r.id[2:0])) ? RESP_SLVERR : RESP_OKAY;
@@ -1377,7 +1457,7 @@ module tb_meta_body
         entry = dram_entry(fill_queue[pick].page);
         fill_r.data <= entry[DATA_W-1:0];
         fill_r.resp <= RESP_OKAY;
-        fill_r.ctx <= '0;
+        fill_r.ctx  <= '0;
         fill_queue.delete(pick);
       end
     end
@@ -1394,7 +1474,8 @@ module tb_meta_body
     if (pick >= 0) begin
       b_valid <= 1'b1;
       b <= '{id: b_queue[pick].id, resp: b_queue[pick].resp};
-      if (b_queue[pick].id[7:6] == 2'b10) mark_write_error(b_queue[pick].id[5:0], b_queue[pick].resp);
+      if (b_queue[pick].id[7:6] == 2'b10)
+        mark_write_error(b_queue[pick].id[5:0], b_queue[pick].resp);
       else if (wb_slot_page.exists(int'(b_queue[pick].id[2:0]))) begin
         wb_pending[wb_slot_page[int'(b_queue[pick].id[2:0])]] = 1'b0;
       end
@@ -1404,14 +1485,14 @@ module tb_meta_body
     // Lock requests and unlocks
     if (!(lock_req_valid && !lock_req_ready)) begin
       lock_req_valid <= lock_want;
-      lock_req_slot <= 1'(lock_want_slot);
-      lock_req_page <= lock_want_page;
+      lock_req_slot  <= 1'(lock_want_slot);
+      lock_req_page  <= lock_want_page;
       if (lock_want) lock_page_of[lock_want_slot] = lock_want_page;
     end
     if (!(unlock_valid && !unlock_ready)) begin
       unlock_valid <= unlock_want;
-      unlock_slot <= 1'(unlock_want_slot);
-      unlock_page <= lock_page_of[unlock_want_slot];
+      unlock_slot  <= 1'(unlock_want_slot);
+      unlock_page  <= lock_page_of[unlock_want_slot];
       unlock_write <= unlock_want_write;
       unlock_entry <= unlock_want_entry;
     end
@@ -1426,9 +1507,9 @@ module tb_meta_body
   endfunction
 
   function automatic page_t pick_model_page();
-    page_t pages [$];
+    page_t pages[$];
     foreach (model[page]) pages.push_back(page);
-    return pages[$urandom_range(0, pages.size() - 1)];
+    return pages[$urandom_range(0, pages.size()-1)];
   endfunction
 
   //--------------------------------------------------------------------------
@@ -1442,7 +1523,7 @@ module tb_meta_body
   task automatic quiesce(string what);
     int idle;
     int limit;
-    idle = 0;
+    idle  = 0;
     limit = 0;
     while (idle < 60) begin
       @(posedge clk);
@@ -1456,9 +1537,15 @@ module tb_meta_body
         idle = 0;
       end
       if (limit > 60000) begin
-        fail($sformatf("%s: no quiescence (queued %0d/%0d, lookup %0d, parked %0d, B %0d)", what,
-                       lk_queue.size(), wr_queue.size(), inflight.size(), parked.size(),
-                       b_queue.size()));
+        fail($sformatf(
+             "%s: no quiescence (queued %0d/%0d, lookup %0d, parked %0d, B %0d)",
+             what,
+             lk_queue.size(),
+             wr_queue.size(),
+             inflight.size(),
+             parked.size(),
+             b_queue.size()
+             ));
         foreach (parked[i]) begin
           $display("  parked uid %0d page %0h line %0d write %0d reason %0d mshr %0d", parked[i],
                    ops[parked[i]].page, ops[parked[i]].line, ops[parked[i]].is_write,
@@ -1467,8 +1554,8 @@ module tb_meta_body
         break;
       end
     end
-    $display("%0d entries, cycle %0d: %s settled, %0d checks, %0d errors", META_ENTRIES, cycle, what,
-             checks, errors);
+    $display("%0d entries, cycle %0d: %s settled, %0d checks, %0d errors", META_ENTRIES, cycle,
+             what, checks, errors);
   endtask
 
   function automatic bit all_writes_done();
@@ -1516,7 +1603,7 @@ module tb_meta_body
       @(posedge clk);
       if ((unpack_jobs.size() > 0) && !lock_want && !unlock_want && !lock_granted[1] && rst_n) begin
         resets = reset_count;
-        page = unpack_jobs[0];
+        page   = unpack_jobs[0];
         lock_page(1, page);
         if (resets == reset_count) begin
           entry = build_unpacked(lock_entry_of[1]);
@@ -1531,11 +1618,11 @@ module tb_meta_body
   //--------------------------------------------------------------------------
   // Scenarios
 
-  page_t pages [$];
+  page_t pages[$];
 
   task automatic setup_pages();
     entry_t entry;
-    page_t page;
+    page_t  page;
     // Four sets, six pages each, with every kind of layout
     for (int set = 0; set < 4; set++) begin
       for (int tag = 1; tag <= 6; tag++) begin
@@ -1558,14 +1645,16 @@ module tb_meta_body
     quiesce("reads");
     // Again, now mostly hits
     for (int i = 0; i < 8; i++) read_page(pages[i]);
-    for (int i = 0; i < 40; i++) void'(issue_read(pages[$urandom_range(0, 7)], line_t'($urandom), 1'b1));
+    for (int i = 0; i < 40; i++)
+      void'(issue_read(pages[$urandom_range(0, 7)], line_t'($urandom), 1'b1));
     quiesce("reads again");
   endtask
 
   // Writes of every code over packed and unpacked pages
   task automatic scenario_writes();
     page_t page;
-    $display("%0d entries, cycle %0d: writes in place, at the bump, with skips and new chunks", META_ENTRIES, cycle);
+    $display("%0d entries, cycle %0d: writes in place, at the bump, with skips and new chunks",
+             META_ENTRIES, cycle);
     chunk_mode = 0;
     for (int round = 0; round < 6; round++) begin
       for (int i = 0; i < 300; i++) begin
@@ -1589,10 +1678,10 @@ module tb_meta_body
 
   // No chunk, then chunks again
   task automatic scenario_no_chunk();
-    page_t page;
+    page_t  page;
     entry_t entry;
     $display("%0d entries, cycle %0d: growing writes without a free chunk", META_ENTRIES, cycle);
-    page = make_page(40, 5);
+    page  = make_page(40, 5);
     entry = '0;
     store_entry(page, entry);
     pages.push_back(page);
@@ -1608,7 +1697,8 @@ module tb_meta_body
   // Fill a packed page until it must be unpacked
   task automatic scenario_full_page();
     page_t page;
-    $display("%0d entries, cycle %0d: a full page is unpacked for a growing write", META_ENTRIES, cycle);
+    $display("%0d entries, cycle %0d: a full page is unpacked for a growing write", META_ENTRIES,
+             cycle);
     page = make_page(41, 6);
     store_entry(page, '0);
     pages.push_back(page);
@@ -1627,7 +1717,8 @@ module tb_meta_body
 
   // Misses to one page merge, and more pages than MSHRs
   task automatic scenario_mshrs();
-    $display("%0d entries, cycle %0d: MSHR merging and more missing pages than MSHRs", META_ENTRIES, cycle);
+    $display("%0d entries, cycle %0d: MSHR merging and more missing pages than MSHRs",
+             META_ENTRIES, cycle);
     fill_lat_min = 150;
     fill_lat_max = 200;
     for (int i = 0; i < 12; i++) void'(issue_read(make_page(60, 10), line_t'(i), 1'b0));
@@ -1663,7 +1754,8 @@ module tb_meta_body
   // Dirty victims, and a fill that waits for the write-back of its page
   task automatic scenario_victims();
     page_t page;
-    $display("%0d entries, cycle %0d: dirty victims and a refill behind a write-back", META_ENTRIES, cycle);
+    $display("%0d entries, cycle %0d: dirty victims and a refill behind a write-back",
+             META_ENTRIES, cycle);
     wb_b_lat = 300;
     page = make_page(80, 21);
     store_entry(page, build_packed(1'b0, '0, 40, 1'b0));
@@ -1688,7 +1780,8 @@ module tb_meta_body
     read_page(page);
     quiesce("read after fill error");
     write_err_pct = 30;
-    for (int i = 0; i < 60; i++) write_line(pages[$urandom_range(0, 11)], line_t'($urandom), CODE_B8D1);
+    for (int i = 0; i < 60; i++)
+      write_line(pages[$urandom_range(0, 11)], line_t'($urandom), CODE_B8D1);
     quiesce("failed writes");
     write_err_pct = 0;
     check(write_errors_seen > 0, "no failed write seen");
@@ -1699,7 +1792,7 @@ module tb_meta_body
 
   // Lock while writes hold pins
   task automatic scenario_locks();
-    page_t page;
+    page_t  page;
     entry_t entry;
     $display("%0d entries, cycle %0d: locks with pins draining", META_ENTRIES, cycle);
     page = pages[1];
@@ -1709,7 +1802,8 @@ module tb_meta_body
     for (int i = 0; (i < 200) && !(page_writes.exists(page) && (page_writes[page] > 0)); i++) begin
       @(posedge clk);
     end
-    check(page_writes.exists(page) && (page_writes[page] > 0), "lock requested with no write pinned");
+    check(page_writes.exists(page) && (page_writes[page] > 0),
+          "lock requested with no write pinned");
     lock_page(0, page);
     for (int line = 8; line < 12; line++) void'(issue_read(page, line_t'(line), 1'b0));
     wait_cycles(50);
@@ -1733,13 +1827,20 @@ module tb_meta_body
     chunk_mode = 2;
     write_err_pct = 2;
     for (int i = 0; i < count; i++) begin
-      page = pages[$urandom_range(0, pages.size() - 1)];
+      page = pages[$urandom_range(0, pages.size()-1)];
       pick = $urandom_range(0, 9);
       if (pick < 5) begin
         void'(issue_read(page, line_t'($urandom), pick == 0));
       end else begin
-        void'(issue_write(page, line_t'($urandom), random_code(get_model(page).header.base_valid),
-                          $urandom_range(0, 30) == 0));
+        void'(issue_write(
+            page,
+            line_t'($urandom),
+            random_code(
+                get_model(page).header.base_valid
+            ),
+            $urandom_range(
+                0, 30) == 0
+        ));
       end
       if ($urandom_range(0, 2) == 0) @(posedge clk);
     end
@@ -1802,10 +1903,12 @@ module tb_meta_body
     $display("%0d entries, cycle %0d: reset in the middle of traffic", META_ENTRIES, cycle);
     chunk_mode = 2;
     for (int i = 0; i < count; i++) begin
-      page = pages[$urandom_range(0, pages.size() - 1)];
+      page = pages[$urandom_range(0, pages.size()-1)];
       if ($urandom_range(0, 1) == 0) void'(issue_read(page, line_t'($urandom), 1'b0));
-      else void'(issue_write(page, line_t'($urandom), random_code(get_model(page).header.base_valid),
-                             1'b0));
+      else
+        void'(issue_write(
+            page, line_t'($urandom), random_code(get_model(page).header.base_valid), 1'b0
+        ));
       if ($urandom_range(0, 1) == 0) @(posedge clk);
     end
     wait_cycles($urandom_range(0, 30));
@@ -1915,12 +2018,14 @@ module tb_meta_body
 
     // Counts that follow from the answers
     check(epoch_count == ar_count, "epoch pulses differ from read requests");
-    check(hit_count + miss_count == answers,
-          $sformatf("hit %0d + miss %0d, answers %0d", hit_count, miss_count, answers));
+    check(hit_count + miss_count == answers, $sformatf(
+          "hit %0d + miss %0d, answers %0d", hit_count, miss_count, answers));
     check(grow_count == chunk_take_count, "grow pulses differ from chunks taken");
-    check(err_expected.size() == 0, $sformatf("%0d expected error reports missing", err_expected.size()));
+    check(err_expected.size() == 0, $sformatf(
+          "%0d expected error reports missing", err_expected.size()));
     check(ar_seen.size() == 0, $sformatf("%0d read requests without an answer", ar_seen.size()));
-    foreach (wb_pending[page]) check(!wb_pending[page], $sformatf("write-back of page %0h missing", page));
+    foreach (wb_pending[page])
+    check(!wb_pending[page], $sformatf("write-back of page %0h missing", page));
 
     // Every listed case was reached
     foreach (cover_names[i]) begin
@@ -1928,13 +2033,13 @@ module tb_meta_body
     end
     foreach (reached[name]) $display("  %s: %0d", name, reached[name]);
 
-    $display("%0d checks, %0d answers, %0d hits, %0d misses, %0d write-backs, %0d unpacks",
-             checks, answers, hit_count, miss_count, wb_seen, unpacks_seen);
+    $display("%0d checks, %0d answers, %0d hits, %0d misses, %0d write-backs, %0d unpacks", checks,
+             answers, hit_count, miss_count, wb_seen, unpacks_seen);
     $display("parks: fill %0d, free MSHR %0d, way %0d, lock %0d, chunk %0d, replay %0d",
              park_count[PARK_MSHR_FILL], park_count[PARK_MSHR_FREE], park_count[PARK_WAY_FREE],
              park_count[PARK_LOCK], park_count[PARK_CHUNK], park_count[PARK_REPLAY]);
     o_errors = errors;
-    o_done = 1'b1;
+    o_done   = 1'b1;
   end
 
 endmodule
