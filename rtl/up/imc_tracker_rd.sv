@@ -166,6 +166,7 @@ module imc_tracker_rd
   logic park_fail_now;
   logic park_hit_prev;
   logic park_fail_prev;
+  logic park_fail;
   logic [1:0] data_ok;
   logic [1:0][RIDX_W-1:0] data_tag;
   logic bypass_room;
@@ -246,6 +247,9 @@ module imc_tracker_rd
     .o_hit(park_hit_prev),
     .o_fail(park_fail_prev)
   );
+
+  // Take the earlier of two matching events, since it is the one that woke the read
+  assign park_fail = park_hit_prev ? park_fail_prev : park_fail_now;
 
   // Match parked entries against this cycle's events
   for (genvar r = 0; r < READ_TRACKERS; r++) begin : g_wake
@@ -456,7 +460,7 @@ module imc_tracker_rd
           MRSP_PARK: begin
             reason_nxt[r] = i_mrsp.reason;
             mshr_nxt[r]   = i_mrsp.mshr;
-            if (park_fail_now || park_fail_prev) begin
+            if (park_fail) begin
               state_nxt[r] = RD_READY;
               zero_nxt[r]  = 1'b1;
               resp_nxt[r]  = RESP_SLVERR;

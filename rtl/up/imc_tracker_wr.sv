@@ -283,7 +283,9 @@ module imc_tracker_wr
   );
 
   assign park_hit  = park_hit_now || park_hit_prev;
-  assign park_fail = park_fail_now || park_fail_prev;
+
+  // Take the earlier of two matching events, since it is the one that woke the write
+  assign park_fail = park_hit_prev ? park_fail_prev : park_fail_now;
 
   for (genvar w = 0; w < WRITE_TRACKERS; w++) begin : g_wake
     imc_up_wake #(
