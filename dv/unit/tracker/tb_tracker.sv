@@ -268,6 +268,7 @@ module tb_tracker;
   int park_seen[3][6];
   int early_wakes;
   int fill_fails[3];
+  int early_fails[3];
   int errors;
 
   // Write channel state
@@ -728,6 +729,15 @@ module tb_tracker;
     end
   endfunction
 
+  // A parked operation comes back only after its wake event
+  function automatic void check_not_parked(int kind, int tag);
+    foreach (parked[i]) begin
+      if (parked[i].kind == kind && parked[i].tag == tag) begin
+        fail($sformatf("operation of kind %0d tag %0d replayed before its wake event", kind, tag));
+      end
+    end
+  endfunction
+
   // Account for a failed read or write of a line
   function automatic void read_failed(longint la);
     if (rerr_line.exists(la)) rerr_line[la]++;
@@ -764,6 +774,7 @@ module tb_tracker;
       else lookups_la[la] = 1;
     end
     check_lookup_order(la);
+    check_not_parked(int'(req.kind), tag);
     if (req.kind == LK_READ) begin
       rd_busy[tag] = 1'b1;
       rd_busy_la[tag] = la;
@@ -892,6 +903,7 @@ module tb_tracker;
         if (comp.base_valid != comp.page[0] || comp.base_idx != comp.page[BASE_IDX_W:1]) begin
           fail("compressor request without the probed base");
         end
+        check_not_parked(LK_WRITE, int'(comp.tag));
         if (!w_inflight.exists(int'(comp.tag)) || !w_inflight[int'(comp.tag)]) begin
           check_comp_order(la, int'(comp.tag));
           w_inflight[int'(comp.tag)] = 1'b1;
@@ -1038,6 +1050,10 @@ module tb_tracker;
       // Occasional events that wake nothing in particular
       if (p_park > 0 && $urandom_range(99) < 3) ev_now.mshr_free = 1'b1;
       if (p_park > 0 && $urandom_range(99) < 3) ev_now.chunk_refill = 1'b1;
+      if (p_park > 0 && !unlock_taken && $urandom_range(99) < 3) begin
+        unlock_taken = 1'b1;
+        unlock_page  = $urandom_range(PAGE_COUNT - 1);
+      end
       if (p_park > 0 && !fill_taken && $urandom_range(99) < 3) begin
         fill_taken = 1'b1;
         fill_mshr  = $urandom_range(7);
@@ -1063,7 +1079,10 @@ module tb_tracker;
             default: hit = ev_now.chunk_refill;
           endcase
         end
-        if (hit && op.reason == PARK_MSHR_FILL && ev_now.fill_error) wake_failed(op);
+        if (hit && op.reason == PARK_MSHR_FILL && ev_now.fill_error) begin
+          wake_failed(op);
+          if (op.t_park >= cycle) early_fails[op.kind]++;
+        end
         if (!hit) begin
           parked[remaining] = op;
           remaining++;
@@ -1142,6 +1161,24 @@ module tb_tracker;
     drain();
     $display("phase %s: done at cycle %0d, %0d R beats, %0d B, %0d same-cycle read-write hits",
              name, cycle, r_beats, b_count, same_cycle_hits);
+  endtask
+
+  // Every injected read error surfaced once, every write finished, counters agree
+  task automatic check_settled();
+    foreach (rerr_line[la]) begin
+      if (rerr_line[la] != 0)
+        fail($sformatf("%0d injected read errors on line %0h never surfaced", rerr_line[la], la));
+    end
+    foreach (wline_q[la]) begin
+      if (wline_q[la].size() != 0)
+        fail($sformatf("%0d writes to line %0h never finished", wline_q[la].size(), la));
+    end
+    if (rd_lines_seen != rd_lines_expected) begin
+      fail($sformatf("read line counter %0d, expected %0d", rd_lines_seen, rd_lines_expected));
+    end
+    if (wr_lines_seen != wr_lines_expected) begin
+      fail($sformatf("write line counter %0d, expected %0d", wr_lines_seen, wr_lines_expected));
+    end
   endtask
 
   // Compare the stub memory with the expected memory
@@ -1426,7 +1463,9 @@ module tb_tracker;
     run_phase("parks and wakes", 800, 25, 0, 30, 60, 5, 70, 20, 7);
     run_phase("errors", 800, 10, 8, 30, 60, 5, 70, 20, 7);
     run_phase("backpressure", 600, 10, 2, 30, 70, 5, 30, 40, 15);
+    run_phase("fill errors", 1000, 40, 25, 40, 60, 0, 80, 10, 3);
     check_memory();
+    check_settled();
 
     // Reset in mid-traffic, then an access in the first cycle after it
     directed_reset_accept(1'b1);
@@ -1435,21 +1474,7 @@ module tb_tracker;
     run_phase("after reset", 400, 10, 2, 30, 60, 5, 70, 20, 7);
     check_memory();
 
-    // Every injected read error surfaced once
-    foreach (rerr_line[la]) begin
-      if (rerr_line[la] != 0)
-        fail($sformatf("%0d injected read errors on line %0h never surfaced", rerr_line[la], la));
-    end
-    foreach (wline_q[la]) begin
-      if (wline_q[la].size() != 0)
-        fail($sformatf("%0d writes to line %0h never finished", wline_q[la].size(), la));
-    end
-    if (rd_lines_seen != rd_lines_expected) begin
-      fail($sformatf("read line counter %0d, expected %0d", rd_lines_seen, rd_lines_expected));
-    end
-    if (wr_lines_seen != wr_lines_expected) begin
-      fail($sformatf("write line counter %0d, expected %0d", wr_lines_seen, wr_lines_expected));
-    end
+    check_settled();
     if (same_cycle_hits == 0) fail("no read and write to one line were created in the same cycle");
 
     // Every burst type and size in both directions, every park reason for every kind
@@ -1470,9 +1495,20 @@ module tb_tracker;
       end
     end
     if (early_wakes == 0) fail("no wake in the park cycle or the cycle before");
-    if (fill_fails[LK_READ] == 0) fail("no read failed by a fill error");
-    $display("failed fills: %0d reads, %0d partial writes, %0d writes; %0d early wakes",
-             fill_fails[LK_READ], fill_fails[LK_RMW], fill_fails[LK_WRITE], early_wakes);
+    for (int kind = 0; kind < 3; kind++) begin
+      if (fill_fails[kind] == 0)
+        fail($sformatf("no operation of kind %0d failed by a fill error", kind));
+      if (early_fails[kind] == 0) begin
+        fail($sformatf(
+             "no operation of kind %0d failed by a fill error in its park cycle or the one before",
+             kind
+             ));
+      end
+    end
+    $display(
+        "failed fills: %0d reads, %0d partial writes, %0d writes (%0d, %0d, %0d early); %0d early wakes",
+        fill_fails[LK_READ], fill_fails[LK_RMW], fill_fails[LK_WRITE], early_fails[LK_READ],
+        early_fails[LK_RMW], early_fails[LK_WRITE], early_wakes);
 
     $display("checked %0d R beats, %0d B, %0d data checks, %0d write errors injected", r_beats,
              b_count, forward_checks, werr_injected);
