@@ -105,7 +105,7 @@ class Traffic:
         for _ in range(count):
             write = rng.random() < 1 / 3
             address, length, kind, size = self.burst(write)
-            ident = rng.randrange(IDS)
+            ident = rng.randrange(IDS) if rng.random() < 0.8 else rng.randrange(256)
             if write:
                 self.issued["write"] += 1
                 beats = (length + address % (1 << size) + (1 << size) - 1) // (1 << size)
