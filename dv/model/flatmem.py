@@ -202,11 +202,12 @@ class FlatMemory:
                 high = index
         return [version.state for version in line.versions[low:high + 1]]
 
-    def end_read(self, ticket, response, beat_bytes):
+    def end_read(self, ticket, response, beat_bytes, beat_resps=None):
         """Check a read burst.
 
         beat_bytes gives, for each beat, the (first, last) byte lanes the
-        master returned and the bytes themselves. Returns a list of faults.
+        master returned and the bytes themselves. beat_resps optionally gives
+        each beat's RRESP. Returns a list of faults.
         """
         done = self._stamp()
         self.open_reads.pop(id(ticket), None)
@@ -237,6 +238,11 @@ class FlatMemory:
                 shown = ", ".join(s if isinstance(s, str) else s[first:last].hex() for s in states)
                 faults.append(f"read at {address:#x} lanes {first}..{last - 1}: got {data.hex()}, expected one of [{shown}]")
             beat_responses.append(allowed or {OKAY, SLVERR})
+        if beat_resps is not None:
+            for index, (address, got, allowed) in enumerate(zip(ticket.beats, beat_resps, beat_responses)):
+                if got not in allowed:
+                    names = "/".join(RESP_NAMES[r] for r in sorted(allowed))
+                    faults.append(f"read at {address:#x} beat {index}: {RESP_NAMES.get(got, got)}, expected {names}")
         reachable = self.burst_responses(beat_responses)
         if response not in reachable:
             names = "/".join(RESP_NAMES[r] for r in sorted(reachable))

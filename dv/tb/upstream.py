@@ -67,11 +67,13 @@ class Upstream:
         self.master.write_if.log.setLevel("WARNING")
         self.master.read_if.log.setLevel("WARNING")
         self.strobe_masks = deque()
+        self.read_beats = {}
         self.writes_done = 0
         self.reads_done = 0
         self.aborted = 0
         self.responses = {}
         self._hook_strobes()
+        self._hook_read_beats()
 
     def _hook_strobes(self):
         # The master derives strobes from address and length only, so sparse strobes are cut in here, beat by beat.
@@ -86,6 +88,19 @@ class Upstream:
 
         channel.send = masked_send
 
+    def _hook_read_beats(self):
+        # The master folds RRESP over a burst, so each beat's response is kept here by ID.
+        channel = self.master.read_if.r_channel
+        receive = channel.recv
+        beats = self.read_beats
+
+        async def recording_receive():
+            beat = await receive()
+            beats.setdefault(int(beat.rid), deque()).append(int(getattr(beat, "rresp", 0)))
+            return beat
+
+        channel.recv = recording_receive
+
     def set_backpressure(self, rng, rate):
         """Hold upstream R and B ready low on a share (1 - rate) of cycles; rate 1 removes backpressure."""
         read_channel = self.master.read_if.r_channel
@@ -99,6 +114,7 @@ class Upstream:
 
     def reset(self):
         self.strobe_masks.clear()
+        self.read_beats.clear()
 
     @property
     def idle(self):
@@ -160,7 +176,13 @@ class Upstream:
         for first, last in lanes:
             beat_bytes.append((first, last, data[position:position + last - first]))
             position += last - first
-        for fault in self.memory.end_read(ticket, response, beat_bytes):
+        received = self.read_beats.get(arid, deque())
+        if len(received) < beats:
+            self.env.fault(f"upstream read at {address:#x}: {len(received)} beat responses recorded for {beats} beats")
+            beat_resps = None
+        else:
+            beat_resps = [received.popleft() for _ in range(beats)]
+        for fault in self.memory.end_read(ticket, response, beat_bytes, beat_resps):
             self.env.fault(f"upstream {fault} (arid {arid}, {burst.name} size {1 << size}, {beats} beats)")
         self.reads_done += 1
         return response, data

@@ -132,3 +132,18 @@ def test_init_clears_pages():
     mem.init_pages(1, 1)
     assert read(mem, 0x1000, bytes(64)) == []
     assert read(mem, 0x2000, line(9)) == []
+
+
+def test_beat_responses():
+    mem = memory()
+    mem.tolerate_errors = True
+    write(mem, 0x80, line(5), response=SLVERR)
+    mem.tolerate_errors = False
+    write(mem, 0x40, line(4))
+    ticket = mem.begin_read([0x40, 0x80])
+    beats = [(0, 64, line(4)), (0, 64, bytes(64))]
+    assert mem.end_read(ticket, SLVERR, beats, [OKAY, SLVERR]) == []
+    ticket = mem.begin_read([0x40, 0x80])
+    assert mem.end_read(ticket, SLVERR, beats, [SLVERR, OKAY]) != []
+    ticket = mem.begin_read([4 * 4096])
+    assert mem.end_read(ticket, DECERR, [(0, 64, bytes(64))], [SLVERR]) != []
