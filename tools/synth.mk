@@ -63,7 +63,7 @@ define synth_run
 	@if grep -q 'SDC-00[0-9]' $(SYNTH_DIR)/$(1)/log; then \
 	  echo "synth: $(1) has constraints that were not applied:"; \
 	  grep 'SDC-00[0-9]' $(SYNTH_DIR)/$(1)/log; exit 1; fi
-	@grep -h 'FLOW-040' $(SYNTH_DIR)/$(1)/log > $(SYNTH_DIR)/$(1)/estimate_note.txt \
+	@grep -h '\[FLOW-040\]' $(SYNTH_DIR)/$(1)/log > $(SYNTH_DIR)/$(1)/estimate_note.txt \
 	  || { echo "synth: $(1) has no layout estimate in its log"; exit 1; }
 	@echo "synth: $(1) done, worst setup slack $$(awk '/worst slack/ {print $$3}' $(SYNTH_DIR)/$(1)/worst_slack.rpt) ps"
 endef
@@ -84,22 +84,29 @@ synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_run,$*,$(SYNTH_TOP_$*),$(SYNTH_COMMON) -f $(SYNTH_LIST_$*))
 
-# Summarize every run; a missing report or a negative slack fails
+# Summarize every run: the netlist's own timing, and the layout estimate of
+# the log, which adds the clock tree and port buffers. A missing report or a
+# negative netlist slack fails.
 synth-summary:
 	@failed=0; \
-	printf '%-8s %-16s %10s %8s %10s\n' run top slack_ps cells registers | tee $(SYNTH_DIR)/summary.txt; \
+	printf '%-8s %-16s %10s %12s %8s %10s\n' run top slack_ps estimate_ps cells registers \
+	  | tee $(SYNTH_DIR)/summary.txt; \
 	for run in $(SYNTH_RUNS); do \
-	  report=$(SYNTH_DIR)/$$run/results.rpt; \
-	  if [ ! -s $$report ] || [ ! -s $(SYNTH_DIR)/$$run/units.rpt ]; then \
+	  dir=$(SYNTH_DIR)/$$run; \
+	  if [ ! -s $$dir/results.rpt ] || [ ! -s $$dir/units.rpt ] || [ ! -s $$dir/estimate_note.txt ]; then \
 	    echo "synth: $$run has no reports" | tee -a $(SYNTH_DIR)/summary.txt; failed=$$((failed + 1)); continue; fi; \
-	  slack=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$report); \
-	  cells=$$(awk '$$1 == "cells" {print $$2}' $$report); \
-	  registers=$$(awk '$$1 == "registers" {print $$2}' $$report); \
-	  if [ "$$run" = top ]; then top=$(TOP); else top=$$(grep -m1 -o 'synth: [a-z_]* from' $(SYNTH_DIR)/$$run/log | cut -d' ' -f2); fi; \
-	  printf '%-8s %-16s %10s %8s %10s\n' $$run $$top "$$slack" "$$cells" "$$registers" | tee -a $(SYNTH_DIR)/summary.txt; \
-	  case "$$slack" in ''|none) failed=$$((failed + 1));; -*) failed=$$((failed + 1));; esac; \
+	  slack=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$dir/results.rpt); \
+	  cells=$$(awk '$$1 == "cells" {print $$2}' $$dir/results.rpt); \
+	  registers=$$(awk '$$1 == "registers" {print $$2}' $$dir/results.rpt); \
+	  estimate=$$(sed -n -e 's/.* met with \([0-9.]*\) ps to spare.*/\1/p' \
+	    -e 's/.* missed by \([0-9.]*\) ps.*/-\1/p' $$dir/estimate_note.txt); \
+	  top=$$(sed -n 's/^synth: \([A-Za-z0-9_]*\) from .*/\1/p' $$dir/log); \
+	  printf '%-8s %-16s %10s %12s %8s %10s\n' $$run "$$top" "$$slack" "$${estimate:-none}" "$$cells" "$$registers" \
+	    | tee -a $(SYNTH_DIR)/summary.txt; \
+	  case "$$slack" in ''|none|-*) failed=$$((failed + 1));; esac; \
+	  case "$$estimate" in ''|-*) failed=$$((failed + 1));; esac; \
 	done; \
-	echo "synth: $$failed of $(words $(SYNTH_RUNS)) runs failed or missed the clock" | tee -a $(SYNTH_DIR)/summary.txt; \
+	echo "synth: $$failed checks failed over $(words $(SYNTH_RUNS)) runs" | tee -a $(SYNTH_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
 
 .DEFAULT_GOAL := $(synth_default_goal)
