@@ -1,6 +1,6 @@
 # Synthesis and timing of one top
 
-# Words: top, output folder, constraints, then source files and -f lists
+# Take the top, output folder, constraints, then source files and -f lists
 if {[llength $argv] < 4} {
   puts stderr "usage: gatesyn synth_imc.tcl TOP OUT_DIR SDC SOURCES.."
   exit 2
@@ -10,6 +10,7 @@ set out_dir [lindex $argv 1]
 set sdc_file [lindex $argv 2]
 set source_words [lrange $argv 3 end]
 
+# Read settings from the environment
 proc env_or {name fallback} {
   global env
   if {[info exists env($name)] && $env($name) ne ""} {
@@ -52,7 +53,7 @@ proc expand_sources {words} {
   set index 0
   while {$index < [llength $words]} {
     set word [lindex $words $index]
-    if {$word eq "-f" || $word eq "-F"} {
+    if {$word eq "-f"} {
       incr index
       set files [concat $files [read_list [lindex $words $index]]]
     } elseif {[string index $word 0] in {- +}} {
@@ -68,7 +69,7 @@ proc expand_sources {words} {
 set sources [expand_sources $source_words]
 puts "synth: $top from [llength $sources] files"
 
-# Find the slow-corner cell libraries, sequential cells last as the platform orders them
+# Find the slow-corner cell libraries of each threshold flavour
 set cell_libs {}
 foreach vt $vt_tags {
   foreach group {AO INVBUF OA SIMPLE SEQ} {
