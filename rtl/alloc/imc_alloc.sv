@@ -76,6 +76,9 @@ module imc_alloc
   localparam int unsigned GRACE_DEPTH = 32;
   localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned DELTA_W = 8;
+  localparam int unsigned HELD_W = $clog2(PREFETCH_DEPTH + LINE_ENTRIES + 1);
+  localparam int unsigned HOLE_QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_W = 32 + ENTRY_CNT_W;
 
   typedef enum logic [1:0] {
     FLUSH_IDLE,
@@ -92,6 +95,10 @@ module imc_alloc
   logic [31:0] readable;
   logic [DELTA_W-1:0] ring_delta;
   logic [DELTA_W-1:0] unacked_delta;
+  logic [HELD_W-1:0] ring_held_r;
+  logic [HELD_W-1:0] held_up;
+  logic [HELD_W-1:0] held_down;
+  logic [31:0] ring_head_r;
 
   // Ring read and its staged line
   logic ar_valid_r;
@@ -99,6 +106,7 @@ module imc_alloc
   logic read_busy_r;
   logic [ENTRY_CNT_W-1:0] read_count_r;
   logic [ENTRY_CNT_W-1:0] line_room;
+  logic [ENTRY_CNT_W-1:0] line_limit;
   logic [ENTRY_CNT_W-1:0] read_count;
   logic read_issue;
   logic read_done;
@@ -107,6 +115,7 @@ module imc_alloc
   logic [ENTRY_IDX_W-1:0] stage_pos_r;
   logic [ENTRY_CNT_W-1:0] stage_left_r;
   chunk_t stage_chunk;
+  logic stage_move;
 
   // Gather line and ring write
   chunk_t gather_r[LINE_ENTRIES];
@@ -127,7 +136,34 @@ module imc_alloc
   logic write_queue_full;
   logic write_queue_empty;
   logic [ENTRY_CNT_W-1:0] acked_count;
+  logic [31:0] acked_start;
+  logic [31:0] acked_end;
   logic [RING_LINE_W-1:0] acked_line;
+  logic [DELTA_W-1:0] failed_count;
+
+  // Ring spans lost to failed writes, oldest first
+  logic open_valid_r;
+  logic [31:0] open_start_r;
+  logic [31:0] open_end_r;
+  logic [31:0] queued_start;
+  logic [31:0] queued_end;
+  logic hole_queue_full;
+  logic hole_queue_empty;
+  logic hole_valid;
+  logic [31:0] hole_start;
+  logic [31:0] hole_end;
+  logic hole_skip;
+  logic hole_ahead;
+  logic skip_open;
+  logic open_live;
+  logic hole_push;
+  logic hole_merge;
+  logic merge_valid_r;
+  logic [31:0] merge_from_r;
+  logic [31:0] merge_to_r;
+  logic lost_valid_r;
+  logic [31:0] lost_extra_r;
+  logic [31:0] lost_extra;
 
   // Prefetch buffer
   logic pf_push0;
@@ -135,6 +171,7 @@ module imc_alloc
   chunk_t pf_chunk1;
   logic pf_pop;
   chunk_t pf_chunk;
+  logic pf_from_ring;
   logic pf_empty;
   logic [PF_CNT_W-1:0] pf_count;
   logic pf_room0;
@@ -261,6 +298,7 @@ module imc_alloc
     .i_chunk1(pf_chunk1),
     .i_pop(pf_pop),
     .o_chunk(pf_chunk),
+    .o_from_ring(pf_from_ring),
     .o_empty(pf_empty),
     .o_count(pf_count)
   );
@@ -312,14 +350,17 @@ module imc_alloc
       claimed_delta = claimed_delta - DELTA_W'(i_release_count);
     end
     if (read_error) avail_delta = avail_delta - DELTA_W'(read_count_r);
+    avail_delta = avail_delta - failed_count;
   end
+
+  assign lost_extra = lost_valid_r ? lost_extra_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avail_r   <= '0;
       claimed_r <= '0;
     end else begin
-      avail_r   <= avail_r + {{(32 - DELTA_W) {avail_delta[DELTA_W-1]}}, avail_delta};
+      avail_r   <= avail_r + {{(32 - DELTA_W) {avail_delta[DELTA_W-1]}}, avail_delta} - lost_extra;
       claimed_r <= claimed_r + {{(32 - DELTA_W) {claimed_delta[DELTA_W-1]}}, claimed_delta};
     end
   end
@@ -368,9 +409,16 @@ module imc_alloc
   // Ring read of the line at the head
   assign readable = ring_count_r - unacked_r;
   assign line_room = ENTRY_CNT_W'(LINE_ENTRIES) - {1'b0, head_r[ENTRY_IDX_W-1:0]};
-  assign read_count = (readable < 32'(line_room)) ? readable[ENTRY_CNT_W-1:0] : line_room;
+
+  // Stop a read short of a lost span in the same ring line
+  assign hole_ahead = hole_valid && (hole_start[31:ENTRY_IDX_W] == head_r[31:ENTRY_IDX_W])
+                      && (hole_start[ENTRY_IDX_W-1:0] > head_r[ENTRY_IDX_W-1:0]);
+  assign line_limit = hole_ahead ? ({1'b0, hole_start[ENTRY_IDX_W-1:0]}
+                                    - {1'b0, head_r[ENTRY_IDX_W-1:0]}) : line_room;
+  assign read_count = (readable < 32'(line_limit)) ? readable[ENTRY_CNT_W-1:0] : line_limit;
+  assign hole_skip = hole_valid && (head_r == hole_start) && !read_busy_r;
   assign read_issue = !read_busy_r && flush_idle && (stage_left_r == '0) && (readable != '0)
-                      && (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES));
+                      && (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES)) && !hole_skip;
   assign read_done = i_r_valid && read_busy_r && !ar_valid_r;
   assign read_error = read_done && (i_r.resp[1] != 1'b0);
 
@@ -401,12 +449,14 @@ module imc_alloc
           stage_pos_r  <= head_r[ENTRY_IDX_W-1:0];
           stage_left_r <= read_count_r;
         end
-      end else if (pf_push0 || (flush_state_r == FLUSH_MOVE && stage_left_r != '0 && !gather_full)) begin
+      end else if (pf_push0 || stage_move) begin
         stage_pos_r  <= stage_pos_r + 1'b1;
         stage_left_r <= stage_left_r - 1'b1;
       end
     end
   end
+
+  assign stage_move = (flush_state_r == FLUSH_MOVE) && (stage_left_r != '0) && !gather_full;
 
   // Staged line needs no reset
   always_ff @(posedge i_clk) begin
@@ -490,16 +540,16 @@ module imc_alloc
 
   // Entries and line of every ring write wait here for their B
   imc_fifo #(
-    .WIDTH(RING_LINE_W + ENTRY_CNT_W),
+    .WIDTH(QUEUE_W),
     .DEPTH(WRITE_DEPTH)
   ) u_write_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (gather_write),
-    .i_data ({tail_r[31:ENTRY_IDX_W], gather_count_r}),
+    .i_data ({tail_r, gather_count_r}),
     .o_full (write_queue_full),
     .i_pop  (i_b_valid && !write_queue_empty),
-    .o_data ({acked_line, acked_count}),
+    .o_data ({acked_start, acked_count}),
     .o_empty(write_queue_empty),
     // Occupancy is not needed here
     /* verilator lint_off PINCONNECTEMPTY */
@@ -507,9 +557,71 @@ module imc_alloc
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign acked_line = acked_start[31:ENTRY_IDX_W];
+  assign acked_end = ring_step(acked_start, acked_count, i_ring_entries);
+  assign failed_count = write_error ? DELTA_W'(acked_count) : '0;
+
+  // Lost spans wait in a queue, with the newest held apart so that one more
+  // failure can still be recorded when the queue is full. That failure is
+  // merged into the newest span, which also loses the entries between them.
+  assign hole_valid = !hole_queue_empty || open_valid_r;
+  assign hole_start = hole_queue_empty ? open_start_r : queued_start;
+  assign hole_end = hole_queue_empty ? open_end_r : queued_end;
+  assign skip_open = hole_skip && hole_queue_empty;
+  assign open_live = open_valid_r && !skip_open;
+  assign hole_push = write_error && open_live && !hole_queue_full;
+  assign hole_merge = write_error && open_live && hole_queue_full;
+
+  imc_fifo #(
+    .WIDTH(64),
+    .DEPTH(HOLE_QUEUE_DEPTH)
+  ) u_hole_queue (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (hole_push),
+    .i_data ({open_start_r, open_end_r}),
+    .o_full (hole_queue_full),
+    .i_pop  (hole_skip && !hole_queue_empty),
+    .o_data ({queued_start, queued_end}),
+    .o_empty(hole_queue_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_valid_r <= 1'b0;
+      open_start_r <= '0;
+      open_end_r <= '0;
+      merge_valid_r <= 1'b0;
+      merge_from_r <= '0;
+      merge_to_r <= '0;
+      lost_valid_r <= 1'b0;
+      lost_extra_r <= '0;
+    end else begin
+      if (write_error) begin
+        open_valid_r <= 1'b1;
+        if (!hole_merge) open_start_r <= acked_start;
+        open_end_r <= acked_end;
+      end else if (skip_open) begin
+        open_valid_r <= 1'b0;
+      end
+
+      // Count the entries between merged spans over two cycles, off the response path
+      merge_valid_r <= hole_merge;
+      merge_from_r <= open_end_r;
+      merge_to_r <= acked_start;
+      lost_valid_r <= merge_valid_r;
+      lost_extra_r <= (merge_to_r >= merge_from_r) ? merge_to_r - merge_from_r
+                      : merge_to_r + i_ring_entries - merge_from_r;
+    end
+  end
+
   // Head, tail and the entries between them
   assign ring_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
-                      - (read_done ? DELTA_W'(read_count_r) : '0);
+                      - (read_done ? DELTA_W'(read_count_r) : '0) - failed_count;
   assign unacked_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
                          - ((i_b_valid && !write_queue_empty) ? DELTA_W'(acked_count) : '0);
 
@@ -521,13 +633,32 @@ module imc_alloc
       unacked_r <= '0;
     end else begin
       if (read_done) head_r <= ring_step(head_r, read_count_r, i_ring_entries);
+      else if (hole_skip) head_r <= hole_end;
       if (gather_write) tail_r <= ring_step(tail_r, gather_count_r, i_ring_entries);
-      ring_count_r <= ring_count_r + {{(32 - DELTA_W) {ring_delta[DELTA_W-1]}}, ring_delta};
+      ring_count_r <= ring_count_r + {{(32 - DELTA_W) {ring_delta[DELTA_W-1]}}, ring_delta}
+                      - lost_extra;
       unacked_r <= unacked_r + {{(32 - DELTA_W) {unacked_delta[DELTA_W-1]}}, unacked_delta};
     end
   end
 
-  assign o_ring_head = head_r;
+  // Count ring entries still held on chip, which stay in the ring until they are
+  // handed out. The reported head includes them, so the ring read after FLUSH
+  // leaves the ring image as FLUSH wrote it.
+  assign held_up   = (read_done && !read_error) ? HELD_W'(read_count_r) : '0;
+  assign held_down = HELD_W'(pf_pop && pf_from_ring) + HELD_W'(stage_move);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_held_r <= '0;
+      ring_head_r <= '0;
+    end else begin
+      ring_held_r <= ring_held_r + held_up - held_down;
+      ring_head_r <= (head_r >= 32'(ring_held_r)) ? head_r - 32'(ring_held_r)
+                     : head_r + i_ring_entries - 32'(ring_held_r);
+    end
+  end
+
+  assign o_ring_head = ring_head_r;
   assign o_ring_tail = tail_r;
 
   // FLUSH writes every buffered chunk to the ring once the grace list is empty
@@ -548,7 +679,7 @@ module imc_alloc
           if (gather_flush && (gather_count_r == '0 || gather_write)) flush_state_r <= FLUSH_ACK;
         end
         FLUSH_ACK: begin
-          if (!w_valid_r && write_queue_empty) begin
+          if (!w_valid_r && write_queue_empty && !merge_valid_r && !lost_valid_r) begin
             flush_state_r <= FLUSH_IDLE;
             flush_done_r  <= 1'b1;
           end
@@ -633,7 +764,7 @@ module imc_alloc
         else $error("chunk %0d added to the pool twice", add_next_r);
         in_pool[add_next_r] = 1'b1;
       end
-      if (read_error) lost_r <= lost_r + 32'(read_count_r);
+      lost_r <= lost_r + (read_error ? 32'(read_count_r) : '0) + 32'(failed_count) + lost_extra;
       held_r <= held_r + 32'(pf_pop && !flush_pop) - 32'(grace_pop);
     end
   end
@@ -656,6 +787,14 @@ module imc_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_done && !read_error |-> stage_left_r == '0)
   else $error("ring line arrived over a staged line");
+  a_held_in_buffers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(ring_held_r) <= 32'(pf_count) + 32'(stage_left_r))
+  else $error("more ring entries held than buffered");
+  a_hole_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_issue && hole_valid |-> head_r != hole_start)
+  else $error("ring read of a lost span");
   a_ring_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_count_r <= i_ring_entries)
   else $error("free ring overflow");

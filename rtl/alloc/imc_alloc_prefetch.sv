@@ -15,11 +15,13 @@ module imc_alloc_prefetch
   input chunk_t i_chunk1,
   input logic i_pop,
   output chunk_t o_chunk,
+  output logic o_from_ring,
   output logic o_empty,
   output logic [CNT_W-1:0] o_count
 );
 
   chunk_t mem_r[DEPTH];
+  logic [DEPTH-1:0] from_ring_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -27,6 +29,7 @@ module imc_alloc_prefetch
   logic [1:0] pushes;
 
   assign o_chunk = mem_r[rd_ptr_r];
+  assign o_from_ring = from_ring_r[rd_ptr_r];
   assign o_empty = (count_r == '0);
   assign o_count = count_r;
   assign pushes = {1'b0, i_push0} + {1'b0, i_push1};
@@ -47,10 +50,16 @@ module imc_alloc_prefetch
     end
   end
 
-  // Storage needs no reset
+  // Storage needs no reset. Port 0 carries ring lines, port 1 everything else.
   always_ff @(posedge i_clk) begin
-    if (i_push0) mem_r[wr_ptr_r] <= i_chunk0;
-    if (i_push1) mem_r[second_ptr] <= i_chunk1;
+    if (i_push0) begin
+      mem_r[wr_ptr_r] <= i_chunk0;
+      from_ring_r[wr_ptr_r] <= 1'b1;
+    end
+    if (i_push1) begin
+      mem_r[second_ptr] <= i_chunk1;
+      from_ring_r[second_ptr] <= 1'b0;
+    end
   end
 
 `ifndef SYNTHESIS
