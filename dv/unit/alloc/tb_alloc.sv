@@ -4,9 +4,12 @@ module tb_alloc;
   import imc_pkg::*;
 
   localparam addr_t RING_BASE = 40'h10_0000_0000;
-  localparam int unsigned RING_ENTRIES = 128;
+  localparam int unsigned RING_ENTRIES = 256;
+  localparam int unsigned LINE_ENTRIES = 16;
   localparam int unsigned RESERVE = 8;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned SETTLE_CYCLES = 200;
+  localparam int unsigned KEPT_SPANS = 5;
 
   logic clk;
   logic rst_n;
@@ -115,8 +118,10 @@ module tb_alloc;
   int write_delay[$];
   addr_t write_addr[$];
   bit write_fail[$];
+  chunk_t write_chunks[$][$];
   bit fail_next_read;
   bit fail_next_write;
+  bit [31:0] fail_write_pattern;
   addr_t expected_err[$];
   bit traffic_on;
   bit backpressure;
@@ -131,6 +136,7 @@ module tb_alloc;
       write_delay.delete();
       write_addr.delete();
       write_fail.delete();
+      write_chunks.delete();
     end else begin
       if (ar_valid && ar_ready) begin
         if (ar.id != DNID_RING) $error("ring read with ID %h", ar.id);
@@ -154,25 +160,45 @@ module tb_alloc;
       end
       if (w_valid && w_ready) begin
         logic [DATA_W-1:0] line;
+        bit fail;
+        chunk_t chunks[$];
         if (w.id != DNID_RING) $error("ring write with ID %h", w.id);
+        chunks.delete();
+        fail = fail_next_write || fail_write_pattern[0];
+        fail_next_write = 0;
+        fail_write_pattern = fail_write_pattern >> 1;
+
+        // A failed write leaves garbage, so a read-back hands out chunks outside the pool
         line = dram.exists(w.addr[ADDR_W-1:6]) ? dram[w.addr[ADDR_W-1:6]] : '0;
         for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
-          if (w.strb[byte_index]) line[8*byte_index+:8] = w.data[8*byte_index+:8];
+          if (w.strb[byte_index]) begin
+            line[8*byte_index+:8] = fail ? 8'($urandom) : w.data[8*byte_index+:8];
+          end
         end
         dram[w.addr[ADDR_W-1:6]] = line;
+        for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+          if (w.strb[4*entry]) chunks.push_back(chunk_t'(w.data[32*entry+:32]));
+        end
+        if (fail) note_failed_write(w.addr, w.strb, chunks);
         write_delay.push_back($urandom_range(30, 3));
         write_addr.push_back(w.addr);
-        write_fail.push_back(fail_next_write);
-        fail_next_write = 0;
+        write_fail.push_back(fail);
+        write_chunks.push_back(chunks);
       end
       foreach (write_delay[index]) write_delay[index]--;
       if (write_delay.size() != 0 && write_delay[0] <= 0) begin
         void'(write_delay.pop_front());
         b_valid <= 1'b1;
         b <= '{id: DNID_RING, resp: write_fail[0] ? RESP_SLVERR : RESP_OKAY};
-        if (write_fail[0]) expected_err.push_back(write_addr[0]);
+        if (write_fail[0]) begin
+          expected_err.push_back(write_addr[0]);
+          for (int index = 0; index < write_chunks[0].size(); index++) begin
+            lose_chunk(write_chunks[0][index]);
+          end
+        end
         void'(write_addr.pop_front());
         void'(write_fail.pop_front());
+        void'(write_chunks.pop_front());
       end
     end
   end
@@ -189,14 +215,32 @@ module tb_alloc;
     end
   end
 
-  // Reference model of the pool
+  // Reference model of the pool, less the chunks lost to ring errors
   bit pool[chunk_t];
+  bit lost[chunk_t];
+  int span_start[$];
+  int span_end[$];
   bit allocated[chunk_t];
   chunk_t held[$];
   int freed_epoch[chunk_t];
   int claimed;
+  int want_take;
   int handed;
   int errors;
+
+  // Nothing completes or asks in reset and in the first cycle after it
+  bit started;
+  bit reset_edge;
+  always @(posedge clk) begin
+    if (started && reset_edge && (pool_add_done || pool_add_error || flush_done || ar_valid
+                                  || w_valid || fg_avail || take_valid || claim_gnt || err.valid))
+    begin
+      $error("allocator output active in reset or in the first cycle after it");
+      errors++;
+    end
+    reset_edge <= !rst_n;
+    started <= 1'b1;
+  end
 
   // Watchdog
   int cycle;
@@ -208,6 +252,51 @@ module tb_alloc;
       $fatal(1, "watchdog expired at cycle %0d", cycle);
     end
   end
+
+  // Read the chunk at a ring position from the DRAM model
+  function automatic chunk_t ring_entry(int position);
+    addr_t addr;
+    int line_index;
+    line_index = position / int'(LINE_ENTRIES);
+    addr = RING_BASE + 64 * addr_t'(line_index);
+    if (!dram.exists(addr[ADDR_W-1:6])) return '1;
+    return chunk_t'(dram[addr[ADDR_W-1:6]][32*(position%LINE_ENTRIES)+:32]);
+  endfunction
+
+  function automatic void lose_chunk(chunk_t chunk);
+    if (pool.exists(chunk)) begin
+      pool.delete(chunk);
+      lost[chunk] = 1'b1;
+    end
+  endfunction
+
+  // Keep the ring spans of failed writes that the head has not passed. Past the
+  // kept number, a new span joins the newest and the entries between are lost.
+  function automatic void note_failed_write(addr_t addr, logic [STRB_W-1:0] strb,
+                                            chunk_t chunks[$]);
+    int first;
+    int last;
+    first = -1;
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      if (strb[4*entry]) begin
+        if (first < 0) first = entry;
+        last = entry;
+      end
+    end
+    first += int'((addr - RING_BASE) / 4);
+    last += int'((addr - RING_BASE) / 4);
+    if (span_start.size() < KEPT_SPANS) begin
+      span_start.push_back(first);
+      span_end.push_back((last + 1) % RING_ENTRIES);
+    end else begin
+      for (
+          int position = span_end[$]; position != first; position = (position + 1) % RING_ENTRIES
+      ) begin
+        lose_chunk(ring_entry(position));
+      end
+      span_end[$] = (last + 1) % RING_ENTRIES;
+    end
+  endfunction
 
   task automatic check_hand_out(chunk_t chunk, string who);
     if (!pool.exists(chunk)) begin
@@ -240,7 +329,6 @@ module tb_alloc;
   end
 
   // Traffic generator and checks at each clock
-  int want_take;
   always @(posedge clk) begin
     if (rst_n) begin
       if (fg_take && fg_avail) begin
@@ -347,10 +435,46 @@ module tb_alloc;
     $display("[%0d] pool add of %0d chunks at %0d done", cycle, count, base);
   endtask
 
-  // Return every held chunk and claim, then FLUSH and check the ring image
-  task automatic drain_and_flush();
-    int ring_used;
+  // The ring holds FREE_CHUNKS entries from RING_HEAD and the tail follows them
+  task automatic check_ring_image(string when);
     bit seen[chunk_t];
+    int free_now;
+    free_now = free_count;
+    if (free_now != pool.size() || pool_total != pool.size() + lost.size()) begin
+      $error("%s: free count %0d and pool count %0d, expected %0d free of %0d with %0d lost", when,
+             free_now, pool_total, pool.size(), pool.size() + lost.size(), lost.size());
+      errors++;
+    end
+    if (ring_tail != (ring_head + free_now) % RING_ENTRIES) begin
+      $error("%s: ring tail %0d is not head %0d plus %0d free", when, ring_tail, ring_head,
+             free_now);
+      errors++;
+    end
+    for (int index = 0; index < free_now; index++) begin
+      int position;
+      chunk_t chunk;
+      position = (ring_head + index) % RING_ENTRIES;
+      chunk = ring_entry(position);
+      if (!pool.exists(chunk) || seen.exists(chunk)) begin
+        $error("%s: ring position %0d holds chunk %0d, unknown or repeated", when, position, chunk);
+        errors++;
+      end
+      seen[chunk] = 1'b1;
+    end
+    $display("[%0d] ring image %s: head %0d tail %0d free %0d lost %0d", cycle, when, ring_head,
+             ring_tail, free_now, lost.size());
+  endtask
+
+  task automatic flush();
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    flush_req = 1'b0;
+    while (!flush_done) @(negedge clk);
+  endtask
+
+  // Return every held chunk and claim
+  task automatic drain();
     traffic_on = 0;
     @(negedge clk);
     fg_take = 1'b0;
@@ -369,35 +493,36 @@ module tb_alloc;
       @(negedge clk);
     end
     free_valid = 1'b0;
-    flush_req  = 1'b1;
-    @(negedge clk);
-    flush_req = 1'b0;
-    while (!flush_done) @(negedge clk);
-    $display("[%0d] FLUSH done, head %0d tail %0d free %0d", cycle, ring_head, ring_tail,
-             free_count);
-
-    // Every pool chunk sits in the ring between head and tail
-    ring_used = (ring_tail + RING_ENTRIES - ring_head) % RING_ENTRIES;
-    if (ring_used == 0 && pool.size() != 0) ring_used = RING_ENTRIES;
-    if (ring_used != pool.size() || free_count != pool.size()) begin
-      $error("after FLUSH ring holds %0d entries, free count %0d, pool %0d", ring_used, free_count,
-             pool.size());
-      errors++;
-    end
-    for (int index = 0; index < ring_used; index++) begin
-      int entry;
-      addr_t addr;
-      chunk_t chunk;
-      entry = (ring_head + index) % RING_ENTRIES;
-      addr  = RING_BASE + addr_t'(entry / 16 * 64);
-      chunk = chunk_t'(dram[addr[ADDR_W-1:6]][32*(entry%16)+:32]);
-      if (!pool.exists(chunk) || seen.exists(chunk)) begin
-        $error("ring entry %0d holds chunk %0d, unknown or repeated", entry, chunk);
-        errors++;
-      end
-      seen[chunk] = 1'b1;
-    end
     allocated.delete();
+  endtask
+
+  // FLUSH with nothing in use, then check the image at once and after the ring refill
+  task automatic drain_and_flush();
+    drain();
+    flush();
+    check_ring_image("at FLUSH done");
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    check_ring_image("after the ring refill");
+  endtask
+
+  task automatic reset_allocator();
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    pool.delete();
+    lost.delete();
+    span_start.delete();
+    span_end.delete();
+    allocated.delete();
+    freed_epoch.delete();
+    held.delete();
+    claimed = 0;
+    rst_n   = 1;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_ring_errors(int count);
+    while (ring_errors < count) @(negedge clk);
+    repeat (4) @(negedge clk);
   endtask
 
   // Allocate every chunk above the reserve, then the reserve through a full claim
@@ -426,10 +551,13 @@ module tb_alloc;
       errors++;
     end
     $display("[%0d] allocated all %0d chunks", cycle, handed - start_count);
+
+    // The head has passed every lost span now
+    span_start.delete();
+    span_end.delete();
   endtask
 
   initial begin
-    int start_free;
     rst_n = 0;
     traffic_on = 0;
     backpressure = 1;
@@ -466,38 +594,74 @@ module tb_alloc;
     drain_and_flush();
 
     $display("[%0d] reset, then a pool that never reaches the ring", cycle);
-    rst_n = 0;
-    repeat (3) @(negedge clk);
-    pool.delete();
-    allocated.delete();
-    freed_epoch.delete();
-    held.delete();
-    claimed = 0;
-    rst_n   = 1;
-    @(negedge clk);
+    reset_allocator();
     pool_add(chunk_t'(20000), 40, 0);
     allocate_all();
 
-    // The ring read after this FLUSH fails, and its entries are lost
-    fail_next_read = 1;
+    // The first ring read after this FLUSH fails, and the entries it covers are lost
+    $display("[%0d] failed ring read", cycle);
+    begin
+      int head_before;
+      int free_before;
+      int covered;
+      fail_next_read = 1;
+      drain();
+      flush();
+      check_ring_image("at FLUSH done");
+      head_before = ring_head;
+      free_before = free_count;
+      covered = LINE_ENTRIES - head_before % LINE_ENTRIES;
+      if (covered > free_before) covered = free_before;
+      for (int index = 0; index < covered; index++) begin
+        lose_chunk(ring_entry((head_before + index) % RING_ENTRIES));
+      end
+      wait_ring_errors(1);
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      check_ring_image("after a failed ring read");
+    end
+    allocate_all();
     drain_and_flush();
-    start_free = free_count;
-    while (ring_errors == 0) @(negedge clk);
-    repeat (2) @(negedge clk);
-    if (free_count != start_free - 16) begin
-      $error("free count %0d after a failed ring read, expected %0d", free_count, start_free - 16);
+
+    // The first line that FLUSH writes fails, and its entries are never handed out
+    $display("[%0d] failed ring write in FLUSH", cycle);
+    reset_allocator();
+    pool_add(chunk_t'(24000), 40, 0);
+    fail_next_write = 1;
+    flush();
+    wait_ring_errors(2);
+    if (lost.size() != LINE_ENTRIES) begin
+      $error("%0d chunks lost to one failed ring write", lost.size());
       errors++;
     end
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    check_ring_image("after a failed ring write");
+    allocate_all();
+    drain_and_flush();
 
-    $display("[%0d] failed ring write", cycle);
-    fail_next_write = 1;
-    @(negedge clk);
-    flush_req = 1'b1;
-    @(negedge clk);
-    flush_req = 1'b0;
-    while (!flush_done) @(negedge clk);
-    repeat (40) @(negedge clk);
-    if (ring_errors != 2 || expected_err.size() != 0) begin
+    // Every other line of a full-ring addition fails while nothing is taken
+    $display("[%0d] failed ring writes past the kept spans", cycle);
+    reset_allocator();
+    fail_write_pattern = 32'b10_1010_1010_1010;
+    begin
+      int reads_before;
+      reads_before = ring_reads;
+      pool_add(chunk_t'(30000), RING_ENTRIES, 0);
+      wait_ring_errors(9);
+      while (write_delay.size() != 0) @(negedge clk);
+      repeat (8) @(negedge clk);
+      if (ring_reads != reads_before) begin
+        $error("ring read while the prefetch buffer was full");
+        errors++;
+      end
+    end
+    if (lost.size() != 9 * LINE_ENTRIES || free_count != pool.size()) begin
+      $error("%0d chunks lost and %0d free after seven failed ring writes, expected %0d and %0d",
+             lost.size(), free_count, 9 * LINE_ENTRIES, pool.size());
+      errors++;
+    end
+    allocate_all();
+    drain_and_flush();
+    if (ring_errors != 9 || expected_err.size() != 0) begin
       $error("%0d ring errors reported, %0d missing", ring_errors, expected_err.size());
       errors++;
     end
