@@ -9,11 +9,11 @@ module imc_mig
 ) (
   input logic i_clk,
   input logic i_rst_n,
-  // The region table, policy events and compressor serve PACK, REPACK and the walker,
-  // which this engine does not run yet
+  // Only some configuration fields and command arguments concern page operations
   /* verilator lint_off UNUSEDSIGNAL */
   input cfg_t i_cfg,
   input cmd_args_t i_cmd_args,
+  /* verilator lint_on UNUSEDSIGNAL */
   input region_t [REGIONS-1:0] i_active_regions,
 
   // Commands
@@ -83,7 +83,6 @@ module imc_mig
   input logic i_comp_ready,
   input logic i_comp_rsp_valid,
   input comp_rsp_t i_comp_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic o_comp_rsp_ready,
 
   // Downstream
@@ -110,16 +109,23 @@ module imc_mig
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned POLICY_DEPTH = 8;
 
   // Slot signals
   logic [SLOTS-1:0] slot_start;
   mig_req_t start_req;
   logic [SLOTS-1:0] slot_merge_full;
   logic [SLOTS-1:0] slot_merge_cmd;
+  logic [SLOTS-1:0] slot_merge_walk;
   logic [SLOTS-1:0] slot_active;
+  logic [SLOTS-1:0] slot_mergeable;
   mig_req_t [SLOTS-1:0] slot_req;
   logic [SLOTS-1:0] slot_done;
   logic [SLOTS-1:0] slot_unpacked;
+  logic [SLOTS-1:0] slot_packed;
+  logic [SLOTS-1:0] slot_repacked;
+  logic [SLOTS-1:0] slot_region_valid;
+  region_info_t [SLOTS-1:0] slot_region;
   logic [SLOTS-1:0] slot_claim_req;
   logic [SLOTS-1:0] slot_claim_turn;
   logic [SLOTS-1:0] slot_claim_valid;
@@ -127,6 +133,10 @@ module imc_mig
   logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_present;
   logic [SLOTS-1:0] slot_claim_full;
   logic [SLOTS-1:0] slot_take;
+  logic [SLOTS-1:0] slot_take_gnt;
+  logic [SLOTS-1:0] slot_release_valid;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_release_count;
+  logic [SLOTS-1:0] slot_release_gnt;
   logic [SLOTS-1:0] slot_lock_req;
   logic [SLOTS-1:0] slot_lock_ready;
   logic [SLOTS-1:0] slot_lock_gnt;
@@ -137,18 +147,39 @@ module imc_mig
   logic [SLOTS-1:0] slot_ar_valid;
   dn_ar_t [SLOTS-1:0] slot_ar;
   logic [SLOTS-1:0] slot_ar_ready;
+  logic [SLOTS-1:0][READ_ID_W-1:0] slot_next_id;
+  logic [SLOTS-1:0] slot_taken;
+  logic [SLOTS-1:0] slot_ret_pack;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
   logic [SLOTS-1:0] slot_ret_write;
+  logic [SLOTS-1:0] slot_ret_comp;
   logic [SLOTS-1:0] slot_ret_drop;
+  logic [SLOTS-1:0] slot_base_valid;
+  logic [SLOTS-1:0][BASE_IDX_W-1:0] slot_base_idx;
+  logic [SLOTS-1:0] slot_rsp_valid;
+  logic [SLOTS-1:0] slot_rsp_ready;
   logic [SLOTS-1:0] slot_zero_valid;
   addr_t [SLOTS-1:0] slot_zero_addr;
   logic [SLOTS-1:0] slot_zero_ready;
+  logic [SLOTS-1:0] slot_blk_valid;
+  addr_t [SLOTS-1:0] slot_blk_addr;
+  data_t [SLOTS-1:0] slot_blk_data;
+  strb_t [SLOTS-1:0] slot_blk_strb;
+  logic [SLOTS-1:0] slot_blk_ready;
   logic [SLOTS-1:0] slot_b_valid;
   line_t [SLOTS-1:0] slot_b_line;
   logic [SLOTS-1:0] slot_free_valid;
   chunk_t [SLOTS-1:0] slot_free_chunk;
   logic [SLOTS-1:0] slot_free_ready;
+
+  // Region table copies
+  region_t [REGIONS-1:0] previous_r;
+  region_span_t [REGIONS-1:0] span_r;
+
+  // The base-line cache is not built, so no base is loaded or retiring
+  logic [BASE_SLOTS-1:0] base_loaded;
+  logic [BASE_SLOTS-1:0] base_retiring;
 
   // Request queue
   mig_req_t queue_r[QUEUE_DEPTH];
@@ -161,6 +192,8 @@ module imc_mig
   logic in_valid;
   mig_req_t in_req;
   logic in_from_unpack;
+  logic in_from_op;
+  logic in_from_walk;
   logic [QUEUE_DEPTH-1:0] match_queue;
   logic [SLOTS-1:0] match_slot;
   logic in_merge;
@@ -169,7 +202,27 @@ module imc_mig
   logic queue_pop;
   mig_req_t head_req;
   logic head_blocked;
+  logic slot_free;
   logic dispatch_slot;
+
+  // Policy queue
+  logic policy_valid;
+  logic policy_live;
+  // The region of a policy request matters only inside the policy queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  policy_req_t policy_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic policy_blocked;
+  logic policy_start;
+  logic policy_pop;
+
+  // Walker
+  logic walk_busy;
+  logic walk_valid;
+  page_t walk_page;
+  logic walk_pending;
+  logic discard_valid;
+  logic [MAX_REGIONS-1:0] discard_mask;
 
   // Commands
   logic op_pending_r;
@@ -195,19 +248,26 @@ module imc_mig
   logic lock_last_r;
   logic unlock_last_r;
   logic free_last_r;
+  logic take_last_r;
+  logic release_last_r;
   logic ar_last_r;
   logic zero_last_r;
+  logic blk_last_r;
   logic lock_pick;
   logic unlock_pick;
   logic free_pick;
+  logic take_pick;
+  logic release_pick;
   logic ar_pick;
   logic zero_pick;
+  logic blk_pick;
   logic ar_valid_r;
   dn_ar_t ar_r;
   logic ar_load;
   logic w_valid_r;
   dn_w_t w_r;
   logic w_load;
+  logic blk_write;
   logic buf_valid;
   logic buf_slot;
   logic [READ_ID_W-1:0] buf_id;
@@ -215,22 +275,53 @@ module imc_mig
   data_t buf_data;
   logic buf_pop;
   logic buf_write;
+  logic buf_comp;
   logic buf_drop;
+  logic rsp_valid;
+  comp_rsp_t rsp;
+  logic rsp_slot;
   logic b_slot;
   logic b_error;
   logic b_to_init;
   err_report_t err_r;
+  logic [1:0] unpack_count_r;
+  logic [1:0] pack_count_r;
+  logic [1:0] repack_count_r;
 
   // Pick between two requesters, turn about when both ask
   function automatic logic pick_of_two(logic [1:0] request, logic last);
     pick_of_two = request[1] && (!request[0] || !last);
   endfunction
 
-  // Requests and merging
+  assign base_loaded   = '0;
+  assign base_retiring = '0;
+
+  // Keep the previous active table for commits, and the end page of every region
+  // a cycle ahead of the range compares
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      previous_r <= '0;
+      span_r <= '0;
+    end else begin
+      previous_r <= i_active_regions;
+      for (int region = 0; region < REGIONS; region++) begin
+        span_r[region].first <= i_active_regions[region].first;
+        span_r[region].last <= {1'b0, i_active_regions[region].first}
+                               + {1'b0, i_active_regions[region].count};
+        span_r[region].mode <= i_active_regions[region].mode;
+        span_r[region].base_enable <= i_active_regions[region].base_enable;
+        span_r[region].base_idx <= i_active_regions[region].base_idx;
+      end
+    end
+  end
+
+  // Requests: a write's unpack first, then PAGE_OP, then the walker
   always_comb begin
     in_valid = 1'b0;
     in_req = '0;
     in_from_unpack = 1'b0;
+    in_from_op = 1'b0;
+    in_from_walk = 1'b0;
     if (i_unpack_valid) begin
       in_valid = 1'b1;
       in_from_unpack = 1'b1;
@@ -239,20 +330,28 @@ module imc_mig
       in_req.full = 1'b1;
     end else if (op_pending_r) begin
       in_valid = 1'b1;
+      in_from_op = 1'b1;
       in_req.page = op_page_r;
       in_req.kind = op_kind_r;
       in_req.cmd = 1'b1;
+    end else if (walk_valid) begin
+      in_valid = 1'b1;
+      in_from_walk = 1'b1;
+      in_req.page = walk_page;
+      in_req.kind = OP_DECIDE;
+      in_req.walk = 1'b1;
     end
   end
 
-  // A request for a page already queued or running with the same kind joins it
+  // A request for a page already queued, or running but not yet decided, with the
+  // same kind joins it
   always_comb begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       match_queue[entry] = queue_valid_r[entry] && (queue_r[entry].page == in_req.page)
                            && (queue_r[entry].kind == in_req.kind);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      match_slot[slot] = slot_active[slot] && (slot_req[slot].page == in_req.page)
+      match_slot[slot] = slot_mergeable[slot] && (slot_req[slot].page == in_req.page)
                          && (slot_req[slot].kind == in_req.kind);
     end
   end
@@ -267,6 +366,7 @@ module imc_mig
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge
     assign slot_merge_full[slot] = in_accept && match_slot[slot] && in_req.full;
     assign slot_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req.cmd;
+    assign slot_merge_walk[slot] = in_accept && match_slot[slot] && in_req.walk;
   end
 
   // Head of the queue goes to an idle slot once no slot works on its page
@@ -275,19 +375,34 @@ module imc_mig
     if (in_accept && match_queue[queue_head_r]) begin
       head_req.full = head_req.full || in_req.full;
       head_req.cmd  = head_req.cmd || in_req.cmd;
+      head_req.walk = head_req.walk || in_req.walk;
     end
-    head_blocked = 1'b0;
+    head_blocked   = 1'b0;
+    policy_blocked = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot_active[slot] && (slot_req[slot].page == head_req.page)) head_blocked = 1'b1;
+      if (slot_active[slot] && (slot_req[slot].page == policy_req.page)) policy_blocked = 1'b1;
     end
   end
 
+  // Policy requests run only when the queue is empty; discarded ones are dropped here
+  assign slot_free = (slot_active != '1) && !init_busy;
   assign dispatch_slot = slot_active[0];
-  assign queue_pop = !queue_empty && !head_blocked && (slot_active != '1) && !init_busy;
-  assign start_req = head_req;
+  assign queue_pop = !queue_empty && !head_blocked && slot_free;
+  assign policy_start = queue_empty && policy_valid && policy_live && !policy_blocked && slot_free;
+  assign policy_pop = policy_start || (policy_valid && !policy_live);
+
+  always_comb begin
+    start_req = head_req;
+    if (!queue_pop) begin
+      start_req = '0;
+      start_req.page = policy_req.page;
+      start_req.kind = policy_req.kind;
+    end
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_start
-    assign slot_start[slot] = queue_pop && (dispatch_slot == 1'(slot));
+    assign slot_start[slot] = (queue_pop || policy_start) && (dispatch_slot == 1'(slot));
   end
 
   always_ff @(posedge i_clk) begin
@@ -315,17 +430,85 @@ module imc_mig
       if (in_accept && match_queue[entry]) begin
         queue_r[entry].full <= queue_r[entry].full || in_req.full;
         queue_r[entry].cmd  <= queue_r[entry].cmd || in_req.cmd;
+        queue_r[entry].walk <= queue_r[entry].walk || in_req.walk;
       end
     end
     if (queue_push) queue_r[queue_tail_r] <= in_req;
   end
+
+  // Visits of the walk still queued or running
+  always_comb begin
+    walk_pending = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (queue_valid_r[entry] && queue_r[entry].walk) walk_pending = 1'b1;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_active[slot] && slot_req[slot].walk) walk_pending = 1'b1;
+    end
+  end
+
+  // Policy requests from hot and evicted pages
+  imc_mig_policy #(
+    .REGIONS(REGIONS),
+    .DEPTH  (POLICY_DEPTH)
+  ) u_policy (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(init_start),
+    .i_table(span_r),
+    .i_cold_threshold(i_cfg.cold_threshold),
+    .i_dead_threshold(i_cfg.dead_threshold),
+    .i_hot_valid(i_hot_valid),
+    .i_hot_page(i_hot_page),
+    .i_evict_valid(i_evict_valid),
+    .i_evict_page(i_evict_page),
+    .i_evict_header(i_evict_header),
+    .i_evict_access(i_evict_access),
+    .i_discard_valid(discard_valid),
+    .i_discard_mask(discard_mask),
+    .o_valid(policy_valid),
+    .o_live(policy_live),
+    .o_req(policy_req),
+    .i_pop(policy_pop)
+  );
+
+  // Region walks for REGION_COMMIT and WALK
+  imc_mig_walker #(
+    .REGIONS  (REGIONS),
+    .PAGE_BITS(PAGE_BITS)
+  ) u_walker (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_page_count(i_cfg.page_count),
+    .i_commit_start(i_commit_start),
+    .i_walk_start(i_walk_start),
+    .i_walk_first(i_cmd_args.walk_first),
+    .i_walk_count(i_cmd_args.walk_count),
+    .o_busy(walk_busy),
+    .o_commit_done(o_commit_done),
+    .o_commit_error(o_commit_error),
+    .o_walk_done(o_walk_done),
+    .o_walk_error(o_walk_error),
+    .i_previous(previous_r),
+    .i_active(i_active_regions),
+    .o_discard_valid(discard_valid),
+    .o_discard_mask(discard_mask),
+    .o_valid(walk_valid),
+    .o_page(walk_page),
+    .i_accept(in_from_walk && in_accept),
+    .i_pending(walk_pending)
+  );
+
+  // Either command keeps both busy, so the register block refuses each during a walk
+  assign o_walk_busy = walk_busy;
+  assign o_commit_busy = walk_busy;
 
   // PAGE_OP takes one page at a time
   assign op_refuse = op_busy_r || init_busy || !kind_supported(
       i_cmd_args.op_kind
   ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) || ((i_cmd_args.op_page >> PAGE_BITS) != '0);
 
-  assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy;
+  assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy && !walk_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -349,7 +532,7 @@ module imc_mig
           op_page_r <= i_cmd_args.op_page;
           op_kind_r <= i_cmd_args.op_kind;
         end
-      end else if (op_pending_r && in_accept && !in_from_unpack) begin
+      end else if (in_from_op && in_accept) begin
         op_pending_r <= 1'b0;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -366,7 +549,7 @@ module imc_mig
   assign o_page_op_done = op_done_r;
   assign o_page_op_error = op_error_r;
 
-  // INIT runs alone, while the block is disabled
+  // INIT runs alone, while the block is disabled, and drops queued policy requests
   assign init_start = i_init_start && !i_cfg.enable && engine_idle;
 
   imc_mig_init u_init (
@@ -389,19 +572,31 @@ module imc_mig
     .o_err_addr(init_err_addr)
   );
 
-  assign o_init_busy = init_busy;
+  assign o_init_busy  = init_busy;
   assign o_init_error = init_error_r;
 
-  // The walker and region commits are not built, so both are refused
-  assign o_walk_busy = 1'b0;
-  assign o_walk_done = 1'b0;
-  assign o_walk_error = i_walk_start;
-  assign o_commit_busy = 1'b0;
-  assign o_commit_done = 1'b0;
-  assign o_commit_error = i_commit_start;
-
-  // Operation slots
+  // Operation slots, each with the region of its page
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    imc_mig_region #(
+      .REGIONS  (REGIONS),
+      .PAYLOAD_W(1)
+    ) u_region (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(slot_start[slot]),
+      .i_table(span_r),
+      .i_valid(slot_active[slot]),
+      .i_page(slot_req[slot].page),
+      .i_payload(1'b0),
+      .o_valid(slot_region_valid[slot]),
+      // Page and payload are the slot's own
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_page(),
+      .o_payload(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_info(slot_region[slot])
+    );
+
     imc_mig_slot #(
       .SLOT(1'(slot))
     ) u_slot (
@@ -411,10 +606,18 @@ module imc_mig
       .i_req(start_req),
       .i_merge_full(slot_merge_full[slot]),
       .i_merge_cmd(slot_merge_cmd[slot]),
+      .i_merge_walk(slot_merge_walk[slot]),
       .o_active(slot_active[slot]),
+      .o_mergeable(slot_mergeable[slot]),
       .o_req(slot_req[slot]),
       .o_done(slot_done[slot]),
       .o_unpacked(slot_unpacked[slot]),
+      .o_packed(slot_packed[slot]),
+      .o_repacked(slot_repacked[slot]),
+      .i_region_valid(slot_region_valid[slot]),
+      .i_region(slot_region[slot]),
+      .i_base_loaded(base_loaded),
+      .i_base_retiring(base_retiring),
       .o_claim_req(slot_claim_req[slot]),
       .i_claim_turn(slot_claim_turn[slot]),
       .o_claim_valid(slot_claim_valid[slot]),
@@ -423,8 +626,11 @@ module imc_mig
       .o_claim_full(slot_claim_full[slot]),
       .i_claim_gnt(i_claim_gnt && slot_claim_turn[slot]),
       .o_take(slot_take[slot]),
-      .i_take_valid(i_take_valid && slot_claim_turn[slot]),
+      .i_take_gnt(slot_take_gnt[slot]),
       .i_take_chunk(i_take_chunk),
+      .o_release_valid(slot_release_valid[slot]),
+      .o_release_count(slot_release_count[slot]),
+      .i_release_gnt(slot_release_gnt[slot]),
       .o_lock_req_valid(slot_lock_req[slot]),
       .i_lock_req_ready(slot_lock_ready[slot]),
       .i_lock_gnt_valid(slot_lock_gnt[slot]),
@@ -436,14 +642,28 @@ module imc_mig
       .o_ar_valid(slot_ar_valid[slot]),
       .o_ar(slot_ar[slot]),
       .i_ar_ready(slot_ar_ready[slot]),
+      .o_next_id(slot_next_id[slot]),
+      .i_taken(slot_taken[slot]),
       .i_ret_id(buf_id),
+      .o_ret_pack(slot_ret_pack[slot]),
       .o_ret_line(slot_ret_line[slot]),
       .o_ret_addr(slot_ret_addr[slot]),
       .i_ret_write(slot_ret_write[slot]),
+      .i_ret_comp(slot_ret_comp[slot]),
       .i_ret_drop(slot_ret_drop[slot]),
+      .o_base_valid(slot_base_valid[slot]),
+      .o_base_idx(slot_base_idx[slot]),
+      .i_rsp_valid(slot_rsp_valid[slot]),
+      .i_rsp(rsp),
+      .o_rsp_ready(slot_rsp_ready[slot]),
       .o_zero_valid(slot_zero_valid[slot]),
       .o_zero_addr(slot_zero_addr[slot]),
       .i_zero_ready(slot_zero_ready[slot]),
+      .o_blk_valid(slot_blk_valid[slot]),
+      .o_blk_addr(slot_blk_addr[slot]),
+      .o_blk_data(slot_blk_data[slot]),
+      .o_blk_strb(slot_blk_strb[slot]),
+      .i_blk_ready(slot_blk_ready[slot]),
       .i_b_valid(slot_b_valid[slot]),
       .i_b_error(b_error),
       .o_b_line(slot_b_line[slot]),
@@ -453,7 +673,7 @@ module imc_mig
     );
   end
 
-  // One slot at a time claims and takes its chunks
+  // One slot at a time claims its chunks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_owner_valid_r <= 1'b0;
@@ -473,11 +693,15 @@ module imc_mig
   assign o_claim_count = slot_claim_count[claim_owner_r];
   assign o_claim_present = slot_claim_present[claim_owner_r];
   assign o_claim_full = slot_claim_full[claim_owner_r];
-  assign o_take = slot_take[claim_owner_r] && slot_claim_turn[claim_owner_r];
 
-  // Every claimed chunk of an unpack is used, so none is released
-  assign o_release_valid = 1'b0;
-  assign o_release_count = '0;
+  // Takes within each slot's claim, one a cycle
+  assign take_pick = pick_of_two(slot_take, take_last_r);
+  assign o_take = slot_take != '0;
+
+  // Claims never taken go back, one slot a cycle
+  assign release_pick = pick_of_two(slot_release_valid, release_last_r);
+  assign o_release_valid = slot_release_valid != '0;
+  assign o_release_count = slot_release_count[release_pick];
 
   // Lock requests
   assign lock_pick = pick_of_two(slot_lock_req, lock_last_r);
@@ -486,6 +710,8 @@ module imc_mig
   assign o_lock_req_page = slot_req[lock_pick].page;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lock
+    assign slot_take_gnt[slot] = i_take_valid && slot_take[slot] && (take_pick == 1'(slot));
+    assign slot_release_gnt[slot] = slot_release_valid[slot] && (release_pick == 1'(slot));
     assign slot_lock_ready[slot] = i_lock_req_ready && slot_lock_req[slot]
                                    && (lock_pick == 1'(slot));
     assign slot_lock_gnt[slot] = i_lock_gnt_valid && (i_lock_gnt_slot == 1'(slot));
@@ -509,13 +735,17 @@ module imc_mig
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lock_last_r   <= 1'b0;
+      lock_last_r <= 1'b0;
       unlock_last_r <= 1'b0;
-      free_last_r   <= 1'b0;
+      free_last_r <= 1'b0;
+      take_last_r <= 1'b0;
+      release_last_r <= 1'b0;
     end else begin
       if (o_lock_req_valid && i_lock_req_ready) lock_last_r <= lock_pick;
       if (o_unlock_valid && i_unlock_ready) unlock_last_r <= unlock_pick;
       if (o_free_valid && i_free_ready) free_last_r <= free_pick;
+      if (o_take && i_take_valid) take_last_r <= take_pick;
+      if (o_release_valid) release_last_r <= release_pick;
     end
   end
 
@@ -542,7 +772,7 @@ module imc_mig
   assign o_ar_valid = ar_valid_r;
   assign o_ar = ar_r;
 
-  // Returned lines wait in the line buffer until their write goes out
+  // Returned lines wait in the line buffer until each slot takes them in order
   imc_mig_linebuf u_linebuf (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -550,6 +780,8 @@ module imc_mig
     .i_id(i_r_id),
     .i_data(i_r_data),
     .i_error(i_r_error),
+    .i_next_id(slot_next_id),
+    .o_taken(slot_taken),
     .o_valid(buf_valid),
     .o_slot(buf_slot),
     .o_id(buf_id),
@@ -558,27 +790,68 @@ module imc_mig
     .i_pop(buf_pop)
   );
 
-  // A failed line is dropped and reported, but not in the cycle of a failed write
+  // A pack sends its lines to the compressor, an unpack writes them. A failed line is
+  // dropped and reported, but not in the cycle of a failed write.
   assign w_load = !w_valid_r || i_w_ready;
+  assign blk_pick = pick_of_two(slot_blk_valid, blk_last_r);
+  assign blk_write = w_load && !init_busy && (slot_blk_valid != '0);
   assign buf_drop = buf_valid && buf_error && !(i_b_valid && b_error);
-  assign buf_write = buf_valid && !buf_error && w_load && !init_busy;
-  assign buf_pop = buf_drop || buf_write;
+  assign buf_write = buf_valid && !buf_error && !slot_ret_pack[buf_slot] && w_load && !init_busy
+                     && !blk_write;
+  assign o_comp_valid = buf_valid && !buf_error && slot_ret_pack[buf_slot];
+  assign buf_comp = o_comp_valid && i_comp_ready;
+  assign buf_pop = buf_drop || buf_write || buf_comp;
   assign zero_pick = pick_of_two(slot_zero_valid, zero_last_r);
   assign init_w_ready = w_load && init_busy;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ret
-    assign slot_ret_write[slot] = buf_write && (buf_slot == 1'(slot));
-    assign slot_ret_drop[slot] = buf_drop && (buf_slot == 1'(slot));
-    assign slot_zero_ready[slot] = w_load && !init_busy && !buf_write && slot_zero_valid[slot]
-                                   && (zero_pick == 1'(slot));
+  // Compressor request, tagged with the slot and line
+  always_comb begin
+    o_comp = '0;
+    o_comp.src = SRC_MIG;
+    o_comp.tag = {buf_slot, slot_ret_line[buf_slot]};
+    o_comp.page = slot_req[buf_slot].page;
+    o_comp.line = slot_ret_line[buf_slot];
+    o_comp.data = buf_data;
+    o_comp.base_valid = slot_base_valid[buf_slot];
+    o_comp.base_idx = slot_base_idx[buf_slot];
   end
 
-  // Writes: INIT, then returned lines, then zero lines
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ret
+    assign slot_ret_write[slot] = buf_write && (buf_slot == 1'(slot));
+    assign slot_ret_comp[slot] = buf_comp && (buf_slot == 1'(slot));
+    assign slot_ret_drop[slot] = buf_drop && (buf_slot == 1'(slot));
+    assign slot_blk_ready[slot] = blk_write && (blk_pick == 1'(slot));
+    assign slot_zero_ready[slot] = w_load && !init_busy && !blk_write && !buf_write
+                                   && slot_zero_valid[slot] && (zero_pick == 1'(slot));
+  end
+
+  // Compressed lines return through a skid buffer, so the compressor sees a registered ready
+  imc_skid #(
+    .WIDTH($bits(comp_rsp_t))
+  ) u_rsp_skid (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_comp_rsp_valid),
+    .i_data (i_comp_rsp),
+    .o_ready(o_comp_rsp_ready),
+    .o_valid(rsp_valid),
+    .o_data (rsp),
+    .i_ready(slot_rsp_ready[rsp_slot])
+  );
+
+  assign rsp_slot = rsp.tag[TAG_W-1];
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rsp
+    assign slot_rsp_valid[slot] = rsp_valid && (rsp_slot == 1'(slot));
+  end
+
+  // Writes: INIT, then pack blocks, then returned lines, then zero lines
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
       w_r <= '0;
       zero_last_r <= 1'b0;
+      blk_last_r <= 1'b0;
     end else if (w_load) begin
       w_valid_r <= 1'b0;
       w_r.len   <= '0;
@@ -589,6 +862,13 @@ module imc_mig
         w_r.addr <= init_w_addr;
         w_r.id <= DNID_MIG_WR_BASE;
         w_r.data <= '0;
+      end else if (blk_write) begin
+        w_valid_r <= 1'b1;
+        w_r.addr <= slot_blk_addr[blk_pick];
+        w_r.id <= DNID_MIG_WR_BASE | id_t'(blk_pick);
+        w_r.data <= slot_blk_data[blk_pick];
+        w_r.strb <= slot_blk_strb[blk_pick];
+        blk_last_r <= blk_pick;
       end else if (buf_write) begin
         w_valid_r <= 1'b1;
         w_r.addr <= slot_ret_addr[buf_slot];
@@ -637,19 +917,27 @@ module imc_mig
   end
 
   assign o_err = err_r;
-  assign o_unpack = slot_unpacked != '0;
-  assign o_pack = 1'b0;
-  assign o_repack = 1'b0;
+  // Count completions one a cycle, since both slots can finish together
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unpack_count_r <= '0;
+      pack_count_r   <= '0;
+      repack_count_r <= '0;
+    end else begin
+      unpack_count_r <= unpack_count_r + 2'(slot_unpacked[0]) + 2'(slot_unpacked[1]) - 2'(o_unpack);
+      pack_count_r <= pack_count_r + 2'(slot_packed[0]) + 2'(slot_packed[1]) - 2'(o_pack);
+      repack_count_r <= repack_count_r + 2'(slot_repacked[0]) + 2'(slot_repacked[1]) - 2'(o_repack);
+    end
+  end
 
-  // Compressor is used by PACK and REPACK only
-  assign o_comp_valid = 1'b0;
-  assign o_comp = '0;
-  assign o_comp_rsp_ready = 1'b1;
+  assign o_unpack = (unpack_count_r != '0);
+  assign o_pack   = (pack_count_r != '0);
+  assign o_repack = (repack_count_r != '0);
 
 `ifndef SYNTHESIS
   a_one_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_claim_valid | slot_take))
-  else $error("two slots claim or take at once");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_claim_valid))
+  else $error("two slots claim at once");
   a_one_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_active == '1 |-> slot_req[0].page != slot_req[1].page)
@@ -675,6 +963,15 @@ module imc_mig
       o_w
   ))
   else $error("migration write changed while stalled");
+  a_w_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> o_w.strb != '0)
+  else $error("migration write with no strobe set");
+  a_comp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_comp_valid && !i_comp_ready |=> o_comp_valid && $stable(
+      o_comp
+  ))
+  else $error("compressor request changed while stalled");
   a_lock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid)
@@ -683,6 +980,9 @@ module imc_mig
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_unlock_valid && !i_unlock_ready |=> o_unlock_valid)
   else $error("unlock dropped while stalled");
+  a_policy_outside_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) policy_start |-> !init_busy)
+  else $error("policy request started during INIT");
 `endif
 
 endmodule

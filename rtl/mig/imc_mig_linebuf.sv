@@ -4,7 +4,6 @@ module imc_mig_linebuf
   import imc_pkg::*;
   import imc_mig_pkg::*;
 #(
-  parameter int unsigned DEPTH = SLOTS * READ_IDS,
   parameter int unsigned STAGE_DEPTH = 4
 ) (
   input logic i_clk,
@@ -19,7 +18,11 @@ module imc_mig_linebuf
   input data_t [1:0] i_data,
   input logic  [1:0] i_error,
 
-  // Oldest line
+  // Each slot takes its lines in the order of its read IDs
+  input logic [SLOTS-1:0][READ_ID_W-1:0] i_next_id,
+  output logic [SLOTS-1:0] o_taken,
+
+  // Line taken last, held until popped
   output logic o_valid,
   output logic o_slot,
   output logic [READ_ID_W-1:0] o_id,
@@ -28,8 +31,8 @@ module imc_mig_linebuf
   input logic i_pop
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned DEPTH = SLOTS * READ_IDS;
+  localparam int unsigned ROW_W = $clog2(DEPTH);
   localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_CNT_W = $clog2(STAGE_DEPTH + 1);
 
@@ -49,15 +52,18 @@ module imc_mig_linebuf
   logic [1:0] stage_pushes;
   line_tag_t [1:0] in_tag;
   logic stage_pop;
+  line_tag_t stage_head;
 
-  // RAM queue behind it, read one line ahead
-  line_tag_t tag_r[DEPTH];
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [CNT_W-1:0] ram_count_r;
+  // Rows addressed by slot and read ID
+  logic [DEPTH-1:0] ready_r;
+  logic [DEPTH-1:0] error_r;
+  logic [SLOTS-1:0] want;
+  logic pick;
+  logic last_r;
+  logic ram_read;
+  logic [ROW_W-1:0] read_row;
   logic head_valid_r;
   line_tag_t head_tag_r;
-  logic ram_read;
 
   // Tag the incoming lines
   always_comb begin
@@ -70,9 +76,8 @@ module imc_mig_linebuf
 
   assign stage_pushes = {1'b0, i_valid[0]} + {1'b0, i_valid[1]};
   assign stage_second = i_valid[0] ? stage_wr_r + 1'b1 : stage_wr_r;
-
-  // Move one staged line a cycle into the RAM
-  assign stage_pop = (stage_count_r != '0) && ((32'(ram_count_r) + 32'(head_valid_r)) < DEPTH);
+  assign stage_pop = (stage_count_r != '0);
+  assign stage_head = stage_tag_r[stage_rd_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,46 +103,59 @@ module imc_mig_linebuf
     end
   end
 
-  // Read the next line whenever the head register is free or leaving
-  assign ram_read = (ram_count_r != '0) && (!head_valid_r || i_pop);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_ptr_r <= '0;
-      wr_ptr_r <= '0;
-      ram_count_r <= '0;
-      head_valid_r <= 1'b0;
-      head_tag_r <= '0;
-    end else begin
-      if (stage_pop) wr_ptr_r <= wr_ptr_r + 1'b1;
-      if (ram_read) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
-        head_tag_r <= tag_r[rd_ptr_r];
-        head_valid_r <= 1'b1;
-      end else if (i_pop) begin
-        head_valid_r <= 1'b0;
-      end
-      ram_count_r <= ram_count_r + CNT_W'(stage_pop) - CNT_W'(ram_read);
+  // Pick a slot whose next line is in, turn about when both are
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      want[slot] = ready_r[{1'(slot), i_next_id[slot]}];
     end
   end
 
-  // Tags need no reset
-  always_ff @(posedge i_clk) begin
-    if (stage_pop) tag_r[wr_ptr_r] <= stage_tag_r[stage_rd_r];
+  assign pick = want[1] && (!want[0] || !last_r);
+  assign ram_read = (want != '0) && (!head_valid_r || i_pop);
+  assign read_row = {pick, i_next_id[pick]};
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_taken
+    assign o_taken[slot] = ram_read && (pick == 1'(slot));
   end
 
-  // A line written last cycle is read at the earliest this cycle, so the RAM never
-  // reads a row in the cycle it is written
+  // A row is marked ready the cycle after its write, so the RAM never reads a row in
+  // the cycle it is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+      last_r <= 1'b0;
+      head_valid_r <= 1'b0;
+      head_tag_r <= '0;
+    end else begin
+      if (stage_pop) ready_r[{stage_head.slot, stage_head.id}] <= 1'b1;
+      if (ram_read) begin
+        ready_r[read_row] <= 1'b0;
+        last_r <= pick;
+        head_valid_r <= 1'b1;
+        head_tag_r.slot <= pick;
+        head_tag_r.id <= i_next_id[pick];
+        head_tag_r.error <= error_r[read_row];
+      end else if (i_pop) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Error flags need no reset
+  always_ff @(posedge i_clk) begin
+    if (stage_pop) error_r[{stage_head.slot, stage_head.id}] <= stage_head.error;
+  end
+
   imc_ram_1r1w #(
     .WIDTH(DATA_W),
     .DEPTH(DEPTH)
   ) u_ram (
     .i_clk(i_clk),
     .i_re(ram_read),
-    .i_raddr(rd_ptr_r),
+    .i_raddr(read_row),
     .o_rdata(o_data),
     .i_we(stage_pop),
-    .i_waddr(wr_ptr_r),
+    .i_waddr({stage_head.slot, stage_head.id}),
     .i_wdata(stage_data_r[stage_rd_r])
   );
 
@@ -148,8 +166,8 @@ module imc_mig_linebuf
 
 `ifndef SYNTHESIS
   initial begin
-    assert (DEPTH == (1 << PTR_W) && STAGE_DEPTH == (1 << STAGE_PTR_W))
-    else $fatal(1, "line buffer depths must be powers of two");
+    assert (STAGE_DEPTH == (1 << STAGE_PTR_W))
+    else $fatal(1, "line buffer stage depth must be a power of two");
   end
 
   a_stage_room :
@@ -159,10 +177,11 @@ module imc_mig_linebuf
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
   else $error("pop from an empty line buffer");
-  a_ram_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(ram_count_r) + 32'(head_valid_r) <= DEPTH)
-  else $error("line buffer overflow");
+  a_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_pop |-> !ready_r[{
+    stage_head.slot, stage_head.id
+  }])
+  else $error("line returned on a read ID whose last line is still buffered");
 `endif
 
 endmodule

@@ -6,6 +6,12 @@ package imc_mig_pkg;
   localparam int unsigned SLOTS = 2;
   localparam int unsigned READ_IDS = 16;
   localparam int unsigned READ_ID_W = $clog2(READ_IDS);
+  localparam int unsigned BASE_SLOTS = 2 ** BASE_IDX_W;
+  localparam int unsigned MAX_REGIONS = 8;
+  localparam int unsigned REGION_IDX_W = $clog2(MAX_REGIONS);
+
+  // A walker visit asks the slot to pick the operation under the lock
+  localparam logic [2:0] OP_DECIDE = OP_NONE;
 
   // One queued or running page operation
   typedef struct packed {
@@ -13,11 +19,44 @@ package imc_mig_pkg;
     logic [2:0] kind;
     logic full;
     logic cmd;
+    logic walk;
   } mig_req_t;
 
-  // Kinds that the engine runs
+  // Policy request waiting for a free slot
+  typedef struct packed {
+    page_t page;
+    logic [2:0] kind;
+    logic [REGION_IDX_W-1:0] region;
+  } policy_req_t;
+
+  // What the region table says about one page
+  typedef struct packed {
+    logic hit;
+    logic [REGION_IDX_W-1:0] index;
+    logic [1:0] mode;
+    logic base_enable;
+    logic [BASE_IDX_W-1:0] base_idx;
+  } region_info_t;
+
+  // Region table as the lookups use it, with the end page precomputed
+  typedef struct packed {
+    page_t first;
+    logic [PAGE_W:0] last;
+    logic [1:0] mode;
+    logic base_enable;
+    logic [BASE_IDX_W-1:0] base_idx;
+  } region_span_t;
+
+  // One block write of a page operation, kept until its B
+  typedef struct packed {
+    line_t first;
+    line_t last;
+    logic [GRAN_W-1:0] granules;
+  } write_rec_t;
+
+  // Kinds that firmware may force with PAGE_OP
   function automatic logic kind_supported(logic [2:0] kind);
-    kind_supported = (kind == OP_UNPACK);
+    kind_supported = (kind == OP_PACK) || (kind == OP_UNPACK) || (kind == OP_REPACK);
   endfunction
 
   // DRAM address of a line in an unpacked page, from its chunk and its place in the chunk

@@ -14,12 +14,25 @@ module imc_mig_slot
   input mig_req_t i_req,
   input logic i_merge_full,
   input logic i_merge_cmd,
+  input logic i_merge_walk,
   output logic o_active,
+  output logic o_mergeable,
   output mig_req_t o_req,
   output logic o_done,
   output logic o_unpacked,
+  output logic o_packed,
+  output logic o_repacked,
 
-  // Claim and takes
+  // Region of the page and state of the base lines
+  input logic i_region_valid,
+  // The region index serves the policy queue only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input region_info_t i_region,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [BASE_SLOTS-1:0] i_base_loaded,
+  input logic [BASE_SLOTS-1:0] i_base_retiring,
+
+  // Claim, takes and release
   output logic o_claim_req,
   input logic i_claim_turn,
   output logic o_claim_valid,
@@ -28,8 +41,11 @@ module imc_mig_slot
   output logic o_claim_full,
   input logic i_claim_gnt,
   output logic o_take,
-  input logic i_take_valid,
+  input logic i_take_gnt,
   input chunk_t i_take_chunk,
+  output logic o_release_valid,
+  output logic [COUNT_W-1:0] o_release_count,
+  input logic i_release_gnt,
 
   // Page lock
   output logic   o_lock_req_valid,
@@ -41,116 +57,216 @@ module imc_mig_slot
   output entry_t o_unlock_entry,
   input  logic   i_unlock_ready,
 
-  // Line reads and their return
+  // Line reads and their return, in read ID order
   output logic o_ar_valid,
   output dn_ar_t o_ar,
   input logic i_ar_ready,
+  output logic [READ_ID_W-1:0] o_next_id,
+  input logic i_taken,
   input logic [READ_ID_W-1:0] i_ret_id,
+  output logic o_ret_pack,
   output line_t o_ret_line,
   output addr_t o_ret_addr,
   input logic i_ret_write,
+  input logic i_ret_comp,
   input logic i_ret_drop,
 
-  // Zero-line writes
+  // Compressor base and results
+  output logic o_base_valid,
+  output logic [BASE_IDX_W-1:0] o_base_idx,
+  input logic i_rsp_valid,
+  // Source, tag, page and base of a result are known to the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  input comp_rsp_t i_rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic o_rsp_ready,
+
+  // Zero-line writes of an unpack
   output logic  o_zero_valid,
   output addr_t o_zero_addr,
   input  logic  i_zero_ready,
+
+  // Block writes of a pack
+  output logic  o_blk_valid,
+  output addr_t o_blk_addr,
+  output data_t o_blk_data,
+  output strb_t o_blk_strb,
+  input  logic  i_blk_ready,
 
   // Write responses
   input  logic  i_b_valid,
   input  logic  i_b_error,
   output line_t o_b_line,
 
-  // Frees of old or unused chunks
+  // Frees of old chunks
   output logic   o_free_valid,
   output chunk_t o_free_chunk,
   input  logic   i_free_ready
 );
 
   localparam int unsigned LINE_CNT_W = LINE_W + 1;
+  localparam int unsigned FLIGHT_W = READ_ID_W + 1;
+  localparam int unsigned COMP_CNT_W = LINE_W + 1;
 
   typedef enum logic [3:0] {
     S_IDLE,
     S_CLAIM,
-    S_TAKE,
     S_LOCK,
     S_LOCK_WAIT,
+    S_DECIDE,
+    S_TAKE,
     S_SCAN,
+    S_FLUSH,
     S_DRAIN,
     S_UNLOCK,
+    S_RELEASE,
     S_FREE
   } slot_state_e;
 
   slot_state_e state_r;
   mig_req_t req_r;
   entry_t entry_r;
-  chunk_t [PAGE_CHUNKS-1:0] new_ptr_r;
+  logic [2:0] op_r;
+  logic skip_r;
+  logic base_valid_r;
+  logic [BASE_IDX_W-1:0] base_idx_r;
+  chunk_t [PAGE_CHUNKS-1:0] unpack_ptr_r;
   logic [COUNT_W-1:0] take_count_r;
   logic [LINE_CNT_W-1:0] line_r;
   logic [PAGE_LINES-1:0] poison_r;
   logic [PAGE_LINES-1:0] poison_nxt;
-  logic [READ_IDS-1:0] rd_busy_r;
+  field_t [PAGE_LINES-1:0] field_r;
+  field_t [PAGE_LINES-1:0] field_nxt;
+  logic [DEAD_W-1:0] dead_r;
+  logic [DEAD_W-1:0] dead_nxt;
+  logic [READ_ID_W-1:0] issue_id_r;
+  logic [READ_ID_W-1:0] next_id_r;
+  logic [FLIGHT_W-1:0] flight_r;
+  logic [COMP_CNT_W-1:0] comp_count_r;
   line_t rd_line_r[READ_IDS];
-  logic skip_r;
   logic [COUNT_W-1:0] free_index_r;
   logic [COUNT_W-1:0] free_total;
+
+  // Decision under the lock
+  logic packed_page;
+  logic has_chunks;
+  logic base_retiring;
+  logic usable_base;
+  logic target_base;
+  logic base_differs;
+  logic [2:0] decide_op;
+  logic decide_run;
 
   field_t field;
   line_t line;
   logic scan_done;
-  logic id_free;
-  logic [READ_ID_W-1:0] id_next;
+  logic is_unpack;
   logic ar_fire;
   logic zero_fire;
-  logic poison_skip;
+  logic pass_line;
   logic take_fire;
+  logic unpack_take;
 
+  // Placement
+  logic place_take;
+  logic place_field_valid;
+  line_t place_field_line;
+  field_t place_field;
+  logic [1:0] place_skipped;
+  logic place_empty;
+  write_rec_t blk_rec;
+  logic [BUMP_W-1:0] place_bump;
+  logic [COUNT_W-1:0] place_chunks;
+  chunk_t [PAGE_CHUNKS-1:0] place_ptr;
+  logic place_ready;
+
+  // Writes waiting for their B
   logic write_queue_full;
   logic write_queue_empty;
   logic write_push;
-  line_t write_line;
-  entry_t new_entry;
+  write_rec_t write_rec;
+  write_rec_t b_rec;
+  entry_t unpack_entry;
+  entry_t pack_entry;
 
   assign o_active = (state_r != S_IDLE);
+  assign o_mergeable = (state_r == S_CLAIM) || (state_r == S_LOCK) || (state_r == S_LOCK_WAIT);
   assign o_req = req_r;
+  assign is_unpack = (op_r == OP_UNPACK);
 
-  // Claim all eight chunks, then take them before the lock
-  assign o_claim_req = (state_r == S_CLAIM) || (state_r == S_TAKE);
+  // Claim the worst case of eight chunks before the lock
+  assign o_claim_req = (state_r == S_CLAIM);
   assign o_claim_valid = (state_r == S_CLAIM) && i_claim_turn;
   assign o_claim_count = COUNT_W'(PAGE_CHUNKS);
   assign o_claim_present = '0;
   assign o_claim_full = req_r.full;
-  assign o_take = (state_r == S_TAKE) && i_claim_turn;
-  assign take_fire = o_take && i_take_valid;
+
+  // An unpack takes all eight, a pack one as its bump enters each chunk
+  assign unpack_take = (state_r == S_TAKE);
+  assign o_take = unpack_take || place_take;
+  assign take_fire = unpack_take && i_take_gnt;
+
+  // Claims that were never taken go back after the last B
+  assign o_release_valid = (state_r == S_RELEASE) && (o_release_count != '0);
+  assign o_release_count = COUNT_W'(PAGE_CHUNKS) - (is_unpack ? take_count_r : place_chunks);
 
   // Lock and unlock
   assign o_lock_req_valid = (state_r == S_LOCK);
   assign o_unlock_valid = (state_r == S_UNLOCK);
   assign o_unlock_write = !skip_r;
-  assign o_unlock_entry = new_entry;
+  assign o_unlock_entry = is_unpack ? unpack_entry : pack_entry;
+
+  // Decide under the lock against the region's current target
+  assign packed_page = (entry_r.header.state == PAGE_PACKED);
+  assign has_chunks = (entry_r.header.chunks != '0);
+  assign base_retiring = entry_r.header.base_valid && i_base_retiring[entry_r.header.base_idx];
+  assign usable_base = i_region.hit && i_region.base_enable && i_base_loaded[i_region.base_idx]
+                       && !i_base_retiring[i_region.base_idx];
+  assign target_base = usable_base && has_chunks;
+  assign base_differs = (entry_r.header.base_valid != target_base)
+                        || (target_base && (entry_r.header.base_idx != i_region.base_idx));
+
+  always_comb begin
+    decide_op  = req_r.kind;
+    decide_run = 1'b0;
+    unique case (req_r.kind)
+      OP_UNPACK: begin
+        decide_run = packed_page && (req_r.full || req_r.cmd || (i_region.hit
+            && ((i_region.mode == MODE_ADAPTIVE) || (i_region.mode == MODE_UNCOMPRESSED && has_chunks))));
+      end
+      OP_PACK: begin
+        decide_run = !packed_page && (req_r.cmd || (i_region.hit
+            && (i_region.mode != MODE_UNCOMPRESSED)));
+      end
+      OP_REPACK: begin
+        decide_run = packed_page && (req_r.cmd || base_retiring || (i_region.hit
+            && (i_region.mode != MODE_UNCOMPRESSED) && has_chunks));
+      end
+      default: begin
+        if (i_region.hit && (i_region.mode == MODE_COMPRESSED)) begin
+          decide_op  = packed_page ? OP_REPACK : OP_PACK;
+          decide_run = !packed_page || base_differs || base_retiring;
+        end else if (i_region.hit && (i_region.mode == MODE_UNCOMPRESSED) && has_chunks) begin
+          decide_op  = OP_UNPACK;
+          decide_run = packed_page;
+        end else begin
+          decide_op  = OP_REPACK;
+          decide_run = packed_page && base_retiring;
+        end
+      end
+    endcase
+  end
 
   // Field of the line under scan
   assign line = line_r[LINE_W-1:0];
   assign field = entry_r.field[line];
   assign scan_done = line_r[LINE_W];
 
-  // Lowest free read ID
-  always_comb begin
-    id_free = 1'b0;
-    id_next = '0;
-    for (int id = READ_IDS - 1; id >= 0; id--) begin
-      if (!rd_busy_r[id]) begin
-        id_free = 1'b1;
-        id_next = READ_ID_W'(id);
-      end
-    end
-  end
-
-  // Read every stored line, write ZERO lines as zero beats, pass over POISON
+  // Read IDs go out and come back in order
   always_comb begin
     o_ar = '0;
     o_ar.addr = ADDR_W'({entry_r.ptr[field.offset[7:5]], field.offset[4:2], 6'b0});
-    o_ar.id = DNID_MIG_RD_BASE | id_t'({SLOT, id_next});
+    o_ar.id = DNID_MIG_RD_BASE | id_t'({SLOT, issue_id_r});
     o_ar.len = '0;
     o_ar.ctx.code = field.code;
     o_ar.ctx.gran = field.offset[1:0];
@@ -160,33 +276,81 @@ module imc_mig_slot
     o_ar.ctx.epoch = 1'b0;
   end
 
-  assign o_ar_valid = (state_r == S_SCAN) && !scan_done && id_free
+  // Read every stored line. An unpack writes ZERO lines as zero beats, a pack leaves
+  // them out. POISON lines are passed over.
+  assign o_ar_valid = (state_r == S_SCAN) && !scan_done && (flight_r != FLIGHT_W'(READ_IDS))
                       && (field.code != CODE_ZERO) && (field.code != CODE_POISON);
-  assign o_zero_valid = (state_r == S_SCAN) && !scan_done && (field.code == CODE_ZERO);
-  assign o_zero_addr = unpacked_addr(new_ptr_r[line[5:3]], line[2:0]);
-  assign poison_skip = (state_r == S_SCAN) && !scan_done && (field.code == CODE_POISON);
+  assign o_zero_valid = (state_r == S_SCAN) && !scan_done && (field.code == CODE_ZERO) && is_unpack;
+  assign o_zero_addr = unpacked_addr(unpack_ptr_r[line[5:3]], line[2:0]);
+  assign pass_line = (state_r == S_SCAN) && !scan_done
+                     && ((field.code == CODE_POISON) || (field.code == CODE_ZERO && !is_unpack));
   assign ar_fire = o_ar_valid && i_ar_ready;
   assign zero_fire = o_zero_valid && i_zero_ready;
+  assign o_next_id = next_id_r;
 
-  // Returned line of the line buffer head
+  // Returned line at the line buffer head
+  assign o_ret_pack = !is_unpack;
   assign o_ret_line = rd_line_r[i_ret_id];
-  assign o_ret_addr = unpacked_addr(new_ptr_r[o_ret_line[5:3]], o_ret_line[2:0]);
+  assign o_ret_addr = unpacked_addr(unpack_ptr_r[o_ret_line[5:3]], o_ret_line[2:0]);
+  assign o_base_valid = base_valid_r;
+  assign o_base_idx = base_idx_r;
 
-  // Lines written wait here for their B, which returns in order
-  assign write_push = zero_fire || i_ret_write;
-  assign write_line = zero_fire ? line : o_ret_line;
+  // Compressed lines are placed with the bump rule
+  imc_mig_place u_place (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(i_start),
+    .i_valid(i_rsp_valid),
+    .i_line(i_rsp.line),
+    .i_code(i_rsp.code),
+    .i_data(i_rsp.data),
+    .o_ready(place_ready),
+    .i_flush(state_r == S_FLUSH),
+    .o_empty(place_empty),
+    .o_take(place_take),
+    .i_take_gnt(i_take_gnt && !unpack_take),
+    .i_take_chunk(i_take_chunk),
+    .o_field_valid(place_field_valid),
+    .o_field_line(place_field_line),
+    .o_field(place_field),
+    .o_skipped(place_skipped),
+    .o_w_valid(o_blk_valid),
+    .o_w_addr(o_blk_addr),
+    .o_w_data(o_blk_data),
+    .o_w_strb(o_blk_strb),
+    .o_w_rec(blk_rec),
+    .i_w_ready(i_blk_ready),
+    .o_bump(place_bump),
+    .o_chunks(place_chunks),
+    .o_ptr(place_ptr)
+  );
+
+  assign o_rsp_ready = place_ready;
+
+  // Every write waits here for its B, which returns in order
+  assign write_push  = zero_fire || i_ret_write || (o_blk_valid && i_blk_ready);
+
+  always_comb begin
+    if (o_blk_valid && i_blk_ready) begin
+      write_rec = blk_rec;
+    end else begin
+      write_rec.first = zero_fire ? line : o_ret_line;
+      write_rec.last = write_rec.first;
+      write_rec.granules = '0;
+    end
+  end
 
   imc_fifo #(
-    .WIDTH(LINE_W),
+    .WIDTH($bits(write_rec_t)),
     .DEPTH(PAGE_LINES)
   ) u_write_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (write_push),
-    .i_data (write_line),
+    .i_data (write_rec),
     .o_full (write_queue_full),
     .i_pop  (i_b_valid && !write_queue_empty),
-    .o_data (o_b_line),
+    .o_data (b_rec),
     .o_empty(write_queue_empty),
     // Occupancy is not needed here
     /* verilator lint_off PINCONNECTEMPTY */
@@ -194,102 +358,165 @@ module imc_mig_slot
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Lines that end as POISON
+  assign o_b_line = b_rec.first;
+
+  // Lines of an unpack that end as POISON
   always_comb begin
     poison_nxt = poison_r;
-    if (poison_skip) poison_nxt[line] = 1'b1;
+    if (pass_line) poison_nxt[line] = (field.code == CODE_POISON);
     if (i_ret_drop) poison_nxt[o_ret_line] = 1'b1;
-    if (i_b_valid && i_b_error && !write_queue_empty) poison_nxt[o_b_line] = 1'b1;
+    if (i_b_valid && i_b_error && !write_queue_empty) poison_nxt[b_rec.first] = 1'b1;
   end
 
-  // New entry: every line RAW at granule 4L of the new chunks
+  // Fields of a pack: placed lines take their slot, failed lines become POISON and the
+  // granules they held become dead
   always_comb begin
-    new_entry = '0;
-    for (int index = 0; index < PAGE_LINES; index++) begin
-      new_entry.field[index].code   = poison_r[index] ? CODE_POISON : CODE_RAW;
-      new_entry.field[index].offset = OFFSET_W'(4 * index);
+    field_nxt = field_r;
+    dead_nxt  = dead_r + DEAD_W'(place_skipped);
+    if (place_field_valid) field_nxt[place_field_line] = place_field;
+    if (i_ret_drop) field_nxt[o_ret_line] = '{code: CODE_POISON, offset: '0};
+    if (i_b_valid && i_b_error && !write_queue_empty && b_rec.granules != '0) begin
+      dead_nxt = dead_nxt + DEAD_W'(b_rec.granules);
+      for (int index = 0; index < PAGE_LINES; index++) begin
+        if (LINE_W'(index) >= b_rec.first && LINE_W'(index) <= b_rec.last && code_granules(
+                field_r[index].code
+            ) != '0) begin
+          field_nxt[index] = '{code: CODE_POISON, offset: '0};
+        end
+      end
     end
-    new_entry.ptr = new_ptr_r;
-    new_entry.header.state = PAGE_UNPACKED;
-    new_entry.header.chunks = COUNT_W'(PAGE_CHUNKS);
-    new_entry.header.bump = BUMP_W'(PAGE_GRANULES);
   end
 
-  // Free the old chunks after a write, or the new ones when nothing was needed
-  assign free_total   = skip_r ? COUNT_W'(PAGE_CHUNKS) : entry_r.header.chunks;
+  // Unpacked entry: every line RAW at granule 4L of the new chunks
+  always_comb begin
+    unpack_entry = '0;
+    for (int index = 0; index < PAGE_LINES; index++) begin
+      unpack_entry.field[index].code   = poison_r[index] ? CODE_POISON : CODE_RAW;
+      unpack_entry.field[index].offset = OFFSET_W'(4 * index);
+    end
+    unpack_entry.ptr = unpack_ptr_r;
+    unpack_entry.header.state = PAGE_UNPACKED;
+    unpack_entry.header.chunks = COUNT_W'(PAGE_CHUNKS);
+    unpack_entry.header.bump = BUMP_W'(PAGE_GRANULES);
+  end
+
+  // Packed entry: a page with no chunks holds no base
+  always_comb begin
+    pack_entry = '0;
+    pack_entry.field = field_r;
+    pack_entry.ptr = place_ptr;
+    pack_entry.header.state = PAGE_PACKED;
+    pack_entry.header.chunks = place_chunks;
+    pack_entry.header.bump = place_bump;
+    pack_entry.header.dead = dead_r;
+    pack_entry.header.base_valid = base_valid_r && (place_chunks != '0);
+    pack_entry.header.base_idx = (base_valid_r && (place_chunks != '0)) ? base_idx_r : '0;
+  end
+
+  // Free the old chunks once the new entry is written
+  assign free_total   = skip_r ? '0 : entry_r.header.chunks;
   assign o_free_valid = (state_r == S_FREE) && (free_index_r != free_total);
-  assign o_free_chunk = skip_r ? new_ptr_r[free_index_r[2:0]] : entry_r.ptr[free_index_r[2:0]];
+  assign o_free_chunk = entry_r.ptr[free_index_r[2:0]];
 
   // Operation sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
       req_r <= '0;
+      op_r <= OP_NONE;
+      skip_r <= 1'b0;
       take_count_r <= '0;
       line_r <= '0;
       poison_r <= '0;
-      rd_busy_r <= '0;
-      skip_r <= 1'b0;
+      dead_r <= '0;
+      issue_id_r <= '0;
+      next_id_r <= '0;
+      flight_r <= '0;
+      comp_count_r <= '0;
       free_index_r <= '0;
       o_done <= 1'b0;
       o_unpacked <= 1'b0;
+      o_packed <= 1'b0;
+      o_repacked <= 1'b0;
     end else begin
       o_done <= 1'b0;
       o_unpacked <= 1'b0;
+      o_packed <= 1'b0;
+      o_repacked <= 1'b0;
       poison_r <= poison_nxt;
+      dead_r <= dead_nxt;
       if (i_merge_full) req_r.full <= 1'b1;
       if (i_merge_cmd) req_r.cmd <= 1'b1;
+      if (i_merge_walk) req_r.walk <= 1'b1;
 
-      // Read IDs come back once the line leaves the line buffer
-      for (int id = 0; id < READ_IDS; id++) begin
-        if ((i_ret_write || i_ret_drop) && (i_ret_id == READ_ID_W'(id))) rd_busy_r[id] <= 1'b0;
-      end
-      if (ar_fire) rd_busy_r[id_next] <= 1'b1;
+      // Read IDs in flight until their line leaves the line buffer
+      if (ar_fire) issue_id_r <= issue_id_r + 1'b1;
+      if (i_taken) next_id_r <= next_id_r + 1'b1;
+      flight_r <= flight_r + FLIGHT_W'(ar_fire)
+                  - FLIGHT_W'(i_ret_write || i_ret_comp || i_ret_drop);
+      comp_count_r <= comp_count_r + COMP_CNT_W'(i_ret_comp)
+                      - COMP_CNT_W'(i_rsp_valid && place_ready);
 
       unique case (state_r)
         S_IDLE: begin
           if (i_start) begin
             state_r <= S_CLAIM;
             req_r <= i_req;
+            op_r <= OP_NONE;
+            skip_r <= 1'b0;
             take_count_r <= '0;
             line_r <= '0;
             poison_r <= '0;
-            skip_r <= 1'b0;
+            dead_r <= '0;
             free_index_r <= '0;
           end
         end
         S_CLAIM: begin
-          if (o_claim_valid && i_claim_gnt) state_r <= S_TAKE;
-        end
-        S_TAKE: begin
-          if (take_fire) begin
-            take_count_r <= take_count_r + 1'b1;
-            if (take_count_r == COUNT_W'(PAGE_CHUNKS - 1)) state_r <= S_LOCK;
-          end
+          if (o_claim_valid && i_claim_gnt) state_r <= S_LOCK;
         end
         S_LOCK: begin
           if (i_lock_req_ready) state_r <= S_LOCK_WAIT;
         end
         S_LOCK_WAIT: begin
-          if (i_lock_gnt_valid) begin
-            // A page that is already unpacked needs no work
-            if (i_lock_gnt_entry.header.state == PAGE_UNPACKED) begin
+          if (i_lock_gnt_valid) state_r <= S_DECIDE;
+        end
+        S_DECIDE: begin
+          if (i_region_valid) begin
+            op_r <= decide_op;
+            if (!decide_run) begin
               skip_r  <= 1'b1;
               state_r <= S_UNLOCK;
             end else begin
-              state_r <= S_SCAN;
+              state_r <= (decide_op == OP_UNPACK) ? S_TAKE : S_SCAN;
             end
           end
         end
+        S_TAKE: begin
+          if (take_fire) begin
+            take_count_r <= take_count_r + 1'b1;
+            if (take_count_r == COUNT_W'(PAGE_CHUNKS - 1)) state_r <= S_SCAN;
+          end
+        end
         S_SCAN: begin
-          if (scan_done) state_r <= S_DRAIN;
-          else if (ar_fire || zero_fire || poison_skip) line_r <= line_r + 1'b1;
+          if (!scan_done) begin
+            if (ar_fire || zero_fire || pass_line) line_r <= line_r + 1'b1;
+          end else if (is_unpack) begin
+            state_r <= S_DRAIN;
+          end else if ((flight_r == '0) && (comp_count_r == '0) && !i_rsp_valid) begin
+            state_r <= S_FLUSH;
+          end
+        end
+        S_FLUSH: begin
+          if (place_empty) state_r <= S_DRAIN;
         end
         S_DRAIN: begin
-          if ((rd_busy_r == '0) && write_queue_empty) state_r <= S_UNLOCK;
+          if ((flight_r == '0) && write_queue_empty) state_r <= S_UNLOCK;
         end
         S_UNLOCK: begin
-          if (i_unlock_ready) state_r <= S_FREE;
+          if (i_unlock_ready) state_r <= S_RELEASE;
+        end
+        S_RELEASE: begin
+          if (!o_release_valid || i_release_gnt) state_r <= S_FREE;
         end
         S_FREE: begin
           if (o_free_valid && i_free_ready) begin
@@ -297,7 +524,9 @@ module imc_mig_slot
           end else if (!o_free_valid) begin
             state_r <= S_IDLE;
             o_done <= 1'b1;
-            o_unpacked <= !skip_r;
+            o_unpacked <= !skip_r && (op_r == OP_UNPACK);
+            o_packed <= !skip_r && (op_r == OP_PACK);
+            o_repacked <= !skip_r && (op_r == OP_REPACK);
           end
         end
         default: state_r <= S_IDLE;
@@ -305,11 +534,21 @@ module imc_mig_slot
     end
   end
 
-  // Entry and chunk registers need no reset
+  // Entry, fields, chunks and read lines need no reset
   always_ff @(posedge i_clk) begin
-    if (take_fire) new_ptr_r[take_count_r[2:0]] <= i_take_chunk;
+    if (take_fire) unpack_ptr_r[take_count_r[2:0]] <= i_take_chunk;
     if (state_r == S_LOCK_WAIT && i_lock_gnt_valid) entry_r <= i_lock_gnt_entry;
-    if (ar_fire) rd_line_r[id_next] <= line;
+    if (ar_fire) rd_line_r[issue_id_r] <= line;
+    if (state_r == S_DECIDE) begin
+      base_valid_r <= usable_base;
+      base_idx_r   <= i_region.base_idx;
+      for (int index = 0; index < PAGE_LINES; index++) begin
+        field_r[index].code <= (entry_r.field[index].code == CODE_POISON) ? CODE_POISON : CODE_ZERO;
+        field_r[index].offset <= '0;
+      end
+    end else begin
+      field_r <= field_nxt;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -323,7 +562,7 @@ module imc_mig_slot
 
   a_lock_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {S_SCAN, S_DRAIN, S_UNLOCK}) |-> lock_held_r)
+    (state_r inside {S_DECIDE, S_TAKE, S_SCAN, S_FLUSH, S_DRAIN, S_UNLOCK}) |-> lock_held_r)
   else $error("slot %0d works on a page it has not locked", SLOT);
   a_lock_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -332,25 +571,40 @@ module imc_mig_slot
   a_unlock_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unlock_valid |-> lock_held_r)
   else $error("slot %0d unlocks a page it does not hold", SLOT);
-  a_take_once :
+  a_take_in_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_fire |-> (take_count_r < COUNT_W'(PAGE_CHUNKS)))
   else $error("slot %0d took more chunks than it claimed", SLOT);
+  a_take_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> lock_held_r)
+  else $error("slot %0d takes a chunk outside the lock", SLOT);
   a_take_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_fire |-> !taken_before(
-      i_take_chunk, new_ptr_r, take_count_r
+      i_take_chunk, unpack_ptr_r, take_count_r
   ))
   else $error("slot %0d took one chunk twice", SLOT);
-  a_ret_busy :
+  a_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ret_write || i_ret_drop) |-> rd_busy_r[i_ret_id])
-  else $error("slot %0d line returned on an idle read ID", SLOT);
+    (i_ret_write || i_ret_comp || i_ret_drop) |-> flight_r != '0)
+  else $error("slot %0d line returned with no read in flight", SLOT);
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> comp_count_r != '0)
+  else $error("slot %0d compressed line it did not send", SLOT);
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !write_queue_empty)
   else $error("slot %0d write response without a write", SLOT);
   a_write_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_push |-> !write_queue_full)
   else $error("slot %0d write queue overflow", SLOT);
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {zero_fire, i_ret_write, o_blk_valid && i_blk_ready}
+  ))
+  else $error("slot %0d two writes in one cycle", SLOT);
+  a_release_after_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid |-> write_queue_empty && (flight_r == '0))
+  else $error("slot %0d releases claims with writes outstanding", SLOT);
   a_unpacked_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_unlock_valid && o_unlock_write && (o_unlock_entry.header.state == PAGE_UNPACKED)
@@ -358,6 +612,13 @@ module imc_mig_slot
       o_unlock_entry
   ))
   else $error("slot %0d writes an UNPACKED entry with a line out of its RAW slot", SLOT);
+  a_packed_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unlock_valid && o_unlock_write && (o_unlock_entry.header.state == PAGE_PACKED)
+    |-> packed_layout_ok(
+      o_unlock_entry
+  ))
+  else $error("slot %0d writes a PACKED entry whose slots and dead count disagree", SLOT);
 
   function automatic logic taken_before(chunk_t chunk, chunk_t [PAGE_CHUNKS-1:0] taken,
                                         logic [COUNT_W-1:0] count);
@@ -377,6 +638,18 @@ module imc_mig_slot
         unpacked_fields_ok = 1'b0;
       end
     end
+  endfunction
+
+  // Slot sizes plus dead granules make the bump, and the chunks cover the bump
+  function automatic logic packed_layout_ok(entry_t entry);
+    int total;
+    total = int'(entry.header.dead);
+    for (int index = 0; index < PAGE_LINES; index++) begin
+      total += int'(code_granules(entry.field[index].code));
+    end
+    packed_layout_ok = (total == int'(entry.header.bump))
+                       && (int'(entry.header.chunks) == (int'(entry.header.bump) + 31) / 32)
+                       && (entry.header.chunks != '0 || !entry.header.base_valid);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 `endif

@@ -1,5 +1,9 @@
 rtl/mig/imc_mig_pkg.sv
+rtl/mig/imc_mig_region.sv
 rtl/mig/imc_mig_linebuf.sv
 rtl/mig/imc_mig_init.sv
+rtl/mig/imc_mig_place.sv
 rtl/mig/imc_mig_slot.sv
+rtl/mig/imc_mig_policy.sv
+rtl/mig/imc_mig_walker.sv
 rtl/mig/imc_mig.sv

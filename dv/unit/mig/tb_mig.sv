@@ -3,11 +3,16 @@
 module tb_mig;
   import imc_pkg::*;
 
-  localparam int unsigned PAGES = 16;
+  localparam int unsigned PAGES = 64;
   localparam int unsigned UNPACK_PAGES = 12;
   localparam int unsigned DONE_PAGE = 13;
+  localparam int unsigned EMPTY_PAGE = 14;
+  localparam int unsigned FULL_FIRST = 28;
+  localparam int unsigned RESERVE = 8;
   localparam addr_t META_BASE = 40'h20_0000_0000;
-  localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned FRESH_FIRST = 5000;
+  localparam int unsigned GRACE_CYCLES = 20;
 
   logic clk;
   logic rst_n;
@@ -33,6 +38,12 @@ module tb_mig;
   logic unpack_valid;
   page_t unpack_page;
   logic unpack_ready;
+  logic evict_valid;
+  page_t evict_page;
+  header_t evict_header;
+  logic [15:0] evict_access;
+  logic hot_valid;
+  page_t hot_page;
   logic lock_req_valid;
   logic lock_req_slot;
   page_t lock_req_page;
@@ -63,6 +74,9 @@ module tb_mig;
   logic free_ready;
   logic comp_valid;
   comp_req_t comp;
+  logic comp_ready;
+  logic comp_rsp_valid;
+  comp_rsp_t comp_rsp;
   logic comp_rsp_ready;
   logic ar_valid;
   dn_ar_t ar;
@@ -106,12 +120,12 @@ module tb_mig;
     .i_unpack_valid(unpack_valid),
     .i_unpack_page(unpack_page),
     .o_unpack_ready(unpack_ready),
-    .i_evict_valid(1'b0),
-    .i_evict_page('0),
-    .i_evict_header('0),
-    .i_evict_access('0),
-    .i_hot_valid(1'b0),
-    .i_hot_page('0),
+    .i_evict_valid(evict_valid),
+    .i_evict_page(evict_page),
+    .i_evict_header(evict_header),
+    .i_evict_access(evict_access),
+    .i_hot_valid(hot_valid),
+    .i_hot_page(hot_page),
     .o_lock_req_valid(lock_req_valid),
     .o_lock_req_slot(lock_req_slot),
     .o_lock_req_page(lock_req_page),
@@ -142,9 +156,9 @@ module tb_mig;
     .i_free_ready(free_ready),
     .o_comp_valid(comp_valid),
     .o_comp(comp),
-    .i_comp_ready(1'b1),
-    .i_comp_rsp_valid(1'b0),
-    .i_comp_rsp('0),
+    .i_comp_ready(comp_ready),
+    .i_comp_rsp_valid(comp_rsp_valid),
+    .i_comp_rsp(comp_rsp),
     .o_comp_rsp_ready(comp_rsp_ready),
     .o_ar_valid(ar_valid),
     .o_ar(ar),
@@ -167,37 +181,53 @@ module tb_mig;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  // Reference pages: entries, line data and the failures to inject
+  // Reference pages, line data and the failures to inject
   entry_t meta[PAGES];
   data_t golden[PAGES][PAGE_LINES];
   int slot_owner[logic [ADDR_W+1:0]];
   bit fail_read[logic [ADDR_W+1:0]];
   bit fail_write[addr_t];
-  bit expect_poison[PAGES][PAGE_LINES];
+  bit read_failed[PAGES][PAGE_LINES];
   data_t dram[addr_t];
+  int block_writes[addr_t];
+  strb_t block_strb[addr_t];
   bit locked[PAGES];
+  int visits[PAGES];
+  int entry_writes[PAGES];
   bit freed[chunk_t];
-  bit old_chunk[chunk_t];
+  bit expect_free[chunk_t];
   bit init_written[addr_t];
+  bit taken[chunk_t];
   int errors;
-  int read_errors;
-  int write_errors;
+  int read_faults;
+  int write_faults;
   int reports_read;
   int reports_write;
   int unpacks;
-  bit taken[chunk_t];
-  bit in_use[chunk_t];
-  entry_t done_entry;
+  int packs;
+  int repacks;
+  int unpack_pulses;
+  int pack_pulses;
+  int repack_pulses;
+  int poisoned_by_write;
   int cycle;
+  bit inject_read_faults;
+  bit inject_write_faults;
+  bit hold_locks;
 
   // Paths taken, for the summary
   int both_slots;
   int both_ports;
   int merges;
+  int comp_stalls;
   always @(posedge clk) begin
     if (u_dut.slot_active == 2'b11) both_slots++;
     if (r_valid == 2'b11) both_ports++;
     if (u_dut.in_accept && u_dut.in_merge) merges++;
+    if (comp_rsp_valid && !comp_rsp_ready) comp_stalls++;
+    if (rst_n && unpack_pulse) unpack_pulses++;
+    if (rst_n && pack_pulse) pack_pulses++;
+    if (rst_n && repack_pulse) repack_pulses++;
   end
 
   // Watchdog
@@ -211,112 +241,435 @@ module tb_mig;
     errors++;
   endtask
 
-  // Build a packed page with the bump rule
-  task automatic make_page(int page);
+  // Compressor stand-in: the code follows from the data, the bytes are the line cut
+  // to the code's length
+  function automatic logic [3:0] code_of(data_t data);
+    logic [3:0] table_codes[8];
+    table_codes = '{
+        CODE_REPEAT,
+        CODE_B8D1,
+        CODE_B8D2,
+        CODE_B8D4,
+        CODE_B4D1,
+        CODE_B4D2,
+        CODE_B2D1,
+        CODE_RAW
+    };
+    code_of = (data == '0) ? CODE_ZERO : table_codes[data[2:0]];
+  endfunction
+
+  function automatic data_t encode(data_t data, logic [3:0] code);
+    int length;
+    length = code_bytes(code);
+    encode = '0;
+    for (int byte_index = 0; byte_index < length; byte_index++) begin
+      encode[8*byte_index+:8] = data[8*byte_index+:8];
+    end
+  endfunction
+
+  function automatic data_t random_line();
+    for (int word = 0; word < DATA_W / 32; word++) random_line[32*word+:32] = $urandom;
+    if (random_line == '0) random_line[0] = 1'b1;
+  endfunction
+
+  function automatic logic [ADDR_W+1:0] slot_key(entry_t entry, int line);
+    field_t field;
+    field = entry.field[line];
+    slot_key = {
+      ADDR_W'({entry.ptr[field.offset[7:5]], field.offset[4:2], 6'b0}), field.offset[1:0]
+    };
+  endfunction
+
+  // Record which line owns each stored slot of an entry
+  task automatic register_slots(int page);
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (code_granules(meta[page].field[line].code) != 0) begin
+        slot_owner[slot_key(meta[page], line)] = page * PAGE_LINES + line;
+      end
+    end
+  endtask
+
+  // Build a page: 0 random packed with dead granules, 1 full, 2 all zero, 3 unpacked
+  int old_next = 100;
+  bit built[PAGES];
+  task automatic make_page(int page, int shape);
     int granule;
+    int dead;
     entry_t entry;
-    entry   = '0;
-    granule = 0;
+    // Chunks of a page built again leave the accounting
+    if (built[page]) begin
+      for (int index = 0; index < PAGE_CHUNKS; index++) begin
+        if (index < meta[page].header.chunks) taken.delete(meta[page].ptr[index]);
+      end
+    end
+    built[page] = 1'b1;
+    entry = '0;
+    // A random packed page starts with a dead granule, so a repack has one to reclaim
+    granule = (shape == 0) ? 1 : 0;
+    dead = granule;
     for (int line = 0; line < PAGE_LINES; line++) begin
       int pick;
       logic [3:0] code;
       int size;
-      pick = $urandom_range(9);
+      pick = $urandom_range(11);
       code = (pick < 2) ? CODE_ZERO : (pick < 3) ? CODE_REPEAT : (pick < 5) ? CODE_B8D1
-             : (pick < 9) ? CODE_RAW : CODE_POISON;
-      if (line == 5) code = CODE_POISON;
+             : (pick < 6) ? CODE_B4D2 : (pick < 10) ? CODE_RAW : CODE_POISON;
+      if (shape == 0 && line == 5) code = CODE_POISON;
+      if (shape == 1) code = CODE_RAW;
+      if (shape == 2) code = CODE_ZERO;
+      if (shape == 3) code = ($urandom_range(15) == 0) ? CODE_POISON : CODE_RAW;
       size = code_granules(code);
-      if (size != 0 && (granule % 4) + size > 4) granule = (granule + 3) / 4 * 4;
+      golden[page][line] = (code == CODE_ZERO) ? '0 : random_line();
+      if (shape == 3 && $urandom_range(7) == 0) golden[page][line] = '0;
+      if (shape == 0 && size != 0 && $urandom_range(7) == 0 && granule % 4 == 0) begin
+        granule += 1;
+        dead += 1;
+      end
+      if (size != 0 && (granule % 4) + size > 4) begin
+        dead += 4 - granule % 4;
+        granule = (granule + 3) / 4 * 4;
+      end
       entry.field[line].code = code;
-      entry.field[line].offset = (size == 0) ? '0 : OFFSET_W'(granule);
-      golden[page][line] = '0;
-      expect_poison[page][line] = (code == CODE_POISON);
-      if (size != 0) begin
-        addr_t addr;
-        logic [ADDR_W+1:0] key;
-        for (int word = 0; word < DATA_W / 32; word++) golden[page][line][32*word+:32] = $urandom;
-        addr = addr_t'({chunk_t'(100 + 8 * page + granule / 32), 3'(granule / 4 % 8), 6'b0});
-        key = {addr, 2'(granule % 4)};
-        slot_owner[key] = page * PAGE_LINES + line;
-        if (page % 3 == 1 && page < UNPACK_PAGES && $urandom_range(15) == 0) begin
-          fail_read[key] = 1'b1;
-          expect_poison[page][line] = 1'b1;
-          read_errors++;
-        end
+      if (shape == 3) begin
+        entry.field[line].offset = OFFSET_W'(4 * line);
+      end else begin
+        entry.field[line].offset = (size == 0) ? '0 : OFFSET_W'(granule);
         granule += size;
       end
     end
-    entry.header.chunks = COUNT_W'((granule + 31) / 32);
-    entry.header.bump   = BUMP_W'(granule);
-    for (int index = 0; index < PAGE_CHUNKS; index++) begin
-      entry.ptr[index] = (index < entry.header.chunks) ? chunk_t'(100 + 8 * page + index) : '0;
-      if (index < entry.header.chunks) old_chunk[entry.ptr[index]] = 1'b1;
+    if (shape == 3) begin
+      entry.header.state  = PAGE_UNPACKED;
+      entry.header.chunks = COUNT_W'(PAGE_CHUNKS);
+      entry.header.bump   = BUMP_W'(PAGE_GRANULES);
+    end else begin
+      entry.header.chunks = COUNT_W'((granule + 31) / 32);
+      entry.header.bump   = BUMP_W'(granule);
+      entry.header.dead   = DEAD_W'(dead);
     end
+    for (int index = 0; index < PAGE_CHUNKS; index++) begin
+      if (index < entry.header.chunks) begin
+        entry.ptr[index] = chunk_t'(old_next);
+        old_next++;
+      end else begin
+        entry.ptr[index] = '0;
+      end
+    end
+    if (old_next >= FRESH_FIRST) $fatal(1, "old chunk numbers run into fresh ones");
     meta[page] = entry;
+    register_slots(page);
   endtask
 
-  // Allocator model
+  // Mark some stored lines of a page to fail on their next read
+  task automatic plan_read_faults(int page, int one_in);
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (code_granules(meta[page].field[line].code) != 0 && $urandom_range(one_in - 1) == 0) begin
+        fail_read[slot_key(meta[page], line)] = 1'b1;
+      end
+    end
+  endtask
+
+  // Expected entry after a pack of the old entry into the new entry's chunks
+  function automatic entry_t expect_pack(int page, entry_t old, entry_t now, output entry_t placed);
+    int bump;
+    int dead;
+    entry_t expected;
+    expected = '0;
+    bump = 0;
+    dead = 0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      logic [3:0] code;
+      int size;
+      if (old.field[line].code == CODE_POISON || read_failed[page][line]) begin
+        expected.field[line].code = CODE_POISON;
+        continue;
+      end
+      if (old.field[line].code == CODE_ZERO) continue;
+      code = code_of(golden[page][line]);
+      size = code_granules(code);
+      expected.field[line].code = code;
+      if (size == 0) continue;
+      if (bump % 4 + size > 4) begin
+        dead += 4 - bump % 4;
+        bump = (bump + 3) / 4 * 4;
+      end
+      expected.field[line].offset = OFFSET_W'(bump);
+      bump += size;
+    end
+    expected.header.state = PAGE_PACKED;
+    expected.header.bump = BUMP_W'(bump);
+    expected.header.chunks = COUNT_W'((bump + 31) / 32);
+    expected.ptr = now.ptr;
+    placed = expected;
+    // Lines of a block whose write failed become POISON
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      int size;
+      size = code_granules(expected.field[line].code);
+      if (size != 0 && fail_write.exists(slot_key(expected, line) >> 2)) begin
+        expected.field[line] = '{code: CODE_POISON, offset: '0};
+        dead += size;
+        poisoned_by_write++;
+      end
+    end
+    expected.header.dead = DEAD_W'(dead);
+    return expected;
+  endfunction
+
+  // Check a new entry against the old one, the data written and the chunks taken
+  task automatic check_entry(int page, entry_t old, entry_t now);
+    bit [7:0] used_chunks;
+    if (now.header.state == PAGE_UNPACKED) begin
+      if (now.header.chunks != PAGE_CHUNKS || now.header.bump != PAGE_GRANULES
+          || now.header.dead != 0 || now.header.base_valid) begin
+        fail($sformatf("page %0d unpacked header %h", page, now.header));
+      end
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        addr_t addr;
+        bit poison;
+        addr = addr_t'({now.ptr[line/8], 3'(line % 8), 6'b0});
+        poison = old.field[line].code == CODE_POISON || read_failed[page][line]
+                 || fail_write.exists(addr);
+        if (now.field[line].offset != OFFSET_W'(4 * line)
+            || now.field[line].code != (poison ? CODE_POISON : CODE_RAW)) begin
+          fail($sformatf("page %0d line %0d field %h", page, line, now.field[line]));
+        end else if (!poison && (!dram.exists(addr) || dram[addr] != golden[page][line])) begin
+          fail($sformatf("page %0d line %0d data differs", page, line));
+        end
+        if ((block_writes.exists(
+                addr
+            ) ? block_writes[addr] : 0) !=
+                ((old.field[line].code == CODE_POISON || read_failed[page][line]) ? 0 : 1)) begin
+          fail($sformatf("page %0d line %0d written %0d times", page, line, block_writes[addr]));
+        end
+      end
+      used_chunks = 8'hFF;
+    end else begin
+      entry_t expected;
+      entry_t placed;
+      expected = expect_pack(page, old, now, placed);
+      if (now.header != expected.header) begin
+        fail($sformatf("page %0d packed header %h, expected %h", page, now.header, expected.header
+             ));
+      end
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        if (now.field[line] != expected.field[line]) begin
+          fail($sformatf(
+               "page %0d line %0d field %h, expected %h",
+               page,
+               line,
+               now.field[line],
+               expected.field[line]
+               ));
+        end else if (code_granules(now.field[line].code) != 0) begin
+          logic [ADDR_W+1:0] key;
+          data_t stored;
+          key = slot_key(now, line);
+          stored = dram[key[ADDR_W+1:2]] >> (128 * key[1:0]);
+          stored &= (~data_t'(0)) >> (128 * (4 - code_granules(now.field[line].code)));
+          if (stored != encode(golden[page][line], now.field[line].code)) begin
+            fail($sformatf("page %0d line %0d slot holds the wrong bytes", page, line));
+          end
+        end
+      end
+      // Every block with a slot is written once, with strobes on its slots only
+      for (int block = 0; block < (int'(now.header.chunks) * 8); block++) begin
+        addr_t addr;
+        strb_t strobes;
+        addr = addr_t'({now.ptr[block/8], 3'(block % 8), 6'b0});
+        strobes = '0;
+        for (int line = 0; line < PAGE_LINES; line++) begin
+          if (code_granules(
+                  placed.field[line].code
+              ) != 0 && placed.field[line].offset[7:2] == 6'(block)) begin
+            for (int granule = 0; granule < code_granules(placed.field[line].code); granule++) begin
+              strobes[16*(placed.field[line].offset[1:0]+granule)+:16] = '1;
+            end
+          end
+        end
+        if (strobes != '0 && (!block_writes.exists(
+                addr
+            ) || block_writes[addr] != 1 || block_strb[addr] != strobes)) begin
+          fail($sformatf("page %0d block %0d not written once with strobes %h", page, block, strobes
+               ));
+        end else if (strobes == '0 && block_writes.exists(addr)) begin
+          fail($sformatf("page %0d block %0d holds no slot but was written", page, block));
+        end
+      end
+      used_chunks = 8'((1 << now.header.chunks) - 1);
+      if (now.header.chunks == 0 && now.header.base_valid) fail("page with no chunks holds a base");
+    end
+    for (int index = 0; index < PAGE_CHUNKS; index++) begin
+      if (used_chunks[index] && !taken.exists(now.ptr[index])) begin
+        fail($sformatf("page %0d pointer %0d is chunk %0d, never taken", page, index, now.ptr[index]
+             ));
+      end
+    end
+    for (int line = 0; line < PAGE_LINES; line++) read_failed[page][line] = 1'b0;
+  endtask
+
+  // Allocator model: claims against the free count, takes inside claims, frees after a
+  // grace period
+  int free_count;
+  int claimed;
   chunk_t next_chunk;
+  int grace_due[$];
+  int claims_granted;
   always @(posedge clk) begin
     claim_gnt  <= 1'b0;
-    take_valid <= ($urandom_range(3) != 0);
     free_ready <= ($urandom_range(3) != 0);
     if (!rst_n) begin
-      next_chunk <= chunk_t'(5000);
+      next_chunk <= chunk_t'(FRESH_FIRST);
+      claimed = 0;
+      take_valid <= 1'b0;
     end else begin
-      if (claim_valid && !claim_gnt && $urandom_range(3) == 0) claim_gnt <= 1'b1;
       if (claim_valid && (claim_count != PAGE_CHUNKS || claim_present != 0)) begin
         fail($sformatf("claim of %0d with %0d present", claim_count, claim_present));
+      end
+      if (claim_valid && !claim_gnt && $urandom_range(
+              3
+          ) == 0 && free_count >= (claim_full ? 8 : int'(cfg.reserve) + 8)) begin
+        claim_gnt <= 1'b1;
+        free_count -= 8;
+        claimed += 8;
+        claims_granted++;
       end
       if (take && take_valid) begin
         taken[next_chunk] = 1'b1;
         next_chunk <= next_chunk + 1'b1;
+        claimed--;
       end
-      if (release_valid) fail("release without a partial operation");
+      if (release_valid) begin
+        claimed -= int'(release_count);
+        free_count += int'(release_count);
+      end
+      if (claimed < 0) fail("chunks taken or released beyond the claims");
+      take_valid <= ($urandom_range(3) != 0) && (claimed > (take && take_valid ? 1 : 0));
       if (free_valid && free_ready) begin
         if (freed.exists(free_chunk)) fail($sformatf("chunk %0d freed twice", free_chunk));
-        if (!old_chunk.exists(free_chunk) && free_chunk < 5000) begin
-          fail($sformatf("chunk %0d freed but never owned", free_chunk));
+        if (!expect_free.exists(free_chunk)) begin
+          fail($sformatf("chunk %0d freed but not an old chunk of a rewritten page", free_chunk));
         end
         freed[free_chunk] = 1'b1;
+        grace_due.push_back(cycle + GRACE_CYCLES);
+      end
+      while (grace_due.size() != 0 && grace_due[0] <= cycle) begin
+        void'(grace_due.pop_front());
+        free_count++;
       end
     end
   end
   assign take_chunk = next_chunk;
 
-  // Metadata cache model: locks and the entry table
-  int gnt_delay;
-  page_t gnt_page;
-  logic gnt_slot;
+  // A claim stays up until it is granted
   always @(posedge clk) begin
-    lock_req_ready <= ($urandom_range(2) != 0);
+    if (rst_n && $past(claim_valid) && !$past(claim_gnt) && !claim_valid) begin
+      fail("claim withdrawn before its grant");
+    end
+  end
+
+  // Metadata cache model: a lock slot per operation slot, and the entry table
+  int gnt_delay[2];
+  page_t gnt_page[2];
+  always @(posedge clk) begin
+    lock_req_ready <= ($urandom_range(2) != 0) && !hold_locks;
     unlock_ready   <= ($urandom_range(2) != 0);
     lock_gnt_valid <= 1'b0;
     if (!rst_n) begin
-      gnt_delay <= -1;
+      gnt_delay = '{-1, -1};
     end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (gnt_delay[slot] > 0) gnt_delay[slot]--;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (gnt_delay[slot] == 0) begin
+          gnt_delay[slot] = -1;
+          lock_gnt_valid <= 1'b1;
+          lock_gnt_slot  <= 1'(slot);
+          lock_gnt_entry <= meta[gnt_page[slot]];
+          break;
+        end
+      end
       if (lock_req_valid && lock_req_ready) begin
-        if (gnt_delay >= 0) fail("second lock request while a grant is pending");
+        if (gnt_delay[lock_req_slot] >= 0) fail("second lock request of one slot");
         if (locked[lock_req_page]) fail($sformatf("page %0d locked twice", lock_req_page));
+        if (lock_req_page >= PAGES) fail($sformatf("lock of page %0d", lock_req_page));
         locked[lock_req_page] = 1'b1;
-        gnt_delay <= $urandom_range(6, 1);
-        gnt_page  <= lock_req_page;
-        gnt_slot  <= lock_req_slot;
-      end else if (gnt_delay > 0) begin
-        gnt_delay <= gnt_delay - 1;
-      end else if (gnt_delay == 0) begin
-        gnt_delay <= -1;
-        lock_gnt_valid <= 1'b1;
-        lock_gnt_slot <= gnt_slot;
-        lock_gnt_entry <= meta[gnt_page];
+        visits[lock_req_page]++;
+        gnt_delay[lock_req_slot] = $urandom_range(6, 1);
+        gnt_page[lock_req_slot]  = lock_req_page;
       end
       if (unlock_valid && unlock_ready) begin
         if (!locked[unlock_page])
           fail($sformatf("unlock of page %0d that is not locked", unlock_page));
         locked[unlock_page] = 1'b0;
-        if (unlock_write) meta[unlock_page] = unlock_entry;
-        if (unlock_write) unpacks++;
+        if (unlock_write) begin
+          entry_t old;
+          old = meta[unlock_page];
+          check_entry(unlock_page, old, unlock_entry);
+          if (unlock_entry.header.state == PAGE_UNPACKED) unpacks++;
+          else if (old.header.state == PAGE_UNPACKED) packs++;
+          else repacks++;
+          for (int index = 0; index < PAGE_CHUNKS; index++) begin
+            if (index < old.header.chunks) expect_free[old.ptr[index]] = 1'b1;
+          end
+          meta[unlock_page] = unlock_entry;
+          entry_writes[unlock_page]++;
+          register_slots(unlock_page);
+        end
       end
+    end
+  end
+
+  // Compressor model: four stages that move together, lines checked against the reference
+  comp_rsp_t comp_pipe[4];
+  logic [3:0] comp_pipe_valid;
+  int comp_last_line[2];
+  logic comp_advance;
+  logic comp_accept_random;
+  assign comp_advance = !comp_pipe_valid[3] || comp_rsp_ready;
+  assign comp_ready = comp_advance && comp_accept_random;
+  assign comp_rsp_valid = comp_pipe_valid[3];
+  assign comp_rsp = comp_pipe[3];
+  always @(posedge clk) begin
+    comp_accept_random <= ($urandom_range(5) != 0);
+    if (!rst_n) begin
+      comp_pipe_valid <= '0;
+      comp_last_line = '{-1, -1};
+    end else if (comp_advance) begin
+      comp_pipe_valid <= {comp_pipe_valid[2:0], comp_valid && comp_ready};
+      for (int stage = 3; stage > 0; stage--) comp_pipe[stage] <= comp_pipe[stage-1];
+      if (comp_valid && comp_ready) begin
+        comp_rsp_t rsp;
+        int slot;
+        slot = comp.tag[TAG_W-1];
+        if (comp.src != SRC_MIG || comp.line != comp.tag[LINE_W-1:0] || comp.base_valid) begin
+          fail("compressor request with wrong source, tag or base");
+        end
+        if (comp.data != golden[comp.page][comp.line]) begin
+          fail($sformatf(
+               "page %0d line %0d reached the compressor with wrong data", comp.page, comp.line));
+        end
+        if (int'(comp.line) <= comp_last_line[slot] && u_dut.slot_req[slot].page == comp.page) begin
+          fail($sformatf(
+               "slot %0d sent line %0d after line %0d", slot, comp.line, comp_last_line[slot]));
+        end
+        comp_last_line[slot] = int'(comp.line);
+        rsp.src = comp.src;
+        rsp.tag = comp.tag;
+        rsp.page = comp.page;
+        rsp.line = comp.line;
+        rsp.code = code_of(comp.data);
+        rsp.data = encode(comp.data, rsp.code);
+        rsp.base_valid = comp.base_valid;
+        rsp.base_idx = comp.base_idx;
+        comp_pipe[0] <= rsp;
+      end
+    end
+  end
+
+  // Line order restarts with every operation of a slot
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (u_dut.slot_start[slot]) comp_last_line[slot] = -1;
     end
   end
 
@@ -366,7 +719,11 @@ module tb_mig;
           int owner;
           owner = slot_owner[key];
           rsp.data = golden[owner/PAGE_LINES][owner%PAGE_LINES];
-          rsp.error = fail_read.exists(key);
+          rsp.error = fail_read.exists(key) && inject_read_faults;
+          if (rsp.error) begin
+            read_faults++;
+            read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
+          end
           rsp.port = (ar.ctx.code == CODE_RAW || rsp.error) ? 0 : 1;
           if (ar.ctx.code != meta[owner/PAGE_LINES].field[owner%PAGE_LINES].code) begin
             fail("read context carries the wrong code");
@@ -402,16 +759,24 @@ module tb_mig;
       end
       if (w_valid && w_ready) begin
         write_rsp_t rsp;
-        if (w.id[7:1] != 7'b1101000 || w.strb != '1)
-          fail("migration write with wrong ID or strobes");
+        if (w.id[7:1] != 7'b1101000 || w.strb == '0)
+          fail("migration write with wrong ID or no strobe");
         if (w.addr >= META_BASE) begin
-          if (w.data != '0) fail("INIT wrote data that is not zero");
+          if (w.data != '0 || w.strb != '1) fail("INIT wrote data that is not zero");
           init_written[w.addr] = 1'b1;
+        end else begin
+          block_writes[w.addr]++;
+          block_strb[w.addr] = w.strb;
+          if (inject_write_faults && $urandom_range(19) == 0) fail_write[w.addr] = 1'b1;
         end
-        dram[w.addr] = w.data;
+        if (!dram.exists(w.addr)) dram[w.addr] = random_line();
+        for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
+          if (w.strb[byte_index]) dram[w.addr][8*byte_index+:8] = w.data[8*byte_index+:8];
+        end
         rsp.due = cycle + $urandom_range(30, 3);
         rsp.id = w.id;
         rsp.error = fail_write.exists(w.addr);
+        if (rsp.error) write_faults++;
         writes.push_back(rsp);
       end
       // Responses leave in order per ID, and here in issue order
@@ -432,23 +797,20 @@ module tb_mig;
   // Invalidate handshake for INIT
   always @(posedge clk) inval_done <= inval_req && !inval_done && ($urandom_range(3) == 0);
 
-  // Fail the write of one new line of some pages, by address
-  always @(posedge clk) begin
-    if (rst_n && take && take_valid && next_chunk % 5 == 2 && $urandom_range(1) == 0) begin
-      fail_write[addr_t'({next_chunk, 3'd3, 6'b0})] = 1'b1;
-    end
-  end
-
-  // Refusals seen at each clock
+  // Refusals and completions seen at each clock
   int init_errors;
   int walk_errors;
   int commit_errors;
   int page_op_errors;
+  int walk_dones;
+  int commit_dones;
   always @(posedge clk) begin
     if (init_error) init_errors++;
     if (walk_error) walk_errors++;
     if (commit_error) commit_errors++;
     if (page_op_error) page_op_errors++;
+    if (walk_done) walk_dones++;
+    if (commit_done) commit_dones++;
   end
 
   // Check that a command was refused exactly when expected
@@ -490,42 +852,97 @@ module tb_mig;
                   "PAGE_OP kind %0d on page %0d", kind, page));
   endtask
 
-  // Check one unpacked page against the reference
-  task automatic check_page(int page);
-    entry_t entry;
-    entry = meta[page];
-    if (entry.header.state != PAGE_UNPACKED || entry.header.chunks != PAGE_CHUNKS
-        || entry.header.bump != PAGE_GRANULES || entry.header.dead != 0 || entry.header.base_valid) begin
-      fail($sformatf("page %0d header %h", page, entry.header));
+  // Run one PAGE_OP to its completion bit
+  task automatic page_op_wait(int page, logic [2:0] kind);
+    page_op(page, kind, 0);
+    while (page_op_busy) @(negedge clk);
+  endtask
+
+  task automatic evict(int page, int access);
+    @(negedge clk);
+    evict_valid  = 1'b1;
+    evict_page   = page_t'(page);
+    evict_header = meta[page].header;
+    evict_access = 16'(access);
+    @(negedge clk);
+    evict_valid = 1'b0;
+  endtask
+
+  task automatic hot(int page);
+    @(negedge clk);
+    hot_valid = 1'b1;
+    hot_page  = page_t'(page);
+    @(negedge clk);
+    hot_valid = 1'b0;
+  endtask
+
+  // Set a region in the table given to the next commit
+  function automatic region_t region(int first, int count, region_mode_e mode);
+    region = '0;
+    region.first = page_t'(first);
+    region.count = page_t'(count);
+    region.mode = mode;
+  endfunction
+
+  // The register block copies the table in the cycle it starts the commit
+  task automatic commit(region_t [7:0] table_next, bit expect_error);
+    int earlier;
+    @(negedge clk);
+    if (!expect_error) regions = table_next;
+    commit_start = 1'b1;
+    earlier = commit_errors;
+    @(negedge clk);
+    commit_start = 1'b0;
+    check_refusal(commit_errors, earlier, expect_error, "REGION_COMMIT");
+  endtask
+
+  task automatic wait_commit();
+    int earlier;
+    earlier = commit_dones;
+    while (commit_dones == earlier) @(negedge clk);
+    if (commit_busy) fail("commit busy after its completion");
+  endtask
+
+  task automatic wait_idle();
+    repeat (10) @(negedge clk);
+    while (u_dut.slot_active != '0 || !u_dut.queue_empty || u_dut.policy_valid || walk_busy
+           || page_op_busy) begin
+      @(negedge clk);
     end
-    for (int line = 0; line < PAGE_LINES; line++) begin
-      addr_t addr;
-      bit poison;
-      addr   = addr_t'({entry.ptr[line/8], 3'(line % 8), 6'b0});
-      poison = expect_poison[page][line] || fail_write.exists(addr);
-      if (entry.field[line].offset != OFFSET_W'(4 * line)
-          || entry.field[line].code != (poison ? CODE_POISON : CODE_RAW)) begin
-        fail($sformatf("page %0d line %0d field %h", page, line, entry.field[line]));
-      end else if (!poison && (!dram.exists(addr) || dram[addr] != golden[page][line])) begin
-        fail($sformatf("page %0d line %0d data differs", page, line));
-      end
-      if (fail_write.exists(addr) && !expect_poison[page][line]) write_errors++;
-    end
-    for (int index = 0; index < PAGE_CHUNKS; index++) begin
-      if (!taken.exists(entry.ptr[index]) || in_use.exists(entry.ptr[index])) begin
-        fail($sformatf("page %0d chunk %0d was not taken or is used twice", page, entry.ptr[index]
-             ));
-      end
-      in_use[entry.ptr[index]] = 1'b1;
+    repeat (10) @(negedge clk);
+  endtask
+
+  task automatic clear_visits();
+    for (int page = 0; page < PAGES; page++) begin
+      visits[page] = 0;
+      entry_writes[page] = 0;
     end
   endtask
 
+  // Check one page's state and chunk count after a walk
+  task automatic expect_state(int page, logic state, bit written, string name);
+    if (meta[page].header.state != state) begin
+      fail($sformatf(
+           "%s: page %0d is %0s", name, page, meta[page].header.state ? "UNPACKED" : "PACKED"));
+    end
+    if ((entry_writes[page] != 0) != written) begin
+      fail($sformatf("%s: page %0d written %0d times", name, page, entry_writes[page]));
+    end
+  endtask
+
+  region_t [7:0] table_next;
+  int earlier;
+  int grants_before;
+  entry_t saved;
+
   initial begin
-    int earlier;
     rst_n = 0;
     cfg = '0;
     cfg.meta_base = META_BASE;
     cfg.page_count = 32'(PAGES);
+    cfg.reserve = RESERVE;
+    cfg.cold_threshold = 16'd4;
+    cfg.dead_threshold = DEAD_W'(6);
     cmd_args = '0;
     regions = '0;
     init_start = 0;
@@ -534,9 +951,22 @@ module tb_mig;
     page_op_start = 0;
     unpack_valid = 0;
     unpack_page = '0;
-    for (int page = 0; page < PAGES; page++) make_page(page);
-    meta[DONE_PAGE].header.state = PAGE_UNPACKED;
-    done_entry = meta[DONE_PAGE];
+    evict_valid = 0;
+    evict_page = '0;
+    evict_header = '0;
+    evict_access = '0;
+    hot_valid = 0;
+    hot_page = '0;
+    hold_locks = 0;
+    inject_read_faults = 1;
+    inject_write_faults = 0;
+    free_count = 100000;
+    for (int page = 0; page < PAGES; page++) make_page(page, 0);
+    make_page(DONE_PAGE, 3);
+    make_page(EMPTY_PAGE, 2);
+    for (int page = 0; page < UNPACK_PAGES; page++) begin
+      if (page % 3 == 1) plan_read_faults(page, 16);
+    end
     repeat (5) @(negedge clk);
     rst_n = 1;
 
@@ -561,15 +991,9 @@ module tb_mig;
     end
     if (init_written.size() != 10) fail($sformatf("INIT wrote %0d beats", init_written.size()));
 
-    $display("[%0d] refused commands", cycle);
+    $display("[%0d] refused page operations", cycle);
     cfg.enable = 1'b1;
-    earlier = walk_errors;
-    pulse(walk_start);
-    check_refusal(walk_errors, earlier, 1, "WALK");
-    earlier = commit_errors;
-    pulse(commit_start);
-    check_refusal(commit_errors, earlier, 1, "REGION_COMMIT");
-    page_op(3, OP_PACK, 1);
+    page_op(3, OP_INIT, 1);
     page_op(PAGES, OP_UNPACK, 1);
 
     $display("[%0d] unpacks", cycle);
@@ -585,48 +1009,304 @@ module tb_mig;
       end
       begin
         repeat (200) @(negedge clk);
-        page_op(UNPACK_PAGES - 1, OP_UNPACK, 0);
-        while (!page_op_done) @(negedge clk);
+        page_op_wait(UNPACK_PAGES - 1, OP_UNPACK);
         $display("[%0d] PAGE_OP done", cycle);
-        page_op(4, OP_UNPACK, 0);
-        while (!page_op_done) @(negedge clk);
+        page_op_wait(4, OP_UNPACK);
+        saved = meta[DONE_PAGE];
         request_unpack(DONE_PAGE);
+        page_op_wait(EMPTY_PAGE, OP_UNPACK);
       end
     join
+    wait_idle();
+    for (int page = 0; page < UNPACK_PAGES; page++) begin
+      if (meta[page].header.state != PAGE_UNPACKED) fail($sformatf("page %0d not unpacked", page));
+    end
+    if (meta[DONE_PAGE] != saved) fail("page already unpacked was rewritten");
+    if (meta[EMPTY_PAGE].header.state != PAGE_UNPACKED) fail("zero page not unpacked by PAGE_OP");
+
+    $display("[%0d] packs with read and write errors", cycle);
+    inject_write_faults = 1;
+    for (int page = 0; page < 6; page++) plan_read_faults(page, 12);
+    fork
+      for (int page = 0; page < 6; page++) page_op_wait(page, OP_PACK);
+      begin
+        repeat (50) @(negedge clk);
+        request_unpack(8);
+      end
+    join
+    wait_idle();
+    inject_write_faults = 0;
+    for (int page = 0; page < 6; page++) begin
+      if (meta[page].header.state != PAGE_PACKED) fail($sformatf("page %0d not packed", page));
+    end
+    clear_visits();
+    page_op_wait(1, OP_PACK);
+    page_op_wait(9, OP_REPACK);
+    page_op_wait(DONE_PAGE, OP_PACK);
+    page_op_wait(EMPTY_PAGE, OP_PACK);
+    if (entry_writes[1] != 0 || entry_writes[9] != 0) fail("meaningless PAGE_OP wrote an entry");
+    if (visits[1] != 1 || visits[9] != 1) fail("meaningless PAGE_OP did not lock its page");
+    if (meta[EMPTY_PAGE].header.chunks != 0 || meta[EMPTY_PAGE].header.bump != 0) begin
+      fail("zero page packed into chunks");
+    end
+
+    $display("[%0d] repacks", cycle);
+    for (int page = 24; page < 28; page++) begin
+      if (meta[page].header.dead == 0)
+        fail($sformatf("page %0d built without dead granules", page));
+      plan_read_faults(page, 20);
+    end
+    inject_write_faults = 1;
+    fork
+      page_op_wait(24, OP_REPACK);
+      begin
+        repeat (30) @(negedge clk);
+        request_unpack(25);
+      end
+    join
+    page_op_wait(26, OP_REPACK);
+    page_op_wait(27, OP_REPACK);
+    page_op_wait(0, OP_REPACK);
+    inject_write_faults = 0;
+    wait_idle();
+    for (int page = 26; page < 28; page++) begin
+      if (meta[page].header.state != PAGE_PACKED || entry_writes[page] != 1) begin
+        fail($sformatf("page %0d not repacked", page));
+      end
+    end
+
+    $display("[%0d] walker decisions per mode", cycle);
+    for (int page = 32; page < 64; page++)
+    make_page(page, (page % 4 == 0) ? 3 : (page % 4 == 1) ? 2 : 0);
+    clear_visits();
+    table_next = '0;
+    table_next[0] = region(32, 8, MODE_COMPRESSED);
+    table_next[1] = region(40, 8, MODE_UNCOMPRESSED);
+    table_next[2] = region(48, 8, MODE_ADAPTIVE);
+    table_next[3] = region(30, 14, MODE_UNCOMPRESSED);
+    // Region 4 reaches past PAGE_COUNT, which the walk leaves out
+    table_next[4] = region(60, 100, MODE_ADAPTIVE);
+    commit(table_next, 0);
+    wait_commit();
+    for (int page = 32; page < 64; page++) begin
+      int shape;
+      shape = page % 4;
+      if (page < 40) expect_state(page, PAGE_PACKED, shape == 0, "COMPRESSED");
+      else if (page < 48) expect_state(page, shape != 1, shape > 1, "UNCOMPRESSED");
+      else if (page < 56) expect_state(page, shape == 0, 0, "ADAPTIVE");
+      else if (page < 60) begin
+        if (visits[page] != 0) fail($sformatf("page %0d outside every region visited", page));
+      end else expect_state(page, shape == 0, 0, "ADAPTIVE");
+      if (page < 56 && visits[page] == 0) fail($sformatf("commit did not visit page %0d", page));
+    end
+
+    $display("[%0d] WALK over pages at their target", cycle);
+    clear_visits();
+    cmd_args.walk_first = page_t'(30);
+    cmd_args.walk_count = 40;
+    pulse(walk_start);
+    earlier = walk_errors;
+    pulse(walk_start);
+    check_refusal(walk_errors, earlier, 1, "WALK while walking");
+    earlier = walk_dones;
+    while (walk_dones == earlier) @(negedge clk);
+    for (int page = 30; page < PAGES; page++) begin
+      if (visits[page] != 1) fail($sformatf("WALK visited page %0d %0d times", page, visits[page]));
+      if (entry_writes[page] != 0) fail($sformatf("WALK rewrote page %0d at its target", page));
+    end
+    wait_idle();
+
+    $display("[%0d] commit with queued policy requests", cycle);
+    clear_visits();
+    hold_locks = 1;
+    page_op(16, OP_UNPACK, 0);
+    page_op(17, OP_UNPACK, 1);
+    request_unpack(18);
     repeat (20) @(negedge clk);
-    while (u_dut.slot_active != '0 || !u_dut.queue_empty) @(negedge clk);
-    repeat (50) @(negedge clk);
-
-    $display("[%0d] checks", cycle);
-    for (int page = 0; page < UNPACK_PAGES; page++) check_page(page);
-    if (meta[DONE_PAGE] != done_entry) fail("page already unpacked was rewritten");
-
-    // Every new chunk ends in a page or back in the free path, never both
-    foreach (taken[chunk]) begin
-      if (in_use.exists(chunk) == freed.exists(chunk)) begin
+    // Requests of region 4 stay queued, the cold and hot pages of region 2 go
+    hot(61);
+    evict(60, 1);
+    for (int page = 48; page < 56; page += 4) evict(page, 1);
+    evict(52, 3);
+    hot(50);
+    repeat (10) @(negedge clk);
+    earlier = 0;
+    for (int entry = 0; entry < 8; entry++) begin
+      if (u_dut.u_policy.live_r[entry] && u_dut.u_policy.entry_r[entry].region == 2) earlier++;
+    end
+    if (earlier < 2) fail($sformatf("only %0d policy requests of region 2 queued", earlier));
+    // Region 3 now covers the pages of region 4, so their requests are stale but kept
+    table_next = regions;
+    table_next[2].mode = MODE_UNCOMPRESSED;
+    table_next[3].count = page_t'(34);
+    commit(table_next, 0);
+    commit(table_next, 1);
+    earlier = walk_errors;
+    pulse(walk_start);
+    check_refusal(walk_errors, earlier, 1, "WALK during a commit");
+    repeat (5) @(negedge clk);
+    for (int entry = 0; entry < 8; entry++) begin
+      if (u_dut.u_policy.live_r[entry] && u_dut.u_policy.entry_r[entry].region == 2) begin
         fail($sformatf(
-             "new chunk %0d used %0d, freed %0d", chunk, in_use.exists(chunk), freed.exists(chunk)
+             "policy request for page %0d of a changed region survived the commit",
+             u_dut.u_policy.entry_r[entry].page
              ));
       end
     end
-    foreach (old_chunk[chunk]) begin
-      if (chunk < 100 + 8 * UNPACK_PAGES && !freed.exists(chunk))
-        fail($sformatf("old chunk %0d not freed", chunk));
+    if (!u_dut.u_policy.live_r[u_dut.u_policy.head_r]) fail("policy request of region 4 dropped");
+    hold_locks = 0;
+    wait_commit();
+    for (int page = 48; page < 56; page++) begin
+      if (meta[page].header.state != PAGE_UNPACKED && meta[page].header.chunks != 0) begin
+        fail($sformatf("page %0d left packed after the switch to UNCOMPRESSED", page));
+      end
+      if (meta[page].header.state == PAGE_PACKED && entry_writes[page] != 0) begin
+        fail($sformatf("page %0d packed by a discarded policy request", page));
+      end
     end
-    if (unpacks != UNPACK_PAGES)
-      fail($sformatf("%0d unpacks for %0d pages", unpacks, UNPACK_PAGES));
-    if (reports_read != read_errors || reports_write != write_errors) begin
+    wait_idle();
+    if (meta[60].header.state != PAGE_UNPACKED || entry_writes[60] != 0) begin
+      fail("stale policy pack ran in a region switched to UNCOMPRESSED");
+    end
+    if (visits[60] < 2) fail("stale policy request did not lock its page");
+
+    $display("[%0d] commit that shrinks and moves a region", cycle);
+    clear_visits();
+    table_next = regions;
+    table_next[0] = region(36, 6, MODE_COMPRESSED);
+    commit(table_next, 0);
+    wait_commit();
+    for (int page = 30; page < 44; page++) begin
+      if (page >= 32 && page < 42 && visits[page] == 0) begin
+        fail($sformatf("commit did not visit page %0d", page));
+      end
+      if (page >= 36 && page < 42) begin
+        if (meta[page].header.state != PAGE_PACKED) fail($sformatf("page %0d not packed", page));
+      end else if (meta[page].header.state != PAGE_UNPACKED && meta[page].header.chunks != 0) begin
+        fail($sformatf("page %0d of the old range not unpacked", page));
+      end
+    end
+    wait_idle();
+
+    $display("[%0d] policy triggers", cycle);
+    clear_visits();
+    evict(50, 0);
+    hot(37);
+    hot(49);
+    evict(40, 0);
+    evict(33, 0);
+    evict(58, 0);
+    wait_idle();
+    if (visits[50] != 0 || visits[37] != 0 || visits[49] != 0 || visits[58] != 0) begin
+      fail("policy request without a trigger");
+    end
+    make_page(53, 0);
+    make_page(54, 0);
+    table_next = regions;
+    table_next[2].mode = MODE_ADAPTIVE;
+    commit(table_next, 0);
+    wait_commit();
+    clear_visits();
+    saved = meta[38];
+    saved.header.dead = DEAD_W'(3);
+    meta[38] = saved;
+    hot(53);
+    evict(52, 2);
+    evict(48, 30);
+    evict(38, 0);
+    wait_idle();
+    if (meta[53].header.state != PAGE_UNPACKED) fail("hot page not unpacked");
+    if (meta[52].header.state != PAGE_PACKED) fail("cold page not packed");
+    if (meta[48].header.state != PAGE_UNPACKED || visits[48] != 0) fail("warm page packed");
+    if (entry_writes[38] != 0) fail("page repacked below the dead threshold");
+    saved = meta[54];
+    saved.header.dead = DEAD_W'(7);
+    meta[54] = saved;
+    table_next = regions;
+    table_next[5] = region(54, 1, MODE_COMPRESSED);
+    commit(table_next, 0);
+    wait_commit();
+    clear_visits();
+    evict(54, 0);
+    wait_idle();
+    if (entry_writes[54] != 1 || meta[54].header.state != PAGE_PACKED)
+      fail("dead page not repacked");
+
+    $display("[%0d] two inflations with the pool at one operation's need", cycle);
+    make_page(FULL_FIRST, 1);
+    make_page(FULL_FIRST + 1, 1);
+    while (grace_due.size() != 0) @(negedge clk);
+    grants_before = claims_granted;
+    free_count = 8;
+    request_unpack(FULL_FIRST);
+    request_unpack(FULL_FIRST + 1);
+    wait_idle();
+    if (claims_granted != grants_before + 2) fail("both inflations did not claim");
+    for (int page = FULL_FIRST; page < FULL_FIRST + 2; page++) begin
+      if (meta[page].header.state != PAGE_UNPACKED)
+        fail($sformatf("full page %0d not unpacked", page));
+    end
+    while (grace_due.size() != 0) @(negedge clk);
+    if (free_count != 8) fail($sformatf("free count %0d after two inflations", free_count));
+
+    $display("[%0d] admission above the reserve", cycle);
+    free_count = RESERVE + 7;
+    grants_before = claims_granted;
+    page_op(12, OP_UNPACK, 0);
+    repeat (300) @(negedge clk);
+    if (claims_granted != grants_before) fail("operation admitted into the reserve");
+    free_count += 1;
+    while (page_op_busy) @(negedge clk);
+    if (meta[12].header.state != PAGE_UNPACKED) fail("admitted unpack did not run");
+    free_count = 100000;
+    wait_idle();
+
+    $display("[%0d] checks", cycle);
+    if (u_dut.u_walker.state_r != 0 || claimed != 0) fail("claims or walks left open");
+    foreach (taken[chunk]) begin
+      bit in_use;
+      in_use = 1'b0;
+      for (int page = 0; page < PAGES; page++) begin
+        for (int index = 0; index < PAGE_CHUNKS; index++) begin
+          if (index < meta[page].header.chunks && meta[page].ptr[index] == chunk) in_use = 1'b1;
+        end
+      end
+      if (in_use == freed.exists(chunk)) begin
+        fail($sformatf("new chunk %0d used %0d, freed %0d", chunk, in_use, freed.exists(chunk)));
+      end
+    end
+    foreach (expect_free[chunk]) begin
+      if (!freed.exists(chunk)) fail($sformatf("old chunk %0d not freed", chunk));
+    end
+    if (unpack_pulses != unpacks || pack_pulses != packs || repack_pulses != repacks) begin
+      fail($sformatf(
+           "counters %0d/%0d/%0d for %0d/%0d/%0d written entries",
+           unpack_pulses,
+           pack_pulses,
+           repack_pulses,
+           unpacks,
+           packs,
+           repacks
+           ));
+    end
+    if (reports_read != read_faults || reports_write != write_faults) begin
       fail($sformatf(
            "error reports %0d read and %0d write, expected %0d and %0d",
            reports_read,
            reports_write,
-           read_errors,
-           write_errors
+           read_faults,
+           write_faults
            ));
     end
-    $display("read errors %0d, write errors %0d, unpacks %0d", read_errors, write_errors, unpacks);
+    if (read_faults == 0 || write_faults == 0 || poisoned_by_write == 0) begin
+      fail("no read or write fault reached a page operation");
+    end
+    $display("unpacks %0d, packs %0d, repacks %0d, read faults %0d, write faults %0d", unpacks,
+             packs, repacks, read_faults, write_faults);
     $display("cycles with both slots busy %0d, with both ports valid %0d, merged requests %0d",
              both_slots, both_ports, merges);
+    $display("compressor results held %0d cycles, lines poisoned by a failed block %0d",
+             comp_stalls, poisoned_by_write);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
