@@ -410,14 +410,118 @@ UNPACK
    full page is unpacked when a write needs the room. Firmware can force one
    with PAGE_OP.
 
-PACK and REPACK
-   Pack every line in line order with the placement rule into fresh chunks,
-   each 64-byte block written once. A page that ends with no chunks holds no
-   base. Not built yet.
+PACK
+   Packs an UNPACKED page into fresh chunks. The lines are compressed in
+   line order and placed with the rule of case 2 under Slot placement,
+   starting from an empty page (bump 0, no chunks). A line whose slot would
+   cross a 64-byte boundary moves to the next one, and the granules it skips
+   count as dead. A fresh chunk is taken each time the bump enters a new
+   chunk, so the page ends with ceil(bump/32) chunks. ZERO lines take no
+   space and POISON lines stay POISON. A page that ends with no chunks holds
+   no base.
 
-Every optional operation is admitted only when the free count minus the
-operation's need plus the page's present chunks stays at or above RESERVE, so
-the unpack of a full page, which may use the reserve, can always complete.
+REPACK
+   Packs a PACKED page again in the same way, which reclaims its dead
+   granules and changes or drops its base.
+
+PACK and REPACK write each 64-byte block of the new chunks once, as one
+beat that holds every slot in the block. The strobes cover the occupied
+granules only, and a block that holds no slot is not written. Each slot
+holds the encoded bytes from its first byte, followed by zeros up to the end
+of the slot. The base is the one of the page's region when that region
+enables its base and the base is loaded and not retiring. The default build
+has no base-line cache, so packed pages hold no base.
+
+A failed line read leaves the line POISON. A failed block write leaves every
+line of the block POISON, and the granules of those lines count as dead.
+
+Every operation takes its decision once it holds the lock, against the page
+state and the active region table at that moment. The region of a page is
+the lowest-numbered active region r with FIRST_PAGE <= page < FIRST_PAGE +
+PAGE_COUNT. An operation that is no longer needed, or that conflicts with the
+region's target, unlocks the page without writing the entry and changes
+nothing.
+
+.. list-table:: When a page operation runs
+   :header-rows: 1
+
+   * - Request
+     - Runs when
+   * - UNPACK of a full page, for a write
+     - the page is PACKED
+   * - PAGE_OP
+     - UNPACK and REPACK need a PACKED page, PACK an UNPACKED one. The
+       region plays no part.
+   * - Policy UNPACK
+     - the page is PACKED and its region is ADAPTIVE, or UNCOMPRESSED with
+       the page holding chunks
+   * - Policy PACK
+     - the page is UNPACKED and its region is COMPRESSED or ADAPTIVE
+   * - Policy REPACK
+     - the page is PACKED with chunks and its region is COMPRESSED or
+       ADAPTIVE, or the page's base is retiring
+   * - Walker visit
+     - see the walker targets below
+
+The policy queues requests from metadata cache events. It is best effort:
+a request is dropped when its queue of eight is full, and pages outside
+every region get none.
+
+.. list-table:: Policy triggers
+   :header-rows: 1
+
+   * - Event
+     - Region mode
+     - Request
+   * - A PACKED page reaches HOT_THRESHOLD accesses while cached
+     - ADAPTIVE
+     - UNPACK
+   * - A PACKED page holding chunks is evicted
+     - UNCOMPRESSED
+     - UNPACK
+   * - An UNPACKED page is evicted with fewer than COLD_THRESHOLD accesses
+     - ADAPTIVE
+     - PACK
+   * - An UNPACKED page is evicted
+     - COMPRESSED
+     - PACK
+   * - A PACKED page is evicted with more than DEAD_THRESHOLD dead granules
+     - COMPRESSED or ADAPTIVE
+     - REPACK
+
+The walker visits a page range in increasing page order, and leaves out
+pages at or above PAGE_COUNT. Each visit locks the page as an operation
+does, so a visit to a locked page waits for the lock. Visits can overlap
+with the next page's visit or with other operations. The walker brings each
+page to its region's target.
+
+.. list-table:: Walker targets
+   :header-rows: 1
+
+   * - Region mode
+     - Page state
+     - Operation
+   * - COMPRESSED
+     - UNPACKED
+     - PACK
+   * - COMPRESSED
+     - PACKED, with a base other than the region's usable base (none for a
+       page without chunks)
+     - REPACK
+   * - UNCOMPRESSED
+     - PACKED, holding chunks
+     - UNPACK
+   * - any, or no region
+     - PACKED, with a retiring base
+     - REPACK
+
+Every operation claims eight chunks, the worst case of PACK and REPACK.
+It is admitted only when the free count minus 8 stays at or above RESERVE,
+except the unpack of a full page for a write, which needs only eight free
+chunks. That unpack can use the reserve, so it always completes. Claimed chunks that an operation
+does not use return to the free count once every write of the operation has
+its response. The UNPACK, PACK and REPACK counters count the operations that
+wrote a new entry.
 
 Free-chunk accounting
 ---------------------
@@ -669,16 +773,22 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
        Issue it with no upstream traffic and no page operation running.
    * - 3
      - REGION_COMMIT
-     - Copy every shadow region to the active table and walk the old and new
-       range of each changed region. Not built yet: refused.
+     - Copy every shadow region to the active table, drop the queued policy
+       requests of each region whose range, mode or base changed, and walk
+       the old and then the new range of each such region, region by region.
+       CMD_DONE sets once every visit of the walk has finished. REGION_COMMIT
+       and WALK are both busy while either walk runs, and each is refused
+       then.
    * - 4
      - WALK
-     - Bring every page of a range to its region's target. Not built yet:
-       refused.
+     - Bring the WALK_COUNT pages from WALK_FIRST to their region's target
+       (see Page operations). CMD_DONE sets once every visit has finished.
    * - 5
      - PAGE_OP
-     - Run PAGE_OP_KIND on PAGE_OP_PAGE. UNPACK is built; other kinds are
-       refused.
+     - Run PAGE_OP_KIND (PACK, UNPACK or REPACK) on PAGE_OP_PAGE, whatever
+       its region. It completes without a change when the page state makes
+       the operation meaningless, such as UNPACK of an UNPACKED page. Other
+       kinds, and pages at or above PAGE_COUNT, are refused.
    * - 6
      - BASE_LOAD
      - Load BASE_DATA into base entry BASE_INDEX. Not built yet: refused.
