@@ -202,6 +202,16 @@ class Env:
         await self.regs.set_enable(enable)
         self.memory.enabled = enable
 
+    async def base_load(self, index, data, **options):
+        """Load a base line; the image check then decodes BASE codes of pages that use it."""
+        loaded = await self.regs.base_load(index, data, **options)
+        if loaded:
+            self.base_lines[index] = bytes(data)
+        return loaded
+
+    def irq(self):
+        return str(self.dut.o_irq.value) == "1"
+
     async def flush(self):
         await self.up.wait_idle()
         started = self.cycle()

@@ -63,6 +63,11 @@ BASE_LOAD = 6
 BASE_RETIRE = 7
 COMMAND_NAMES = ["INIT", "POOL_ADD", "FLUSH", "REGION_COMMIT", "WALK", "PAGE_OP", "BASE_LOAD", "BASE_RETIRE"]
 
+# Region modes
+MODE_UNCOMPRESSED = 0
+MODE_COMPRESSED = 1
+MODE_ADAPTIVE = 2
+
 # Page operation kinds
 OP_PACK = 2
 OP_UNPACK = 3
@@ -167,6 +172,33 @@ class Registers:
         await self.write(PAGE_OP_PAGE, page)
         await self.write(PAGE_OP_KIND, kind)
         return await self.command(PAGE_OP, **options)
+
+    async def write_region(self, region, first, count, mode, base_index=0, base_enable=False):
+        """Write one shadow region; REGION_COMMIT makes it active."""
+        address = SHADOW_REGIONS + 16 * region
+        await self.write(address, first)
+        await self.write(address + 4, count)
+        await self.write(address + 8, mode)
+        await self.write(address + 12, (base_index & 0x3F) | (0x100 if base_enable else 0))
+
+    async def read_region(self, region, active=True):
+        """(first, count, mode, base index, base enable) of an active or shadow region."""
+        address = (ACTIVE_REGIONS if active else SHADOW_REGIONS) + 16 * region
+        first = await self.read(address)
+        count = await self.read(address + 4)
+        mode = await self.read(address + 8) & 0x3
+        base = await self.read(address + 12)
+        return first, count, mode, base & 0x3F, bool(base & 0x100)
+
+    async def base_load(self, index, data, **options):
+        await self.write(BASE_INDEX, index)
+        for word in range(16):
+            await self.write(BASE_DATA + 4 * word, int.from_bytes(data[4 * word:4 * word + 4], "little"))
+        return await self.command(BASE_LOAD, **options)
+
+    async def base_retire(self, index, **options):
+        await self.write(BASE_INDEX, index)
+        return await self.command(BASE_RETIRE, **options)
 
     async def set_enable(self, enable):
         await self.write(CTRL, 1 if enable else 0)
