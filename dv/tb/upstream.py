@@ -64,8 +64,12 @@ class Upstream:
         self.env = env
         self.memory = env.memory
         self.master = AxiMaster(axi_bus(env.dut, group), env.clock, env.reset_signal, reset_active_level=False)
-        self.master.write_if.log.setLevel("WARNING")
-        self.master.read_if.log.setLevel("WARNING")
+        for interface in (self.master.write_if, self.master.read_if):
+            interface.log.setLevel("WARNING")
+        for channel in ("aw_channel", "w_channel", "b_channel"):
+            getattr(self.master.write_if, channel).log.setLevel("WARNING")
+        for channel in ("ar_channel", "r_channel"):
+            getattr(self.master.read_if, channel).log.setLevel("WARNING")
         self.strobe_masks = deque()
         self.read_beats = {}
         self.writes_done = 0
@@ -111,6 +115,22 @@ class Upstream:
         else:
             read_channel.set_pause_generator(_pause_pattern(rng, rate))
             write_channel.set_pause_generator(_pause_pattern(rng, rate))
+
+    def _parts(self):
+        write = self.master.write_if
+        read = self.master.read_if
+        return [write, read, write.aw_channel, write.w_channel, write.b_channel, read.ar_channel, read.r_channel]
+
+    def detach(self):
+        """Stop the master and hand the upstream pins to the test; bursts in flight are dropped."""
+        for part in self._parts():
+            part.assert_reset(True)
+        self.reset()
+
+    def attach(self):
+        """Give the upstream pins back to the master."""
+        for part in reversed(self._parts()):
+            part.assert_reset(False)
 
     def reset(self):
         self.strobe_masks.clear()
