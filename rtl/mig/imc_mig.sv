@@ -189,8 +189,10 @@ module imc_mig
   logic [QUEUE_CNT_W-1:0] queue_count_r;
   logic queue_full;
   logic queue_empty;
-  logic in_valid;
-  mig_req_t in_req;
+  logic in_valid_r;
+  mig_req_t in_req_r;
+  logic in_load;
+  mig_req_t in_next;
   logic in_from_unpack;
   logic in_from_op;
   logic in_from_walk;
@@ -315,31 +317,43 @@ module imc_mig
     end
   end
 
-  // Requests: a write's unpack first, then PAGE_OP, then the walker
+  // Requests: a write's unpack first, then PAGE_OP, then the walker. The request is
+  // registered before the merge compares, which are too deep to follow an input port.
   always_comb begin
-    in_valid = 1'b0;
-    in_req = '0;
+    in_next = '0;
     in_from_unpack = 1'b0;
     in_from_op = 1'b0;
     in_from_walk = 1'b0;
     if (i_unpack_valid) begin
-      in_valid = 1'b1;
       in_from_unpack = 1'b1;
-      in_req.page = i_unpack_page;
-      in_req.kind = OP_UNPACK;
-      in_req.full = 1'b1;
+      in_next.page   = i_unpack_page;
+      in_next.kind   = OP_UNPACK;
+      in_next.full   = 1'b1;
     end else if (op_pending_r) begin
-      in_valid = 1'b1;
-      in_from_op = 1'b1;
-      in_req.page = op_page_r;
-      in_req.kind = op_kind_r;
-      in_req.cmd = 1'b1;
+      in_from_op   = 1'b1;
+      in_next.page = op_page_r;
+      in_next.kind = op_kind_r;
+      in_next.cmd  = 1'b1;
     end else if (walk_valid) begin
-      in_valid = 1'b1;
       in_from_walk = 1'b1;
-      in_req.page = walk_page;
-      in_req.kind = OP_DECIDE;
-      in_req.walk = 1'b1;
+      in_next.page = walk_page;
+      in_next.kind = OP_DECIDE;
+      in_next.walk = 1'b1;
+    end
+  end
+
+  assign in_load = !in_valid_r && (in_from_unpack || in_from_op || in_from_walk);
+  assign o_unpack_ready = !in_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_req_r   <= '0;
+    end else if (in_load) begin
+      in_valid_r <= 1'b1;
+      in_req_r   <= in_next;
+    end else if (in_accept) begin
+      in_valid_r <= 1'b0;
     end
   end
 
@@ -347,35 +361,34 @@ module imc_mig
   // same kind joins it
   always_comb begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      match_queue[entry] = queue_valid_r[entry] && (queue_r[entry].page == in_req.page)
-                           && (queue_r[entry].kind == in_req.kind);
+      match_queue[entry] = queue_valid_r[entry] && (queue_r[entry].page == in_req_r.page)
+                           && (queue_r[entry].kind == in_req_r.kind);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      match_slot[slot] = slot_mergeable[slot] && (slot_req[slot].page == in_req.page)
-                         && (slot_req[slot].kind == in_req.kind);
+      match_slot[slot] = slot_mergeable[slot] && (slot_req[slot].page == in_req_r.page)
+                         && (slot_req[slot].kind == in_req_r.kind);
     end
   end
 
   assign in_merge = (match_queue != '0) || (match_slot != '0);
   assign queue_full = (queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH));
   assign queue_empty = (queue_count_r == '0);
-  assign in_accept = in_valid && (in_merge || !queue_full);
+  assign in_accept = in_valid_r && (in_merge || !queue_full);
   assign queue_push = in_accept && !in_merge;
-  assign o_unpack_ready = in_from_unpack && in_accept;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge
-    assign slot_merge_full[slot] = in_accept && match_slot[slot] && in_req.full;
-    assign slot_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req.cmd;
-    assign slot_merge_walk[slot] = in_accept && match_slot[slot] && in_req.walk;
+    assign slot_merge_full[slot] = in_accept && match_slot[slot] && in_req_r.full;
+    assign slot_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req_r.cmd;
+    assign slot_merge_walk[slot] = in_accept && match_slot[slot] && in_req_r.walk;
   end
 
   // Head of the queue goes to an idle slot once no slot works on its page
   always_comb begin
     head_req = queue_r[queue_head_r];
     if (in_accept && match_queue[queue_head_r]) begin
-      head_req.full = head_req.full || in_req.full;
-      head_req.cmd  = head_req.cmd || in_req.cmd;
-      head_req.walk = head_req.walk || in_req.walk;
+      head_req.full = head_req.full || in_req_r.full;
+      head_req.cmd  = head_req.cmd || in_req_r.cmd;
+      head_req.walk = head_req.walk || in_req_r.walk;
     end
     head_blocked   = 1'b0;
     policy_blocked = 1'b0;
@@ -389,7 +402,7 @@ module imc_mig
   assign slot_free = (slot_active != '1) && !init_busy;
   assign dispatch_slot = slot_active[0];
   assign queue_pop = !queue_empty && !head_blocked && slot_free;
-  assign policy_start = queue_empty && policy_valid && policy_live && !policy_blocked && slot_free;
+  assign policy_start = queue_empty && !in_valid_r && policy_valid && policy_live && !policy_blocked && slot_free;
   assign policy_pop = policy_start || (policy_valid && !policy_live);
 
   always_comb begin
@@ -428,17 +441,17 @@ module imc_mig
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (in_accept && match_queue[entry]) begin
-        queue_r[entry].full <= queue_r[entry].full || in_req.full;
-        queue_r[entry].cmd  <= queue_r[entry].cmd || in_req.cmd;
-        queue_r[entry].walk <= queue_r[entry].walk || in_req.walk;
+        queue_r[entry].full <= queue_r[entry].full || in_req_r.full;
+        queue_r[entry].cmd  <= queue_r[entry].cmd || in_req_r.cmd;
+        queue_r[entry].walk <= queue_r[entry].walk || in_req_r.walk;
       end
     end
-    if (queue_push) queue_r[queue_tail_r] <= in_req;
+    if (queue_push) queue_r[queue_tail_r] <= in_req_r;
   end
 
   // Visits of the walk still queued or running
   always_comb begin
-    walk_pending = 1'b0;
+    walk_pending = in_valid_r && in_req_r.walk;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (queue_valid_r[entry] && queue_r[entry].walk) walk_pending = 1'b1;
     end
@@ -495,7 +508,7 @@ module imc_mig
     .o_discard_mask(discard_mask),
     .o_valid(walk_valid),
     .o_page(walk_page),
-    .i_accept(in_from_walk && in_accept),
+    .i_accept(in_from_walk && in_load),
     .i_pending(walk_pending)
   );
 
@@ -508,7 +521,8 @@ module imc_mig
       i_cmd_args.op_kind
   ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) || ((i_cmd_args.op_page >> PAGE_BITS) != '0);
 
-  assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy && !walk_busy;
+  assign engine_idle = (slot_active == '0) && queue_empty && !in_valid_r && !op_busy_r
+                       && !init_busy && !walk_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -532,7 +546,7 @@ module imc_mig
           op_page_r <= i_cmd_args.op_page;
           op_kind_r <= i_cmd_args.op_kind;
         end
-      end else if (in_from_op && in_accept) begin
+      end else if (in_from_op && in_load) begin
         op_pending_r <= 1'b0;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin

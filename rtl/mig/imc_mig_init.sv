@@ -36,6 +36,7 @@ module imc_mig_init
   } init_state_e;
 
   init_state_e state_r;
+  addr_t base_r;
   page_t page_r;
   logic [31:0] left_r;
   logic beat_r;
@@ -46,14 +47,16 @@ module imc_mig_init
   assign o_busy = (state_r != INIT_IDLE);
   assign o_inval_req = (state_r == INIT_INVAL);
 
-  // Two beats of one entry, at META_BASE + 128 * page
+  // Two beats of one entry, at META_BASE + 128 * page. The base is taken at the start,
+  // so the address adder does not follow an input port.
   assign o_w_valid = (state_r == INIT_WRITE) && !ack_full;
-  assign o_w_addr = i_meta_base + ADDR_W'({page_r, beat_r, 6'b0});
+  assign o_w_addr = base_r + ADDR_W'({page_r, beat_r, 6'b0});
   assign w_fire = o_w_valid && i_w_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= INIT_IDLE;
+      base_r  <= '0;
       page_r  <= '0;
       left_r  <= '0;
       beat_r  <= 1'b0;
@@ -64,6 +67,7 @@ module imc_mig_init
         INIT_IDLE: begin
           if (i_start) begin
             state_r <= INIT_INVAL;
+            base_r  <= i_meta_base;
             page_r  <= i_first;
             left_r  <= i_count;
             beat_r  <= 1'b0;

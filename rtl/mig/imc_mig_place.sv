@@ -57,6 +57,8 @@ module imc_mig_place
   logic [BUMP_W-1:0] bump_r;
   logic [COUNT_W-1:0] taken_r;
   chunk_t [PAGE_CHUNKS-1:0] ptr_r;
+  logic spare_valid_r;
+  chunk_t spare_r;
   logic open_valid_r;
   block_t open_r;
   logic pend_valid_r;
@@ -86,15 +88,17 @@ module imc_mig_place
   assign need_take = (place[BUMP_W-1:5] == taken_r);
   assign new_block = !open_valid_r || (place[OFFSET_W-1:2] != open_r.block);
 
-  // A new block moves the open one to the pending register, which must be empty
+  // A new block moves the open one to the pending register, which must be empty. A line
+  // that enters a new chunk waits a cycle for the chunk to arrive in the spare register,
+  // which keeps the take handshake off the placement path.
   assign room = !open_valid_r || !new_block || !pend_valid_r;
-  assign o_take = i_valid && (granules != '0) && need_take && room;
-  assign o_ready = (granules == '0) || (room && (!need_take || i_take_gnt));
+  assign o_take = i_valid && (granules != '0) && need_take && !spare_valid_r;
+  assign o_ready = (granules == '0) || (room && (!need_take || spare_valid_r));
   assign consume = i_valid && o_ready;
   assign close = i_flush && !i_valid && open_valid_r && !pend_valid_r;
 
   // Align the encoded bytes and strobes to the slot in its block
-  assign chunk = need_take ? i_take_chunk : ptr_r[place[7:5]];
+  assign chunk = need_take ? spare_r : ptr_r[place[7:5]];
   assign shifted = i_data << (128 * place[1:0]);
   assign mask = LINE_GRANULES'(((5'b1 << granules) - 1'b1) << place[1:0]);
 
@@ -108,18 +112,24 @@ module imc_mig_place
     if (!i_rst_n) begin
       bump_r <= '0;
       taken_r <= '0;
+      spare_valid_r <= 1'b0;
       open_valid_r <= 1'b0;
       pend_valid_r <= 1'b0;
     end else if (i_start) begin
       bump_r <= '0;
       taken_r <= '0;
+      spare_valid_r <= 1'b0;
       open_valid_r <= 1'b0;
       pend_valid_r <= 1'b0;
     end else begin
+      if (o_take && i_take_gnt) spare_valid_r <= 1'b1;
       if (o_w_valid && i_w_ready) pend_valid_r <= 1'b0;
       if (consume && granules != '0) begin
         bump_r <= place + BUMP_W'(granules);
-        if (need_take) taken_r <= taken_r + 1'b1;
+        if (need_take) begin
+          taken_r <= taken_r + 1'b1;
+          spare_valid_r <= 1'b0;
+        end
         if (new_block && open_valid_r) pend_valid_r <= 1'b1;
         open_valid_r <= 1'b1;
       end else if (close) begin
@@ -131,8 +141,9 @@ module imc_mig_place
 
   // Blocks and pointers need no reset
   always_ff @(posedge i_clk) begin
+    if (o_take && i_take_gnt) spare_r <= i_take_chunk;
     if (i_start) ptr_r <= '0;
-    else if (consume && granules != '0 && need_take) ptr_r[taken_r[2:0]] <= i_take_chunk;
+    else if (consume && granules != '0 && need_take) ptr_r[taken_r[2:0]] <= spare_r;
     if ((consume && granules != '0 && new_block && open_valid_r) || close) pend_r <= open_r;
     if (consume && granules != '0) begin
       if (new_block) begin
@@ -173,6 +184,9 @@ module imc_mig_place
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume && granules != '0 |-> 32'(place) + 32'(granules) <= PAGE_GRANULES)
   else $error("packed page grew past eight chunks");
+  a_spare_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !spare_valid_r)
+  else $error("spare chunk left over at the start of a pack");
   a_take_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume && granules != '0 |-> place[BUMP_W-1:5] <= taken_r)

@@ -61,8 +61,8 @@ module imc_mig_walker
   page_t first_r;
   logic [31:0] count_r;
   logic [LAST_W-1:0] last_r;
-  logic [LAST_W-1:0] limit;
-  logic [LAST_W-1:0] left_r;
+  logic [LAST_W-1:0] limit_r;
+  page_t final_r;
   page_t page_r;
   logic [1:0] discard_r;
   logic [REGIONS-1:0] changed;
@@ -89,9 +89,16 @@ module imc_mig_walker
   assign range_new = range_r[0];
   assign range_entry = range_new ? i_active[range_region] : old_r[range_region];
 
-  // Pages at or above PAGE_COUNT or past the flat space are left out
-  assign limit = (i_page_count > 32'(2 ** PAGE_BITS)) ? LAST_W'(2 ** PAGE_BITS)
+  // Pages at or above PAGE_COUNT or past the flat space are left out. Each step of a
+  // range load takes one add or compare, to keep the walker off the critical paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+    end else begin
+      limit_r <= (i_page_count > 32'(2 ** PAGE_BITS)) ? LAST_W'(2 ** PAGE_BITS)
                                                        : LAST_W'(i_page_count);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,7 +109,7 @@ module imc_mig_walker
       first_r <= '0;
       count_r <= '0;
       last_r <= '0;
-      left_r <= '0;
+      final_r <= '0;
       page_r <= '0;
       discard_r <= '0;
       o_commit_done <= 1'b0;
@@ -148,20 +155,19 @@ module imc_mig_walker
           state_r <= W_CLIP;
         end
         W_CLIP: begin
-          if (last_r > limit) last_r <= limit;
+          if (last_r > limit_r) last_r <= limit_r;
           state_r <= W_COUNT;
         end
         W_COUNT: begin
-          left_r  <= (last_r > LAST_W'(first_r)) ? last_r - LAST_W'(first_r) : '0;
+          final_r <= PAGE_W'(last_r - 1'b1);
           page_r  <= first_r;
-          state_r <= W_VISIT;
+          if (LAST_W'(first_r) >= last_r) state_r <= commit_r ? W_NEXT : W_WAIT;
+          else state_r <= W_VISIT;
         end
         W_VISIT: begin
-          if (left_r == '0) begin
-            state_r <= commit_r ? W_NEXT : W_WAIT;
-          end else if (i_accept) begin
-            left_r <= left_r - 1'b1;
+          if (i_accept) begin
             page_r <= page_r + 1'b1;
+            if (page_r == final_r) state_r <= commit_r ? W_NEXT : W_WAIT;
           end
         end
         W_WAIT: begin
@@ -185,7 +191,7 @@ module imc_mig_walker
   end
 
   assign o_busy = (state_r != W_IDLE);
-  assign o_valid = (state_r == W_VISIT) && (left_r != '0);
+  assign o_valid = (state_r == W_VISIT);
   assign o_page = page_r;
   assign o_discard_valid = (discard_r != '0);
   assign o_discard_mask = MAX_REGIONS'(changed_r);

@@ -905,7 +905,7 @@ module tb_mig;
 
   task automatic wait_idle();
     repeat (10) @(negedge clk);
-    while (u_dut.slot_active != '0 || !u_dut.queue_empty || u_dut.policy_valid || walk_busy
+    while (u_dut.slot_active != '0 || !u_dut.queue_empty || u_dut.in_valid_r || u_dut.policy_valid || walk_busy
            || page_op_busy) begin
       @(negedge clk);
     end
