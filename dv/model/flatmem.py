@@ -20,6 +20,77 @@ UNKNOWN = "unknown"
 ZERO_LINE = bytes(LINE_BYTES)
 
 
+class Choice:
+    """A line that holds one of several states, after a write whose error hides which beat failed."""
+
+    __slots__ = ("options",)
+
+    def __init__(self, options):
+        self.options = options
+
+    def __repr__(self):
+        return "one of " + ", ".join(o if isinstance(o, str) else o.hex() for o in self.options)
+
+
+def options(state):
+    return state.options if isinstance(state, Choice) else (state,)
+
+
+def _choice(states):
+    unique = []
+    for state in states:
+        for option in options(state):
+            if option is UNKNOWN:
+                return UNKNOWN
+            if option not in unique:
+                unique.append(option)
+    return unique[0] if len(unique) == 1 else Choice(tuple(unique))
+
+
+def _merge(state, strobe, data):
+    if state is POISONED or state is UNKNOWN:
+        return state
+    merged = bytearray(state)
+    for index in range(LINE_BYTES):
+        if (strobe >> index) & 1:
+            merged[index] = data[index]
+    return bytes(merged)
+
+
+def apply_write(state, strobe, data):
+    """Line after a write beat that succeeded: a full write replaces it, a partial one merges into it."""
+    if strobe == FULL_STROBE:
+        return bytes(data)
+    return _choice(_merge(option, strobe, data) for option in options(state))
+
+
+def apply_failed_write(state, strobe, data):
+    """Line after a write beat of a burst that got SLVERR.
+
+    The beat may have succeeded, its downstream write may have failed (POISON),
+    or for a partial write the read of the line may have failed (no change).
+    """
+    outcomes = [apply_write(state, strobe, data), POISONED]
+    if strobe != FULL_STROBE:
+        outcomes.append(state)
+    return _choice(outcomes)
+
+
+def write_responses(state, strobe):
+    """Responses a write beat may get on a line in this state."""
+    if strobe == FULL_STROBE:
+        return {OKAY}
+    responses = set()
+    for option in options(state):
+        if option is POISONED:
+            responses.add(SLVERR)
+        elif option is UNKNOWN:
+            responses.update((OKAY, SLVERR))
+        else:
+            responses.add(OKAY)
+    return responses
+
+
 def line_of(address):
     return address - address % LINE_BYTES
 
@@ -34,12 +105,15 @@ def worst_response(responses):
 
 
 class _Version:
-    __slots__ = ("state", "issued", "done")
+    __slots__ = ("state", "issued", "done", "strobe", "data", "failed")
 
-    def __init__(self, state, issued, done):
+    def __init__(self, state, issued, done, strobe=FULL_STROBE, data=None):
         self.state = state
         self.issued = issued
         self.done = done
+        self.strobe = strobe
+        self.data = data
+        self.failed = False
 
 
 class _Line:
@@ -52,6 +126,19 @@ class _Line:
 
     def latest(self):
         return self.versions[-1].state
+
+    def fail(self, version):
+        """Mark a write as failed and work its effect through the later versions."""
+        version.failed = True
+        try:
+            start = self.versions.index(version)
+        except ValueError:
+            return
+        for index in range(max(start, 1), len(self.versions)):
+            current = self.versions[index]
+            previous = self.versions[index - 1].state
+            apply = apply_failed_write if current.failed else apply_write
+            current.state = apply(previous, current.strobe, current.data)
 
 
 class WriteTicket:
@@ -132,30 +219,14 @@ class FlatMemory:
         for address, strobe, data in beats:
             fixed = self.expected_beat_response(address)
             if fixed is not None:
-                expected.append(fixed)
+                expected.append({fixed})
                 continue
             line = self._line(line_of(address))
             previous = line.latest()
-            if strobe == FULL_STROBE:
-                state = bytes(data)
-                response = OKAY
-            elif previous is POISONED:
-                state = POISONED
-                response = SLVERR
-            elif previous is UNKNOWN:
-                state = UNKNOWN
-                response = None
-            else:
-                merged = bytearray(previous)
-                for index in range(LINE_BYTES):
-                    if (strobe >> index) & 1:
-                        merged[index] = data[index]
-                state = bytes(merged)
-                response = OKAY
-            version = _Version(state, issued, None)
+            version = _Version(apply_write(previous, strobe, data), issued, None, strobe, bytes(data))
             line.versions.append(version)
             versions.append((line_of(address), version))
-            expected.append(response)
+            expected.append(write_responses(previous, strobe))
         return WriteTicket(beats, versions, expected, issued)
 
     def end_write(self, ticket, response):
@@ -165,19 +236,15 @@ class FlatMemory:
         for _, version in ticket.versions:
             version.done = done
         faults = []
-        if None in ticket.expected:
-            allowed = {OKAY, SLVERR, worst_response([r for r in ticket.expected if r is not None])}
-        else:
-            allowed = {worst_response(ticket.expected)}
-        if self.tolerate_errors:
+        allowed = self.burst_responses(ticket.expected)
+        if self.tolerate_errors and DECERR not in allowed:
             allowed.add(SLVERR)
         if response not in allowed:
             names = "/".join(RESP_NAMES[r] for r in sorted(allowed))
             faults.append(f"write at {ticket.beats[0][0]:#x}: B {RESP_NAMES.get(response, response)}, expected {names}")
-        if response == SLVERR and worst_response(r for r in ticket.expected if r is not None) == OKAY:
-            # A write error poisons the line, but the burst response does not say which beat failed.
-            for _, version in ticket.versions:
-                version.state = UNKNOWN
+        if response == SLVERR:
+            for line_address, version in ticket.versions:
+                self.lines[line_address].fail(version)
         self._prune()
         return faults
 
@@ -225,17 +292,18 @@ class FlatMemory:
             states = self._candidates(line_of(address), ticket.issued, done)
             allowed = set()
             for state in states:
-                if state is UNKNOWN:
-                    allowed.update((OKAY, SLVERR))
-                elif state is POISONED:
-                    if data == zero:
-                        allowed.add(SLVERR)
-                elif state[first:last] == data:
-                    allowed.add(OKAY)
+                for option in options(state):
+                    if option is UNKNOWN:
+                        allowed.update((OKAY, SLVERR))
+                    elif option is POISONED:
+                        if data == zero:
+                            allowed.add(SLVERR)
+                    elif option[first:last] == data:
+                        allowed.add(OKAY)
             if self.tolerate_errors and data == zero:
                 allowed.add(SLVERR)
             if not allowed:
-                shown = ", ".join(s if isinstance(s, str) else s[first:last].hex() for s in states)
+                shown = ", ".join(o if isinstance(o, str) else o[first:last].hex() for s in states for o in options(s))
                 faults.append(f"read at {address:#x} lanes {first}..{last - 1}: got {data.hex()}, expected one of [{shown}]")
             beat_responses.append(allowed or {OKAY, SLVERR})
         if beat_resps is not None:
@@ -273,9 +341,11 @@ class FlatMemory:
             if len(versions) < 8:
                 continue
             keep = 0
-            for index, version in enumerate(versions):
-                if version.done is not None and (oldest is None or version.done < oldest):
-                    keep = index
+            for index in range(1, len(versions)):
+                done = versions[index].done
+                if done is None or (oldest is not None and done >= oldest):
+                    break
+                keep = index
             if keep:
                 del versions[:keep]
 

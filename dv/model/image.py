@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import encoder
-from .flatmem import POISONED, UNKNOWN
+from .flatmem import POISONED, UNKNOWN, Choice
 
 ENTRY_BYTES = 128
 PAGE_LINES = 64
@@ -244,6 +244,19 @@ class ImageChecker:
 
     def _check_line_data(self, page, line, entry, code, base_line, where, report):
         expected = self.expected(page, line)
+        if isinstance(expected, Choice):
+            trials = []
+            for option in expected.options:
+                trial = ImageReport()
+                self._check_option(page, line, entry, code, base_line, where, trial, option)
+                if not trial.faults:
+                    return
+                trials.append(trial.faults[0])
+            report.fault(f"{where} line {line}: matches none of the states a failed write may leave: {'; '.join(trials)}")
+            return
+        self._check_option(page, line, entry, code, base_line, where, report, expected)
+
+    def _check_option(self, page, line, entry, code, base_line, where, report, expected):
         if expected is UNKNOWN:
             return
         if expected is POISONED:

@@ -1,6 +1,6 @@
 # Flat memory model tests
 
-from model.flatmem import DECERR, FULL_STROBE, OKAY, SLVERR, FlatMemory
+from model.flatmem import DECERR, FULL_STROBE, OKAY, POISONED, SLVERR, Choice, FlatMemory
 
 
 def memory():
@@ -147,3 +147,46 @@ def test_beat_responses():
     assert mem.end_read(ticket, SLVERR, beats, [SLVERR, OKAY]) != []
     ticket = mem.begin_read([4 * 4096])
     assert mem.end_read(ticket, DECERR, [(0, 64, bytes(64))], [SLVERR]) != []
+
+
+def test_failed_full_write_leaves_new_data_or_poison():
+    mem = memory()
+    write(mem, 0x0, line(1))
+    mem.tolerate_errors = True
+    assert write(mem, 0x0, line(2), response=SLVERR) == []
+    mem.tolerate_errors = False
+    assert read(mem, 0x0, line(2)) == []
+    assert read(mem, 0x0, bytes(64), SLVERR) == []
+    assert read(mem, 0x0, line(1)) != []
+    state = mem.final_state(0x0)
+    assert isinstance(state, Choice) and set(state.options) == {line(2), POISONED}
+
+
+def test_failed_partial_write_may_leave_the_line_unchanged():
+    mem = memory()
+    write(mem, 0x0, line(1))
+    mem.tolerate_errors = True
+    assert write(mem, 0x0, line(2), strobe=0xFF, response=SLVERR) == []
+    mem.tolerate_errors = False
+    merged = line(2)[:8] + line(1)[8:]
+    assert read(mem, 0x0, line(1)) == []
+    assert read(mem, 0x0, merged) == []
+    assert read(mem, 0x0, bytes(64), SLVERR) == []
+    assert read(mem, 0x0, line(2)) != []
+
+
+def test_failure_reaches_later_writes():
+    mem = memory()
+    write(mem, 0x0, line(1))
+    failed = mem.begin_write([(0x0, FULL_STROBE, line(2))])
+    partial = mem.begin_write([(0x0, 0xF, line(3))])
+    mem.end_write(partial, OKAY)
+    mem.tolerate_errors = True
+    mem.end_write(failed, SLVERR)
+    mem.tolerate_errors = False
+    state = mem.final_state(0x0)
+    assert set(state.options) == {line(3)[:4] + line(2)[4:], POISONED}
+    # A partial write now meets a line that may be POISON
+    assert write(mem, 0x0, line(4), strobe=0x1, response=SLVERR) == []
+    assert write(mem, 0x0, line(5)) == []
+    assert read(mem, 0x0, line(5)) == []

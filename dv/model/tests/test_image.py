@@ -3,7 +3,7 @@
 import random
 
 from model import encoder as enc
-from model.flatmem import POISONED
+from model.flatmem import POISONED, Choice
 from model.image import (
     PACKED,
     UNPACKED,
@@ -265,3 +265,13 @@ def test_poison_expectations():
     rewrite(dram, 2, entries[2])
     assert check(dram, pages, ring, expected=poisoned).faults == []
     assert any("POISON for a line" in f for f in check(dram, pages, ring).faults)
+
+
+def test_choice_of_states():
+    dram, pages, entries, ring = build()
+    line = next(i for i in range(64) if entries[2].codes[i] == enc.RAW)
+    other = bytes(64 - 1) + b"\x07"
+    either = lambda page, index: Choice((other, pages[page][index])) if (page, index) == (2, line) else pages[page][index]
+    assert check(dram, pages, ring, expected=either).faults == []
+    neither = lambda page, index: Choice((other, POISONED)) if (page, index) == (2, line) else pages[page][index]
+    assert any("matches none" in f for f in check(dram, pages, ring, expected=neither).faults)
