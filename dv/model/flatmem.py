@@ -184,6 +184,16 @@ class FlatMemory:
         for line_address in [a for a in self.lines if first <= a // PAGE_BYTES < first + count]:
             del self.lines[line_address]
 
+    def mark_unknown(self, address):
+        """Accept any data and OKAY or SLVERR for a line until its next full write.
+
+        For tests that change DRAM behind the block, such as planting an
+        invalid code in a metadata entry.
+        """
+        line = self._line(line_of(address))
+        line.versions.append(_Version(UNKNOWN, self._stamp(), None))
+        line.versions[-1].done = line.versions[-1].issued
+
     def _stamp(self):
         return next(self.sequence)
 

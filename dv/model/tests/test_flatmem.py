@@ -190,3 +190,14 @@ def test_failure_reaches_later_writes():
     assert write(mem, 0x0, line(4), strobe=0x1, response=SLVERR) == []
     assert write(mem, 0x0, line(5)) == []
     assert read(mem, 0x0, line(5)) == []
+
+
+def test_unknown_line():
+    mem = memory()
+    write(mem, 0x0, line(1))
+    mem.mark_unknown(0x10)
+    assert read(mem, 0x0, line(9)) == []
+    assert read(mem, 0x0, bytes(64), SLVERR) == []
+    assert write(mem, 0x0, line(2), strobe=0x3, response=SLVERR) == []
+    assert write(mem, 0x0, line(3)) == []
+    assert read(mem, 0x0, line(9)) != []
