@@ -98,6 +98,7 @@ class DramModel:
         self.faults = []
         self.error_plan = {"read": {}, "write": {}}
         self.error_log = []
+        self.request_log = deque(maxlen=4096)
         self.reads = _Responder(self.rng)
         self.writes = _Responder(self.rng)
         self.address_queue = deque()
@@ -221,6 +222,11 @@ class DramModel:
         self.data_beats = []
         return dropped
 
+    def requests_since(self, cycle, kind=None, low=0, high=1 << 40):
+        """Logged requests from a cycle on, optionally of one kind and inside [low, high)."""
+        return [entry for entry in self.request_log
+                if entry[0] >= cycle and (kind is None or entry[1] == kind) and low <= entry[2] < high]
+
     @property
     def outstanding(self):
         return self.reads.outstanding + self.writes.outstanding + len(self.address_queue)
@@ -296,13 +302,16 @@ class DramModel:
         delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
         job = _Job(int(self.arid.value), address - address % LINE_BYTES, length + 1, cycle + delay)
         self.reads.add(job, cycle)
+        self.request_log.append((cycle, "read", job.address, job.ident))
         self.stats["reads"] += 1
 
     def _accept_write_address(self):
         address = int(self.awaddr.value)
         length = int(self.awlen.value)
         self._check_request("write", length, int(self.awsize.value), int(self.awburst.value), address)
-        self.address_queue.append((int(self.awid.value), address - address % LINE_BYTES, length + 1))
+        ident = int(self.awid.value)
+        self.address_queue.append((ident, address - address % LINE_BYTES, length + 1))
+        self.request_log.append((self.cycle, "write", address - address % LINE_BYTES, ident))
 
     def _accept_write_data(self):
         strobe = int(self.wstrb.value)

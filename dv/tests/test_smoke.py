@@ -64,9 +64,14 @@ async def test_smoke(dut):
 
     # Zero lines over raw ones and over never-written ones
     env.note("writing zero lines")
+    chunks = env.config.pool_base * 512
     for address in (0x40, 0x2000):
         await env.up.write(address, bytes(64))
+        started = env.cycle()
         await env.up.read(address, 64)
+        data_reads = env.dram.requests_since(started, "read", low=chunks)
+        if data_reads:
+            env.fault(f"read of the zero line at {address:#x} went to DRAM: {data_reads}")
 
     # Partial writes: one over a raw line, one that makes a zero line raw
     env.note("writing partial lines")
