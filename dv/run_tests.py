@@ -19,6 +19,7 @@ MODULES = [
     ("test_image", 1),
     ("test_random", 1),
     ("test_random", 2),
+    *[(name, 1) for name in ("test_reset", "test_errors", "test_corners", "test_latency", "test_review")],
 ]
 
 TOP = "imc_top"
