@@ -566,12 +566,21 @@ module tb_mig;
     end
   end
 
+  // An unpack's unlock of one page can be held back, so a request meets it after its decision
+  bit stall_unlock;
+  page_t stall_page;
+  logic unlock_ready_random;
+  logic unlock_held;
+  assign unlock_held = stall_unlock && unlock_valid && (unlock_page == stall_page)
+                       && (u_dut.slot_req[unlock_slot].kind == OP_UNPACK);
+  assign unlock_ready = unlock_ready_random && !unlock_held;
+
   // Metadata cache model: a lock slot per operation slot, and the entry table
   int gnt_delay[2];
   page_t gnt_page[2];
   always @(posedge clk) begin
     lock_req_ready <= ($urandom_range(2) != 0) && !hold_locks;
-    unlock_ready   <= ($urandom_range(2) != 0);
+    unlock_ready_random <= ($urandom_range(2) != 0);
     lock_gnt_valid <= 1'b0;
     if (!rst_n) begin
       gnt_delay = '{-1, -1};
@@ -958,6 +967,8 @@ module tb_mig;
     hot_valid = 0;
     hot_page = '0;
     hold_locks = 0;
+    stall_unlock = 0;
+    stall_page = '0;
     inject_read_faults = 1;
     inject_write_faults = 0;
     free_count = 100000;
@@ -1207,12 +1218,13 @@ module tb_mig;
     commit(table_next, 0);
     wait_commit();
     clear_visits();
+    // A dead count at the threshold has not passed it
     saved = meta[38];
-    saved.header.dead = DEAD_W'(3);
+    saved.header.dead = cfg.dead_threshold;
     meta[38] = saved;
     hot(53);
     evict(52, 2);
-    evict(48, 30);
+    evict(48, 4);
     evict(38, 0);
     wait_idle();
     if (meta[53].header.state != PAGE_UNPACKED) fail("hot page not unpacked");
@@ -1231,6 +1243,29 @@ module tb_mig;
     wait_idle();
     if (entry_writes[54] != 1 || meta[54].header.state != PAGE_PACKED)
       fail("dead page not repacked");
+
+    $display("[%0d] write unpack after a stale policy request has decided", cycle);
+    make_page(62, 0);
+    hold_locks = 1;
+    page_op(16, OP_REPACK, 0);
+    request_unpack(17);
+    repeat (10) @(negedge clk);
+    evict(62, 0);
+    repeat (10) @(negedge clk);
+    table_next = regions;
+    table_next[0] = region(60, 4, MODE_COMPRESSED);
+    commit(table_next, 0);
+    stall_page   = page_t'(62);
+    stall_unlock = 1;
+    hold_locks   = 0;
+    while (!unlock_held) @(negedge clk);
+    if (entry_writes[62] != 0) fail("stale policy unpack ran in a COMPRESSED region");
+    request_unpack(62);
+    repeat (20) @(negedge clk);
+    stall_unlock = 0;
+    wait_commit();
+    wait_idle();
+    if (meta[62].header.state != PAGE_UNPACKED) fail("write unpack lost behind a decided request");
 
     $display("[%0d] two inflations with the pool at one operation's need", cycle);
     make_page(FULL_FIRST, 1);
