@@ -7,7 +7,9 @@ module imc_meta_miss
   localparam int unsigned ROW_W = $clog2(META_ENTRIES),
   localparam int unsigned MSHRS = 8,
   localparam int unsigned MSHR_W = 3,
-  localparam int unsigned WB_SLOTS = 8
+  localparam int unsigned WB_SLOTS = 8,
+  localparam int unsigned LOW_W = 16,
+  localparam int unsigned HIGH_W = ADDR_W - 7 - LOW_W
 ) (
   input logic  i_clk,
   input logic  i_rst_n,
@@ -68,6 +70,7 @@ module imc_meta_miss
 
   typedef enum logic [2:0] {
     MS_FREE,
+    MS_ADDR,
     MS_VICTIM,
     MS_ISSUE,
     MS_DATA,
@@ -81,7 +84,15 @@ module imc_meta_miss
   logic [MSHRS-1:0] beat_error_r;
   logic [DATA_W-1:0] low_beat_r[MSHRS];
   addr_t [MSHRS-1:0] addr_r;
-  addr_t meta_base_r;
+  logic [MSHRS-1:0] dirty_r;
+  logic addr_pending_r;
+  logic [MSHR_W-1:0] addr_idx_r;
+  logic [LOW_W:0] addr_low_r;
+  logic [PAGE_W-LOW_W-1:0] addr_page_high_r;
+  logic [LOW_W:0] buf_low_r;
+  addr_t [WB_SLOTS-1:0] slot_addr_r;
+  logic [ADDR_W-8:0] meta_base_r;
+  logic unused_base;
   addr_t ar_addr_r;
   addr_t buf_addr_r;
   logic err_valid_r;
@@ -101,7 +112,7 @@ module imc_meta_miss
   logic buf_valid_r;
   logic buf_beat_r;
   logic [MSHR_W-1:0] buf_slot_r;
-  page_t buf_page_r;
+  logic [PAGE_W-LOW_W-1:0] buf_page_high_r;
   logic [ENTRY_BITS-1:0] buf_data_r;
 
   logic [MSHRS-1:0] ready_to_issue;
@@ -118,16 +129,27 @@ module imc_meta_miss
   logic wb_take;
   logic unused_fill;
 
-  // Entry address in the metadata table
-  function automatic addr_t entry_addr(addr_t base, page_t page);
-    entry_addr = base + addr_t'({page, 7'b0});
+  // Entry address in the metadata table, added in two halves over two cycles
+  function automatic logic [LOW_W:0] addr_low(logic [LOW_W-1:0] base_low,
+                                              logic [LOW_W-1:0] page_low);
+    addr_low = {1'b0, base_low} + {1'b0, page_low};
+  endfunction
+
+  function automatic addr_t addr_join(logic [HIGH_W-1:0] base_high,
+                                      logic [PAGE_W-LOW_W-1:0] page_high, logic [LOW_W:0] low);
+    logic [HIGH_W-1:0] high;
+    high = base_high + HIGH_W'(page_high) + HIGH_W'(low[LOW_W]);
+    addr_join = {high, low[LOW_W-1:0], 7'b0};
   endfunction
 
   // The table base only changes while the block is idle, so it is taken through a register
   // and every entry address is formed between registers
   always_ff @(posedge i_clk) begin
-    meta_base_r <= i_meta_base;
+    meta_base_r <= i_meta_base[ADDR_W-1:7];
   end
+
+  // The table base is a multiple of 128
+  assign unused_base = ^i_meta_base[6:0];
 
   // Let a fill go only when no write-back of its page is pending
   always_comb begin
@@ -137,7 +159,8 @@ module imc_meta_miss
         if (slot_busy_r[s] && (slot_page_r[s] == page_r[m])) ready_to_issue[m] = 1'b0;
       end
       for (int v = 0; v < MSHRS; v++) begin
-        if ((state_r[v] == MS_VICTIM) && (victim_page_r[v] == page_r[m])) begin
+        if (((state_r[v] == MS_VICTIM) || ((state_r[v] == MS_ADDR) && dirty_r[v]))
+            && (victim_page_r[v] == page_r[m])) begin
           ready_to_issue[m] = 1'b0;
         end
       end
@@ -178,12 +201,15 @@ module imc_meta_miss
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: MS_FREE};
+      addr_pending_r <= 1'b0;
       ar_valid_r <= 1'b0;
       inst_valid_r <= 1'b0;
     end else begin
       inst_valid_r <= 1'b0;
 
-      if (i_alloc_valid) state_r[i_alloc_idx] <= i_alloc_dirty ? MS_VICTIM : MS_ISSUE;
+      if (addr_pending_r) state_r[addr_idx_r] <= dirty_r[addr_idx_r] ? MS_VICTIM : MS_ISSUE;
+      if (i_alloc_valid) state_r[i_alloc_idx] <= MS_ADDR;
+      addr_pending_r <= i_alloc_valid;
       if (i_victim_grant) state_r[victim_idx] <= MS_ISSUE;
 
       // Hold the fill request until taken, then load the next
@@ -206,10 +232,15 @@ module imc_meta_miss
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       page_r[i_alloc_idx] <= i_alloc_page;
-      addr_r[i_alloc_idx] <= entry_addr(meta_base_r, i_alloc_page);
+      dirty_r[i_alloc_idx] <= i_alloc_dirty;
+      addr_idx_r <= i_alloc_idx;
+      addr_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_alloc_page[LOW_W-1:0]);
+      addr_page_high_r <= i_alloc_page[PAGE_W-1:LOW_W];
       row_r[i_alloc_idx] <= i_alloc_row;
       victim_page_r[i_alloc_idx] <= i_alloc_victim_page;
     end
+    if (addr_pending_r)
+      addr_r[addr_idx_r] <= addr_join(meta_base_r[ADDR_W-8:LOW_W], addr_page_high_r, addr_low_r);
     if ((!ar_valid_r || i_fill_ar_ready) && issue_found) begin
       ar_mshr_r <= issue_idx;
       ar_addr_r <= addr_r[issue_idx];
@@ -254,12 +285,16 @@ module imc_meta_miss
     if (i_wb_read) begin
       slot_page_r[slot_idx] <= i_wb_read_page;
       load_slot_r <= slot_idx;
-      buf_page_r <= i_wb_read_page;
+      buf_page_high_r <= i_wb_read_page[PAGE_W-1:LOW_W];
+      buf_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_wb_read_page[LOW_W-1:0]);
     end
     if (i_wb_load) begin
       buf_slot_r <= load_slot_r;
       buf_data_r <= i_wb_entry;
-      buf_addr_r <= entry_addr(meta_base_r, buf_page_r);
+      buf_addr_r <= addr_join(meta_base_r[ADDR_W-8:LOW_W], buf_page_high_r, buf_low_r);
+      slot_addr_r[load_slot_r] <= addr_join(
+          meta_base_r[ADDR_W-8:LOW_W], buf_page_high_r, buf_low_r
+      );
     end
     err_slot_r <= b_slot;
   end
@@ -317,7 +352,7 @@ module imc_meta_miss
 
   // Report a failed write-back a cycle after its response
   assign o_wb_err_valid = err_valid_r;
-  assign o_wb_err_addr = entry_addr(meta_base_r, slot_page_r[err_slot_r]);
+  assign o_wb_err_addr = slot_addr_r[err_slot_r];
 
 `ifndef SYNTHESIS
   a_fill_ar_hold :
