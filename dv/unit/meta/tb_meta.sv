@@ -17,8 +17,10 @@ module tb_meta;
     .o_errors(small_errors)
   );
 
+  // The large cache also takes a table base whose address sum carries across its halves
   tb_meta_body #(
-    .META_ENTRIES(1024)
+    .META_ENTRIES(1024),
+    .META_BASE(40'h12_347F_FF80)
   ) u_large (
     .o_done  (large_done),
     .o_errors(large_errors)

@@ -3,7 +3,8 @@
 module tb_meta_body
   import imc_pkg::*;
 #(
-  parameter int unsigned META_ENTRIES = 128
+  parameter int unsigned META_ENTRIES = 128,
+  parameter addr_t META_BASE = 40'h40_0000_0000
 ) (
   output logic o_done,
   output int   o_errors
@@ -12,7 +13,6 @@ module tb_meta_body
   localparam int unsigned PAGE_BITS = 24;
   localparam int unsigned SETS = META_ENTRIES / 4;
   localparam int unsigned SET_W = $clog2(SETS);
-  localparam addr_t META_BASE = 40'h40_0000_0000;
   localparam int unsigned READ_TAGS = 96;
   localparam int unsigned WRITE_TAGS = 48;
   localparam int unsigned MSHRS = 8;
