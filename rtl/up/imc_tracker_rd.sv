@@ -143,11 +143,15 @@ module imc_tracker_rd
   logic [ID_W-1:0] port_id[2];
   logic [1:0] port_last;
   logic [READ_TRACKERS-1:0] wake_hit;
+  logic [READ_TRACKERS-1:0] unlock_now;
+  logic [READ_TRACKERS-1:0] unlock_prev_r;
   logic [READ_TRACKERS-1:0] wake_fail;
   logic [READ_TRACKERS-1:0] tail_hit;
   logic [READ_TRACKERS-1:0] lk_req;
   logic [READ_TRACKERS-1:0] lk_replay_req;
   logic [READ_TRACKERS-1:0] fwd_req;
+  logic [READ_TRACKERS-1:0] fwd_ready_r;
+  logic [READ_TRACKERS-1:0] fwd_ready_nxt;
   logic fwd_any;
   logic [RIDX_W-1:0] fwd_idx;
   logic fwd_load;
@@ -170,8 +174,10 @@ module imc_tracker_rd
   logic [1:0] data_ok;
   logic [1:0][RIDX_W-1:0] data_tag;
   logic bypass_room;
-  logic bypass_any;
-  logic [RIDX_W-1:0] bypass_tag;
+  logic [1:0][READ_TRACKERS-1:0] port_hit;
+  logic [1:0][READ_TRACKERS-1:0] bypass_hit;
+  logic [READ_TRACKERS-1:0] bypass_vec;
+  logic [READ_TRACKERS-1:0] leaving;
   logic sel_any;
   logic [RIDX_W-1:0] sel_idx;
   logic sel_room;
@@ -222,27 +228,35 @@ module imc_tracker_rd
 
   assign unused_mrsp_code = {i_mrsp.code, i_mrsp.gran};
 
+  // Match the unlocked page against every entry, and keep last cycle's match
+  always_comb begin
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      unlock_now[r] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(laddr_r[r][LA_W-1:LINE_W]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unlock_prev_r <= '0;
+    else unlock_prev_r <= unlock_now;
+  end
+
   // Decode a metadata answer for a read
-  assign mrsp_rd = i_mrsp_valid && (i_mrsp.kind == LK_READ);
+  assign mrsp_rd  = i_mrsp_valid && (i_mrsp.kind == LK_READ);
   assign mrsp_tag = i_mrsp.tag[RIDX_W-1:0];
 
-  imc_up_wake #(
-    .PAGE_BITS(PAGE_BITS)
-  ) u_park_now (
+  imc_up_wake u_park_now (
     .i_reason(i_mrsp.reason),
     .i_mshr(i_mrsp.mshr),
-    .i_page(laddr_r[mrsp_tag][LA_W-1:LINE_W]),
+    .i_unlock_match(unlock_now[mrsp_tag]),
     .i_wake(i_wake),
     .o_hit(park_hit_now),
     .o_fail(park_fail_now)
   );
 
-  imc_up_wake #(
-    .PAGE_BITS(PAGE_BITS)
-  ) u_park_prev (
+  imc_up_wake u_park_prev (
     .i_reason(i_mrsp.reason),
     .i_mshr(i_mrsp.mshr),
-    .i_page(laddr_r[mrsp_tag][LA_W-1:LINE_W]),
+    .i_unlock_match(unlock_prev_r[mrsp_tag]),
     .i_wake(i_wake_prev),
     .o_hit(park_hit_prev),
     .o_fail(park_fail_prev)
@@ -253,36 +267,40 @@ module imc_tracker_rd
 
   // Match parked entries against this cycle's events
   for (genvar r = 0; r < READ_TRACKERS; r++) begin : g_wake
-    imc_up_wake #(
-      .PAGE_BITS(PAGE_BITS)
-    ) u_wake (
+    imc_up_wake u_wake (
       .i_reason(reason_r[r]),
       .i_mshr(mshr_r[r]),
-      .i_page(laddr_r[r][LA_W-1:LINE_W]),
+      .i_unlock_match(unlock_now[r]),
       .i_wake(i_wake),
       .o_hit(wake_hit[r]),
       .o_fail(wake_fail[r])
     );
   end
 
-  // Bypass a returned line into the R output stage
+  // Bypass a returned line into the R output stage, decoding each port's tag per entry
   always_comb begin
+    bypass_room = !i_out_inflight && (i_out_count < 3'(OUT_DEPTH));
     for (int p = 0; p < 2; p++) begin
       data_tag[p] = i_rd_tag[p][RIDX_W-1:0];
-      data_ok[p]  = i_rd_valid[p] && valid_r[data_tag[p]] && (state_r[data_tag[p]] == RD_DATA);
+      for (int r = 0; r < READ_TRACKERS; r++) begin
+        port_hit[p][r] = i_rd_valid[p] && (data_tag[p] == RIDX_W'(r)) && valid_r[r]
+                         && (state_r[r] == RD_DATA);
+      end
+      data_ok[p] = |port_hit[p];
     end
-    bypass_room = !i_out_inflight && (i_out_count < 3'(OUT_DEPTH));
-    o_bypass = '0;
-    if (bypass_room && data_ok[0] && !pred_valid_r[data_tag[0]]) o_bypass[0] = 1'b1;
-    else if (bypass_room && data_ok[1] && !pred_valid_r[data_tag[1]]) o_bypass[1] = 1'b1;
-    bypass_any = |o_bypass;
-    bypass_tag = o_bypass[0] ? data_tag[0] : data_tag[1];
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      bypass_hit[0][r] = bypass_room && port_hit[0][r] && !pred_valid_r[r];
+      bypass_hit[1][r] = bypass_room && !i_rd_valid[0] && port_hit[1][r] && !pred_valid_r[r];
+    end
+    o_bypass[0] = |bypass_hit[0];
+    o_bypass[1] = |bypass_hit[1];
+    bypass_vec = bypass_hit[0] | bypass_hit[1];
     port_id[0] = id_r[data_tag[0]];
     port_id[1] = id_r[data_tag[1]];
     port_last[0] = last_r[data_tag[0]];
     port_last[1] = last_r[data_tag[1]];
-    o_bypass_id = o_bypass[0] ? port_id[0] : port_id[1];
-    o_bypass_last = o_bypass[0] ? port_last[0] : port_last[1];
+    o_bypass_id = i_rd_valid[0] ? port_id[0] : port_id[1];
+    o_bypass_last = i_rd_valid[0] ? port_last[0] : port_last[1];
   end
 
   // Pick a buffered line that is next in its ID's order
@@ -342,11 +360,19 @@ module imc_tracker_rd
   assign o_lk_tag   = lk_idx;
   assign o_lk_laddr = laddr_r[lk_idx];
 
+  // Register which sources are merged, to keep the source lookup off the pick path. An entry
+  // counts only from its second cycle in RD_FWD, when its source tag is settled.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fwd_ready_r <= '0;
+    else fwd_ready_r <= fwd_ready_nxt;
+  end
+
   // Arbitrate forwards whose source line is merged
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      fwd_req[r] = valid_r[r] && (state_r[r] == RD_FWD) && i_w_merged[fwd_wtag_r[r]]
-                   && !i_w_fail[fwd_wtag_r[r]];
+      fwd_ready_nxt[r] = (state_r[r] == RD_FWD) && i_w_merged[fwd_wtag_r[r]]
+                         && !i_w_fail[fwd_wtag_r[r]];
+      fwd_req[r] = valid_r[r] && (state_r[r] == RD_FWD) && fwd_ready_r[r];
     end
   end
 
@@ -382,9 +408,12 @@ module imc_tracker_rd
     end
   end
 
-  assign o_fwd_any  = fwd_pick_valid_r;
+  assign o_fwd_any = fwd_pick_valid_r;
   assign o_fwd_rtag = fwd_pick_rtag_r;
   assign o_fwd_wtag = fwd_pick_wtag_r;
+
+  // Mark the entries that move to the R output this cycle
+  assign leaving = (o_sel ? sel_grant : '0) | bypass_vec;
 
   // Find the tail of the new operation's ID
   always_comb begin
@@ -392,8 +421,7 @@ module imc_tracker_rd
       tail_hit[r] = valid_r[r] && tail_r[r] && (id_r[r] == i_alloc_id);
     end
     pred_hit_tag = read_index(tail_hit);
-    pred_hit = (|tail_hit) && !(o_sel && (o_sel_tag == pred_hit_tag))
-               && !(bypass_any && (bypass_tag == pred_hit_tag));
+    pred_hit = (|tail_hit) && !(|(tail_hit & leaving));
   end
 
   // Export the table
@@ -426,7 +454,8 @@ module imc_tracker_rd
       mshr_nxt[r] = mshr_r[r];
 
       // Release the order link when the predecessor moves to the R output
-      if ((o_sel && (pred_tag_r[r] == o_sel_tag)) || (bypass_any && (pred_tag_r[r] == bypass_tag))) begin
+      if ((o_sel && (pred_tag_r[r] == o_sel_tag)) || (o_bypass[0] && (pred_tag_r[r] == data_tag[0]))
+          || (o_bypass[1] && (pred_tag_r[r] == data_tag[1]))) begin
         pred_valid_nxt[r] = 1'b0;
       end
 
@@ -493,7 +522,7 @@ module imc_tracker_rd
 
       // Store a returned line; an error beat carries zero data
       for (int p = 0; p < 2; p++) begin
-        if (data_ok[p] && (data_tag[p] == RIDX_W'(r))) begin
+        if (port_hit[p][r]) begin
           state_nxt[r] = RD_READY;
           bank_nxt[r]  = p[0];
           zero_nxt[r]  = i_rd_error[p];
@@ -516,7 +545,7 @@ module imc_tracker_rd
       end
 
       // Free the entry as it leaves for the R output
-      if ((o_sel && sel_grant[r]) || (bypass_any && (bypass_tag == RIDX_W'(r)))) begin
+      if (leaving[r]) begin
         valid_nxt[r] = 1'b0;
         tail_nxt[r]  = 1'b0;
       end
@@ -604,7 +633,7 @@ module imc_tracker_rd
     o_sel |-> valid_r[o_sel_tag] && !pred_valid_r[o_sel_tag] && (state_r[o_sel_tag] == RD_READY))
   else $error("read line left out of ID order");
   a_bypass_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_any |-> !pred_valid_r[bypass_tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(bypass_vec & pred_valid_r)))
   else $error("bypassed read line left out of ID order");
   a_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $countones(tail_hit) <= 1)

@@ -160,6 +160,8 @@ module imc_tracker_wr
   logic [1:0] pred_resp[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] done;
   logic [WRITE_TRACKERS-1:0] wake_hit;
+  logic [WRITE_TRACKERS-1:0] unlock_now;
+  logic [WRITE_TRACKERS-1:0] unlock_prev_r;
   logic [WRITE_TRACKERS-1:0] wake_fail;
   logic [WRITE_TRACKERS-1:0] tail_hit;
   logic [WRITE_TRACKERS-1:0] wpred_vec;
@@ -255,28 +257,36 @@ module imc_tracker_wr
 
   assign unused_mrsp_code = {i_mrsp.code, i_mrsp.gran};
 
+  // Match the unlocked page against every entry, and keep last cycle's match
+  always_comb begin
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      unlock_now[w] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(laddr_r[w][LA_W-1:LINE_W]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unlock_prev_r <= '0;
+    else unlock_prev_r <= unlock_now;
+  end
+
   // Decode metadata answers
   assign mrsp_rmw = i_mrsp_valid && (i_mrsp.kind == LK_RMW);
-  assign mrsp_wr = i_mrsp_valid && (i_mrsp.kind == LK_WRITE);
+  assign mrsp_wr  = i_mrsp_valid && (i_mrsp.kind == LK_WRITE);
   assign mrsp_tag = i_mrsp.tag[WIDX_W-1:0];
 
-  imc_up_wake #(
-    .PAGE_BITS(PAGE_BITS)
-  ) u_park_now (
+  imc_up_wake u_park_now (
     .i_reason(i_mrsp.reason),
     .i_mshr(i_mrsp.mshr),
-    .i_page(laddr_r[mrsp_tag][LA_W-1:LINE_W]),
+    .i_unlock_match(unlock_now[mrsp_tag]),
     .i_wake(i_wake),
     .o_hit(park_hit_now),
     .o_fail(park_fail_now)
   );
 
-  imc_up_wake #(
-    .PAGE_BITS(PAGE_BITS)
-  ) u_park_prev (
+  imc_up_wake u_park_prev (
     .i_reason(i_mrsp.reason),
     .i_mshr(i_mrsp.mshr),
-    .i_page(laddr_r[mrsp_tag][LA_W-1:LINE_W]),
+    .i_unlock_match(unlock_prev_r[mrsp_tag]),
     .i_wake(i_wake_prev),
     .o_hit(park_hit_prev),
     .o_fail(park_fail_prev)
@@ -288,12 +298,10 @@ module imc_tracker_wr
   assign park_fail = park_hit_prev ? park_fail_prev : park_fail_now;
 
   for (genvar w = 0; w < WRITE_TRACKERS; w++) begin : g_wake
-    imc_up_wake #(
-      .PAGE_BITS(PAGE_BITS)
-    ) u_wake (
+    imc_up_wake u_wake (
       .i_reason(reason_r[w]),
       .i_mshr(mshr_r[w]),
-      .i_page(laddr_r[w][LA_W-1:LINE_W]),
+      .i_unlock_match(unlock_now[w]),
       .i_wake(i_wake),
       .o_hit(wake_hit[w]),
       .o_fail(wake_fail[w])

@@ -24,62 +24,88 @@ module imc_up_burst
 
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
-  localparam int unsigned LOW_W = 12;
+  localparam int unsigned WRAP_W = 12;
+  localparam int unsigned LINE_STEP_W = 6;
 
+  // Beat register for the rest of a burst
   logic active_r;
   logic [ID_W-1:0] id_r;
   logic [ADDR_W-1:0] addr_r;
   logic [7:0] remain_r;
   logic [2:0] size_r;
   logic [1:0] burst_r;
-  logic [LOW_W-1:0] wrap_mask_r;
+  logic [WRAP_W-1:0] wrap_mask_r;
 
-  logic load;
-  logic [ID_W-1:0] load_id;
-  logic [ADDR_W-1:0] load_addr;
-  logic [7:0] load_remain;
-  logic [2:0] load_size;
-  logic [1:0] load_burst;
-  logic [LOW_W-1:0] load_wrap_mask;
-  logic load_active;
+  // Burst whose first beat is offered while the beat register is idle
+  logic head_valid;
+  logic [ID_W-1:0] head_id;
+  logic [ADDR_W-1:0] head_addr;
+  logic [7:0] head_len;
+  logic [2:0] head_size;
+  logic [1:0] head_burst;
+  logic head_take;
+  logic [WRAP_W-1:0] head_wrap_mask;
+  logic step;
 
   // Mask the wrap boundary, valid for the power-of-two lengths of a wrapping burst
-  function automatic logic [LOW_W-1:0] wrap_mask(logic [3:0] len, logic [2:0] size);
-    logic [LOW_W-1:0] lane_mask;
-    lane_mask = (LOW_W'(1) << size) - LOW_W'(1);
-    wrap_mask = (LOW_W'(len) << size) | lane_mask;
+  function automatic logic [WRAP_W-1:0] wrap_mask(logic [3:0] len, logic [2:0] size);
+    logic [WRAP_W-1:0] lane_mask;
+    lane_mask = (WRAP_W'(1) << size) - WRAP_W'(1);
+    wrap_mask = (WRAP_W'(len) << size) | lane_mask;
   endfunction
 
-  // Step to the next beat address; bursts never cross 4 KiB
+  // Add one with a log-depth carry, since the line number is wide
+  function automatic logic [ADDR_W-LINE_STEP_W-1:0] increment(logic [ADDR_W-LINE_STEP_W-1:0] value);
+    logic [ADDR_W-LINE_STEP_W-1:0] all_ones;
+    all_ones = value;
+    for (int span = 1; span < ADDR_W - LINE_STEP_W; span = span * 2) begin
+      all_ones = all_ones & ((all_ones << span) | (((ADDR_W - LINE_STEP_W)'(1) << span) - 1'b1));
+    end
+    increment = value ^ {all_ones[ADDR_W-LINE_STEP_W-2:0], 1'b1};
+  endfunction
+
+  // Step to the next beat address; a wrapping burst stays inside 1 KiB, and the line
+  // number is incremented beside the in-line add so the carry does not ripple from the bytes
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr, logic [2:0] size,
-                                                  logic [1:0] burst, logic [LOW_W-1:0] mask);
-    logic [LOW_W-1:0] aligned;
-    logic [LOW_W-1:0] stepped;
-    aligned   = addr[LOW_W-1:0] & ~((LOW_W'(1) << size) - LOW_W'(1));
-    stepped   = aligned + (LOW_W'(1) << size);
+                                                  logic [1:0] burst, logic [WRAP_W-1:0] mask);
+    logic [WRAP_W-1:0] aligned;
+    logic [WRAP_W-1:0] stepped;
+    logic [LINE_STEP_W:0] in_line;
+    logic [ADDR_W-LINE_STEP_W-1:0] line_up;
+    aligned   = addr[WRAP_W-1:0] & ~((WRAP_W'(1) << size) - WRAP_W'(1));
+    stepped   = aligned + (WRAP_W'(1) << size);
+    in_line   = {1'b0, aligned[LINE_STEP_W-1:0]} + ((LINE_STEP_W + 1)'(1) << size);
+    line_up   = increment(addr[ADDR_W-1:LINE_STEP_W]);
     next_addr = addr;
-    if (burst == BURST_WRAP) next_addr[LOW_W-1:0] = (aligned & ~mask) | (stepped & mask);
-    else if (burst != BURST_FIXED) next_addr[LOW_W-1:0] = stepped;
+    if (burst == BURST_WRAP) begin
+      next_addr[WRAP_W-1:0] = (aligned & ~mask) | (stepped & mask);
+    end else if (burst != BURST_FIXED) begin
+      next_addr = {
+        in_line[LINE_STEP_W] ? line_up : addr[ADDR_W-1:LINE_STEP_W], in_line[LINE_STEP_W-1:0]
+      };
+    end
   endfunction
 
   if (FIRST_FROM_INPUT) begin : g_direct
 
-    // Present the first beat straight from the address channel
-    assign o_ready = i_rst_n && !active_r && i_take_ok;
-    assign o_beat_valid = active_r || i_valid;
-    assign o_beat_id = active_r ? id_r : i_id;
-    assign o_beat_addr = active_r ? addr_r : i_addr;
-    assign o_beat_last = active_r ? (remain_r == '0) : (i_len == '0);
+    logic unused_take;
 
-    // Keep the rest of a burst in the beat register
-    assign load = i_valid && o_ready && (i_len != '0);
-    assign load_id = i_id;
-    assign load_size = i_size;
-    assign load_burst = i_burst;
-    assign load_wrap_mask = wrap_mask(i_len[3:0], i_size);
-    assign load_addr = next_addr(i_addr, i_size, i_burst, load_wrap_mask);
-    assign load_remain = i_len - 8'd1;
-    assign load_active = 1'b1;
+    // Take the address channel only together with its first beat
+    assign o_ready = i_rst_n && !active_r && i_take_ok;
+    assign head_valid = i_valid;
+    assign head_id = i_id;
+    assign head_addr = i_addr;
+    assign head_len = i_len;
+    assign head_size = i_size;
+    assign head_burst = i_burst;
+    assign unused_take = i_beat_take;
+
+`ifndef SYNTHESIS
+    a_direct_take :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !active_r |-> (i_beat_take == (i_valid && o_ready)))
+    else $error("first beat and address handshake out of step");
+`endif
 
   end else begin : g_queued
 
@@ -89,35 +115,25 @@ module imc_up_burst
     logic [7:0] pend_len_r;
     logic [2:0] pend_size_r;
     logic [1:0] pend_burst_r;
-    logic finish;
     logic unused_take_ok;
 
+    // Offer a held burst first, else the address channel itself
+    assign o_ready = i_rst_n && !pend_valid_r;
+    assign head_valid = pend_valid_r || i_valid;
+    assign head_id = pend_valid_r ? pend_id_r : i_id;
+    assign head_addr = pend_valid_r ? pend_addr_r : i_addr;
+    assign head_len = pend_valid_r ? pend_len_r : i_len;
+    assign head_size = pend_valid_r ? pend_size_r : i_size;
+    assign head_burst = pend_valid_r ? pend_burst_r : i_burst;
     assign unused_take_ok = i_take_ok;
 
-    assign o_ready = i_rst_n && !pend_valid_r;
-    assign o_beat_valid = active_r;
-    assign o_beat_id = id_r;
-    assign o_beat_addr = addr_r;
-    assign o_beat_last = (remain_r == '0);
-
-    // Move the waiting burst in when the current one ends
-    assign finish = active_r && i_beat_take && (remain_r == '0);
-    assign load = (!active_r || finish) && pend_valid_r;
-    assign load_id = pend_id_r;
-    assign load_addr = pend_addr_r;
-    assign load_remain = pend_len_r;
-    assign load_size = pend_size_r;
-    assign load_burst = pend_burst_r;
-    assign load_wrap_mask = wrap_mask(pend_len_r[3:0], pend_size_r);
-    assign load_active = 1'b1;
-
-    // Hold one accepted burst
+    // Hold an accepted burst whose first beat was not taken at once
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         pend_valid_r <= 1'b0;
-      end else if (i_valid && o_ready) begin
+      end else if (i_valid && o_ready && !head_take) begin
         pend_valid_r <= 1'b1;
-      end else if (load) begin
+      end else if (head_take) begin
         pend_valid_r <= 1'b0;
       end
     end
@@ -134,26 +150,35 @@ module imc_up_burst
 
   end
 
-  // Step the beat register
+  // Offer the registered beat, else the first beat of the head burst
+  assign o_beat_valid = active_r || head_valid;
+  assign o_beat_id = active_r ? id_r : head_id;
+  assign o_beat_addr = active_r ? addr_r : head_addr;
+  assign o_beat_last = active_r ? (remain_r == '0) : (head_len == '0);
+  assign head_take = !active_r && (FIRST_FROM_INPUT ? (i_valid && o_ready) : i_beat_take);
+  assign head_wrap_mask = wrap_mask(head_len[3:0], head_size);
+  assign step = active_r && i_beat_take;
+
+  // Start the beat register after a first beat, and step it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-    end else if (load) begin
-      active_r <= load_active;
-    end else if (active_r && i_beat_take && (remain_r == '0)) begin
+    end else if (head_take) begin
+      active_r <= (head_len != '0);
+    end else if (step && (remain_r == '0)) begin
       active_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      id_r <= load_id;
-      addr_r <= load_addr;
-      remain_r <= load_remain;
-      size_r <= load_size;
-      burst_r <= load_burst;
-      wrap_mask_r <= load_wrap_mask;
-    end else if (active_r && i_beat_take) begin
+    if (head_take) begin
+      id_r <= head_id;
+      addr_r <= next_addr(head_addr, head_size, head_burst, head_wrap_mask);
+      remain_r <= head_len - 8'd1;
+      size_r <= head_size;
+      burst_r <= head_burst;
+      wrap_mask_r <= head_wrap_mask;
+    end else if (step) begin
       addr_r   <= next_addr(addr_r, size_r, burst_r, wrap_mask_r);
       remain_r <= remain_r - 8'd1;
     end
@@ -163,6 +188,8 @@ module imc_up_burst
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_take |-> o_beat_valid)
   else $error("beat taken while none is offered");
+
+
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> $stable(
       i_addr

@@ -67,7 +67,11 @@ module imc_up_rdata
   logic push_last;
   logic [DATA_W-1:0] push_line;
   logic out_full;
-  logic out_empty;
+  logic pop;
+  logic [OUT_W-1:0] out_mem_r[OUT_DEPTH];
+  logic [1:0] out_wr_r;
+  logic [1:0] out_rd_r;
+  logic [2:0] out_count_r;
   logic bypass_port;
 
   // Write port 0 to bank 0, and port 1 or a forwarded line to bank 1
@@ -122,7 +126,7 @@ module imc_up_rdata
   assign o_inflight  = inflight_r;
 
   // Push the bank read or the bypassed line; errors return zero data
-  assign bypass_port = i_bypass[1];
+  assign bypass_port = !i_rd_valid[0];
 
   always_comb begin
     if (inflight_r) begin
@@ -139,25 +143,34 @@ module imc_up_rdata
   end
 
   assign push = inflight_r || (|i_bypass);
+  assign pop = o_rvalid && i_rready;
   assign push_data = {push_id, push_resp, push_last, push_line};
   assign o_rd_line = push && (inflight_r ? inflight_count_r : 1'b1);
 
-  imc_fifo #(
-    .WIDTH(OUT_W),
-    .DEPTH(OUT_DEPTH)
-  ) u_out (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (push),
-    .i_data (push_data),
-    .o_full (out_full),
-    .i_pop  (o_rvalid && i_rready),
-    .o_data ({o_rid, o_rresp, o_rlast, o_rdata}),
-    .o_empty(out_empty),
-    .o_count(o_count)
-  );
+  // Step the output queue pointers
+  assign out_full = (out_count_r == 3'(OUT_DEPTH));
+  assign o_count = out_count_r;
+  assign o_rvalid = (out_count_r != '0);
 
-  assign o_rvalid = !out_empty;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_wr_r <= '0;
+      out_rd_r <= '0;
+      out_count_r <= '0;
+    end else begin
+      if (push) out_wr_r <= out_wr_r + 1'b1;
+      if (pop) out_rd_r <= out_rd_r + 1'b1;
+      if (push && !pop) out_count_r <= out_count_r + 1'b1;
+      else if (pop && !push) out_count_r <= out_count_r - 1'b1;
+    end
+  end
+
+  // Write the free slot every cycle, so the push decision stays off the data enables
+  always_ff @(posedge i_clk) begin
+    if (!out_full) out_mem_r[out_wr_r] <= push_data;
+  end
+
+  assign {o_rid, o_rresp, o_rlast, o_rdata} = out_mem_r[out_rd_r];
 
 `ifndef SYNTHESIS
   a_one_push :

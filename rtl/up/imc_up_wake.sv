@@ -2,16 +2,19 @@
 
 module imc_up_wake
   import imc_pkg::*;
-#(
-  parameter int unsigned PAGE_BITS = 24
-) (
+(
   input logic [2:0] i_reason,
   input logic [2:0] i_mshr,
-  input logic [PAGE_BITS-1:0] i_page,
+  input logic i_unlock_match,
   input wake_t i_wake,
   output logic o_hit,
   output logic o_fail
 );
+
+  logic [PAGE_W:0] unused_unlock;
+
+  // Take the page match from the caller, which compares once per entry
+  assign unused_unlock = {i_wake.unlock, i_wake.unlock_page};
 
   always_comb begin
     o_hit  = 1'b0;
@@ -23,7 +26,7 @@ module imc_up_wake
       end
       PARK_MSHR_FREE: o_hit = i_wake.mshr_free;
       PARK_WAY_FREE: o_hit = i_wake.way_free;
-      PARK_LOCK: o_hit = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(i_page));
+      PARK_LOCK: o_hit = i_unlock_match;
       PARK_CHUNK: o_hit = i_wake.chunk_refill;
       default: o_hit = 1'b1;
     endcase
