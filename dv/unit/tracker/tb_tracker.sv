@@ -440,7 +440,8 @@ module tb_tracker;
         txn.len = $urandom_range(max_len);
         if ($urandom_range(15) == 0) txn.len = $urandom_range(255);
         room = int'((4096 - ((txn.addr & ~(bytes - 1)) % 4096)) / bytes);
-        if (txn.len > room - 1) txn.len = room - 1;
+        // Most bursts keep to one page as AXI4 asks; the block also takes longer ones
+        if (txn.len > room - 1 && $urandom_range(7) != 0) txn.len = room - 1;
       end
       default: begin
         txn.len  = (2 << $urandom_range(3)) - 1;
@@ -1373,7 +1374,8 @@ module tb_tracker;
 
   // Directed: upstream accepts nothing in reset and accepts in the first cycle after it
   task automatic directed_reset_accept(bit mid_traffic);
-    bit seen;
+    bit   seen;
+    txn_t txn;
     if (mid_traffic) begin
       phase_name = "reset in traffic";
       p_park = 20;
@@ -1403,13 +1405,33 @@ module tb_tracker;
     force arsize = 3'd6;
     force arburst = 2'd1;
     force arid = '0;
+    txn.write = 1'b1;
+    txn.id = 0;
+    txn.addr = 64;
+    txn.len = 0;
+    txn.size = 6;
+    txn.burst = 1;
+    txn.bnum = burst_count;
+    aw_bnum = burst_count;
+    burst_count++;
+    wq.push_back(txn);
+    force awvalid = 1'b1;
+    force awaddr = ADDR_W'(txn.addr);
+    force awlen = '0;
+    force awsize = 3'd6;
+    force awburst = 2'd1;
+    force awid = '0;
+    force wvalid = 1'b1;
+    force wdata = '0;
+    force wstrb = '1;
+    force wlast = 1'b1;
     repeat (3) begin
       @(negedge clk);
       if (arready || awready || wready) fail("ready asserted in reset");
     end
     rst_n = 1'b1;
     #0.1;
-    seen = arready && awready;
+    seen = arready && awready && wready;
     @(posedge clk);
     release arvalid;
     release araddr;
@@ -1417,8 +1439,18 @@ module tb_tracker;
     release arsize;
     release arburst;
     release arid;
-    if (!seen) fail("AR or AW not ready in the first cycle after reset");
-    $display("phase reset: AR accepted in the first cycle after reset");
+    release awvalid;
+    release awaddr;
+    release awlen;
+    release awsize;
+    release awburst;
+    release awid;
+    release wvalid;
+    release wdata;
+    release wstrb;
+    release wlast;
+    if (!seen) fail("AR, AW or W not accepted in the first cycle after reset");
+    $display("phase reset: AR, AW and W accepted in the first cycle after reset");
   endtask
 
   initial begin
