@@ -431,7 +431,7 @@ module imc_tracker_wr
     .o_count(unused_b_count)
   );
 
-  assign o_bvalid = !b_empty;
+  assign o_bvalid = i_rst_n && !b_empty;
 
   // Find the tail of the new operation's ID
   always_comb begin

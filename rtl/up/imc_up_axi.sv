@@ -419,7 +419,7 @@ module imc_up_axi
     direct_req.line = direct_laddr[LINE_W-1:0];
   end
 
-  assign o_lk_valid = lk_out_valid_r || (direct_valid && direct_ok);
+  assign o_lk_valid = i_rst_n && (lk_out_valid_r || (direct_valid && direct_ok));
   assign o_lk = lk_out_valid_r ? lk_out_r : direct_req;
 
   // Buffer and merge write data
@@ -513,9 +513,10 @@ module imc_up_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_rd_valid[0] && i_rmw_valid[0]) && !(i_rd_valid[1] && i_rmw_valid[1]))
   else $error("read and old line on one decompressor port");
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_arready && !o_awready && !o_wready)
-  else $error("ready asserted in reset");
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_arready && !o_awready && !o_wready && !o_rvalid
+                   && !o_bvalid && !o_lk_valid && !o_comp_valid)
+  else $error("ready or valid asserted in reset");
 `endif
 
 endmodule

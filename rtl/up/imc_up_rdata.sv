@@ -150,7 +150,7 @@ module imc_up_rdata
   // Step the output queue pointers
   assign out_full = (out_count_r == 3'(OUT_DEPTH));
   assign o_count = out_count_r;
-  assign o_rvalid = (out_count_r != '0);
+  assign o_rvalid = i_rst_n && (out_count_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -181,7 +181,7 @@ module imc_up_wbuf
 
   // Send the compressor request with the page's base from the header probe
   assign o_probe_page = page_t'(s2_laddr_r[LA_W-1:LINE_W]);
-  assign o_comp_valid = s2_valid_r;
+  assign o_comp_valid = i_rst_n && s2_valid_r;
 
   always_comb begin
     o_comp = '0;
@@ -195,7 +195,7 @@ module imc_up_wbuf
   end
 
   // Pass the forwarded line on
-  assign o_fwd_valid = s1_valid_r && s1_fwd_r && !i_bank_busy;
+  assign o_fwd_valid = i_rst_n && s1_valid_r && s1_fwd_r && !i_bank_busy;
   assign o_fwd_rtag  = s1_rtag_r;
   assign o_fwd_wtag  = s1_wtag_r;
   assign o_fwd_data  = merged;
