@@ -77,7 +77,7 @@ synth:
 	@$(SYNTH_MAKE) synth-summary
 
 synth-top:
-	$(call synth_run,top,$(TOP),$(SYNTH_COMMON) -f $(RTL_LIST))
+	$(call synth_run,top,$(TOP),-f $(RTL_LIST))
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
