@@ -3,6 +3,8 @@
 SHELL := bash
 
 include tools/tools.mk
+-include tools/synth.mk
+-include tools/mutants.mk
 
 TOP ?= imc_top
 RTL_LIST ?= rtl/imc.f
