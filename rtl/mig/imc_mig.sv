@@ -107,8 +107,6 @@ module imc_mig
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned POLICY_DEPTH = 8;
 
   // Slot signals
@@ -182,30 +180,9 @@ module imc_mig
   logic [BASE_SLOTS-1:0] base_retiring;
 
   // Request queue
-  mig_req_t queue_r[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] queue_valid_r;
-  logic [QUEUE_PTR_W-1:0] queue_head_r;
-  logic [QUEUE_PTR_W-1:0] queue_tail_r;
-  logic [QUEUE_CNT_W-1:0] queue_count_r;
-  logic queue_full;
   logic queue_empty;
-  logic in_valid_r;
-  mig_req_t in_req_r;
-  logic in_load;
-  mig_req_t in_next;
-  logic in_from_unpack;
-  logic in_from_op;
-  logic in_from_walk;
-  logic [QUEUE_DEPTH-1:0] match_queue;
-  logic [SLOTS-1:0] match_slot;
-  logic in_merge;
-  logic in_accept;
-  logic queue_push;
-  logic queue_pop;
-  mig_req_t head_req;
-  logic head_blocked;
-  logic slot_free;
-  logic dispatch_slot;
+  logic op_taken;
+  logic walk_taken;
 
   // Policy queue
   logic policy_valid;
@@ -214,8 +191,6 @@ module imc_mig
   /* verilator lint_off UNUSEDSIGNAL */
   policy_req_t policy_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic policy_blocked;
-  logic policy_start;
   logic policy_pop;
 
   // Walker
@@ -317,148 +292,38 @@ module imc_mig
     end
   end
 
-  // Requests: a write's unpack first, then PAGE_OP, then the walker. The request is
-  // registered before the merge compares, which are too deep to follow an input port.
-  always_comb begin
-    in_next = '0;
-    in_from_unpack = 1'b0;
-    in_from_op = 1'b0;
-    in_from_walk = 1'b0;
-    if (i_unpack_valid) begin
-      in_from_unpack = 1'b1;
-      in_next.page   = i_unpack_page;
-      in_next.kind   = OP_UNPACK;
-      in_next.full   = 1'b1;
-    end else if (op_pending_r) begin
-      in_from_op   = 1'b1;
-      in_next.page = op_page_r;
-      in_next.kind = op_kind_r;
-      in_next.cmd  = 1'b1;
-    end else if (walk_valid) begin
-      in_from_walk = 1'b1;
-      in_next.page = walk_page;
-      in_next.kind = OP_DECIDE;
-      in_next.walk = 1'b1;
-    end
-  end
-
-  assign in_load = !in_valid_r && (in_from_unpack || in_from_op || in_from_walk);
-  assign o_unpack_ready = !in_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-      in_req_r   <= '0;
-    end else if (in_load) begin
-      in_valid_r <= 1'b1;
-      in_req_r   <= in_next;
-    end else if (in_accept) begin
-      in_valid_r <= 1'b0;
-    end
-  end
-
-  // A request for a page already queued, or running but not yet decided, with the
-  // same kind joins it
-  always_comb begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      match_queue[entry] = queue_valid_r[entry] && (queue_r[entry].page == in_req_r.page)
-                           && (queue_r[entry].kind == in_req_r.kind);
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      match_slot[slot] = slot_mergeable[slot] && (slot_req[slot].page == in_req_r.page)
-                         && (slot_req[slot].kind == in_req_r.kind);
-    end
-  end
-
-  assign in_merge = (match_queue != '0) || (match_slot != '0);
-  assign queue_full = (queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH));
-  assign queue_empty = (queue_count_r == '0);
-  assign in_accept = in_valid_r && (in_merge || !queue_full);
-  assign queue_push = in_accept && !in_merge;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge
-    assign slot_merge_full[slot] = in_accept && match_slot[slot] && in_req_r.full;
-    assign slot_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req_r.cmd;
-    assign slot_merge_walk[slot] = in_accept && match_slot[slot] && in_req_r.walk;
-  end
-
-  // Head of the queue goes to an idle slot once no slot works on its page
-  always_comb begin
-    head_req = queue_r[queue_head_r];
-    if (in_accept && match_queue[queue_head_r]) begin
-      head_req.full = head_req.full || in_req_r.full;
-      head_req.cmd  = head_req.cmd || in_req_r.cmd;
-      head_req.walk = head_req.walk || in_req_r.walk;
-    end
-    head_blocked   = 1'b0;
-    policy_blocked = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_active[slot] && (slot_req[slot].page == head_req.page)) head_blocked = 1'b1;
-      if (slot_active[slot] && (slot_req[slot].page == policy_req.page)) policy_blocked = 1'b1;
-    end
-  end
-
-  // Policy requests run only when the queue is empty; discarded ones are dropped here
-  assign slot_free = (slot_active != '1) && !init_busy;
-  assign dispatch_slot = slot_active[0];
-  assign queue_pop = !queue_empty && !head_blocked && slot_free;
-  assign policy_start = queue_empty && !in_valid_r && policy_valid && policy_live && !policy_blocked && slot_free;
-  assign policy_pop = policy_start || (policy_valid && !policy_live);
-
-  always_comb begin
-    start_req = head_req;
-    if (!queue_pop) begin
-      start_req = '0;
-      start_req.page = policy_req.page;
-      start_req.kind = policy_req.kind;
-    end
-  end
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_start
-    assign slot_start[slot] = (queue_pop || policy_start) && (dispatch_slot == 1'(slot));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_valid_r <= '0;
-      queue_head_r  <= '0;
-      queue_tail_r  <= '0;
-      queue_count_r <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_valid_r[queue_tail_r] <= 1'b1;
-        queue_tail_r <= queue_tail_r + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_valid_r[queue_head_r] <= 1'b0;
-        queue_head_r <= queue_head_r + 1'b1;
-      end
-      queue_count_r <= queue_count_r + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(queue_pop);
-    end
-  end
-
-  // Queue entries need no reset
-  always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (in_accept && match_queue[entry]) begin
-        queue_r[entry].full <= queue_r[entry].full || in_req_r.full;
-        queue_r[entry].cmd  <= queue_r[entry].cmd || in_req_r.cmd;
-        queue_r[entry].walk <= queue_r[entry].walk || in_req_r.walk;
-      end
-    end
-    if (queue_push) queue_r[queue_tail_r] <= in_req_r;
-  end
-
-  // Visits of the walk still queued or running
-  always_comb begin
-    walk_pending = in_valid_r && in_req_r.walk;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_r[entry] && queue_r[entry].walk) walk_pending = 1'b1;
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_active[slot] && slot_req[slot].walk) walk_pending = 1'b1;
-    end
-  end
+  // Request queue, ahead of the policy requests
+  imc_mig_queue #(
+    .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_hold(init_busy),
+    .i_unpack_valid(i_unpack_valid),
+    .i_unpack_page(i_unpack_page),
+    .o_unpack_ready(o_unpack_ready),
+    .i_op_valid(op_pending_r),
+    .i_op_page(op_page_r),
+    .i_op_kind(op_kind_r),
+    .o_op_taken(op_taken),
+    .i_walk_valid(walk_valid),
+    .i_walk_page(walk_page),
+    .o_walk_taken(walk_taken),
+    .i_policy_valid(policy_valid),
+    .i_policy_live(policy_live),
+    .i_policy_req(policy_req),
+    .o_policy_pop(policy_pop),
+    .i_slot_active(slot_active),
+    .i_slot_mergeable(slot_mergeable),
+    .i_slot_req(slot_req),
+    .o_start(slot_start),
+    .o_start_req(start_req),
+    .o_merge_full(slot_merge_full),
+    .o_merge_cmd(slot_merge_cmd),
+    .o_merge_walk(slot_merge_walk),
+    .o_empty(queue_empty),
+    .o_walk_pending(walk_pending)
+  );
 
   // Policy requests from hot and evicted pages
   imc_mig_policy #(
@@ -508,7 +373,7 @@ module imc_mig
     .o_discard_mask(discard_mask),
     .o_valid(walk_valid),
     .o_page(walk_page),
-    .i_accept(in_from_walk && in_load),
+    .i_accept(walk_taken),
     .i_pending(walk_pending)
   );
 
@@ -521,8 +386,7 @@ module imc_mig
       i_cmd_args.op_kind
   ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) || ((i_cmd_args.op_page >> PAGE_BITS) != '0);
 
-  assign engine_idle = (slot_active == '0) && queue_empty && !in_valid_r && !op_busy_r
-                       && !init_busy && !walk_busy;
+  assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy && !walk_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -546,7 +410,7 @@ module imc_mig
           op_page_r <= i_cmd_args.op_page;
           op_kind_r <= i_cmd_args.op_kind;
         end
-      end else if (in_from_op && in_load) begin
+      end else if (op_taken) begin
         op_pending_r <= 1'b0;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -956,15 +820,6 @@ module imc_mig
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_active == '1 |-> slot_req[0].page != slot_req[1].page)
   else $error("both slots work on one page");
-  a_queue_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
-  else $error("push into a full request queue");
-  a_unpack_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unpack_valid && !o_unpack_ready |=> i_unpack_valid && $stable(
-      i_unpack_page
-  ))
-  else $error("unpack request changed while stalled");
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
@@ -994,9 +849,9 @@ module imc_mig
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_unlock_valid && !i_unlock_ready |=> o_unlock_valid)
   else $error("unlock dropped while stalled");
-  a_policy_outside_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) policy_start |-> !init_busy)
-  else $error("policy request started during INIT");
+  a_start_outside_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_start != '0 |-> !init_busy)
+  else $error("page operation started during INIT");
 `endif
 
 endmodule

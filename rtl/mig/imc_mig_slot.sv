@@ -156,6 +156,7 @@ module imc_mig_slot
   logic base_differs;
   logic [2:0] decide_op;
   logic decide_run;
+  logic unpack_target;
 
   field_t field;
   line_t line;
@@ -226,13 +227,15 @@ module imc_mig_slot
   assign base_differs = (entry_r.header.base_valid != target_base)
                         || (target_base && (entry_r.header.base_idx != i_region.base_idx));
 
+  assign unpack_target = i_region.hit && ((i_region.mode == MODE_ADAPTIVE)
+                         || ((i_region.mode == MODE_UNCOMPRESSED) && has_chunks));
+
   always_comb begin
     decide_op  = req_r.kind;
     decide_run = 1'b0;
     unique case (req_r.kind)
       OP_UNPACK: begin
-        decide_run = packed_page && (req_r.full || req_r.cmd || (i_region.hit
-            && ((i_region.mode == MODE_ADAPTIVE) || (i_region.mode == MODE_UNCOMPRESSED && has_chunks))));
+        decide_run = packed_page && (req_r.full || req_r.cmd || unpack_target);
       end
       OP_PACK: begin
         decide_run = !packed_page && (req_r.cmd || (i_region.hit

@@ -6,4 +6,5 @@ rtl/mig/imc_mig_place.sv
 rtl/mig/imc_mig_slot.sv
 rtl/mig/imc_mig_policy.sv
 rtl/mig/imc_mig_walker.sv
+rtl/mig/imc_mig_queue.sv
 rtl/mig/imc_mig.sv

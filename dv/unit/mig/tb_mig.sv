@@ -223,7 +223,7 @@ module tb_mig;
   always @(posedge clk) begin
     if (u_dut.slot_active == 2'b11) both_slots++;
     if (r_valid == 2'b11) both_ports++;
-    if (u_dut.in_accept && u_dut.in_merge) merges++;
+    if (u_dut.u_queue.in_accept && u_dut.u_queue.in_merge) merges++;
     if (comp_rsp_valid && !comp_rsp_ready) comp_stalls++;
     if (rst_n && unpack_pulse) unpack_pulses++;
     if (rst_n && pack_pulse) pack_pulses++;
@@ -914,7 +914,7 @@ module tb_mig;
 
   task automatic wait_idle();
     repeat (10) @(negedge clk);
-    while (u_dut.slot_active != '0 || !u_dut.queue_empty || u_dut.in_valid_r || u_dut.policy_valid || walk_busy
+    while (u_dut.slot_active != '0 || !u_dut.u_queue.o_empty || u_dut.policy_valid || walk_busy
            || page_op_busy) begin
       @(negedge clk);
     end
