@@ -174,6 +174,10 @@ module imc_mig_slot
   line_t place_field_line;
   field_t place_field;
   logic [1:0] place_skipped;
+  logic placed_valid_r;
+  line_t placed_line_r;
+  field_t placed_field_r;
+  logic [1:0] placed_skipped_r;
   logic place_empty;
   write_rec_t blk_rec;
   logic [BUMP_W-1:0] place_bump;
@@ -371,12 +375,29 @@ module imc_mig_slot
     if (i_b_valid && i_b_error && !write_queue_empty) poison_nxt[b_rec.first] = 1'b1;
   end
 
+  // Hold each placed field a cycle, which keeps the field array's wide enables off the
+  // placement path. A block's B always comes later than the fields of its lines.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placed_valid_r   <= 1'b0;
+      placed_skipped_r <= '0;
+    end else begin
+      placed_valid_r   <= place_field_valid;
+      placed_skipped_r <= place_skipped;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    placed_line_r  <= place_field_line;
+    placed_field_r <= place_field;
+  end
+
   // Fields of a pack: placed lines take their slot, failed lines become POISON and the
   // granules they held become dead
   always_comb begin
     field_nxt = field_r;
-    dead_nxt  = dead_r + DEAD_W'(place_skipped);
-    if (place_field_valid) field_nxt[place_field_line] = place_field;
+    dead_nxt  = dead_r + DEAD_W'(placed_skipped_r);
+    if (placed_valid_r) field_nxt[placed_line_r] = placed_field_r;
     if (i_ret_drop) field_nxt[o_ret_line] = '{code: CODE_POISON, offset: '0};
     if (i_b_valid && i_b_error && !write_queue_empty && b_rec.granules != '0) begin
       dead_nxt = dead_nxt + DEAD_W'(b_rec.granules);
