@@ -551,7 +551,9 @@ module imc_mig
     );
   end
 
-  // One slot at a time claims its chunks
+  // One slot at a time claims its chunks. A write's unpack takes the turn from a claim
+  // that waits above the reserve, since only the unpack may use the reserve; the
+  // allocator then briefly sees the larger need, which is safe.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_owner_valid_r <= 1'b0;
@@ -559,6 +561,9 @@ module imc_mig
     end else if (!claim_owner_valid_r || !slot_claim_req[claim_owner_r]) begin
       claim_owner_valid_r <= (slot_claim_req != '0);
       claim_owner_r <= pick_of_two(slot_claim_req, claim_owner_r);
+    end else if (!i_claim_gnt && !slot_claim_full[claim_owner_r]
+                 && slot_claim_req[!claim_owner_r] && slot_claim_full[!claim_owner_r]) begin
+      claim_owner_r <= !claim_owner_r;
     end
   end
 

@@ -1290,6 +1290,14 @@ module tb_mig;
     page_op(12, OP_UNPACK, 0);
     repeat (300) @(negedge clk);
     if (claims_granted != grants_before) fail("operation admitted into the reserve");
+    // A write's unpack may use the reserve, even with another claim waiting
+    make_page(31, 1);
+    request_unpack(31);
+    earlier = cycle;
+    while (meta[31].header.state != PAGE_UNPACKED && cycle < earlier + 3000) @(negedge clk);
+    if (meta[31].header.state != PAGE_UNPACKED) fail("write unpack held behind a waiting claim");
+    if (!page_op_busy) fail("operation above the reserve ran");
+    while (grace_due.size() != 0) @(negedge clk);
     free_count += 1;
     while (page_op_busy) @(negedge clk);
     if (meta[12].header.state != PAGE_UNPACKED) fail("admitted unpack did not run");
