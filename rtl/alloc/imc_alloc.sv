@@ -109,6 +109,7 @@ module imc_alloc
   logic [ENTRY_CNT_W-1:0] line_limit;
   logic [ENTRY_CNT_W-1:0] read_count;
   logic read_issue;
+  logic flush_cycle;
   logic read_done;
   logic read_error;
   logic [LINE_ENTRIES-1:0][31:0] stage_r;
@@ -203,6 +204,7 @@ module imc_alloc
   logic [DELTA_W-1:0] avail_delta;
   logic [DELTA_W-1:0] claimed_delta;
   logic above_reserve;
+  logic avail_short;
   logic claim_seen_r;
   logic [32:0] claim_need_r;
   logic [32:0] claim_need;
@@ -304,7 +306,10 @@ module imc_alloc
   );
 
   // Foreground and claimed chunks
-  assign above_reserve = (avail_r > i_reserve);
+  // Ring losses after a claim can take the free count below zero, so its top bit
+  // marks a shortfall that only frees and additions can make up
+  assign avail_short = avail_r[31];
+  assign above_reserve = !avail_short && (avail_r > i_reserve);
   assign o_take_valid = !pf_empty && (claimed_r != '0) && flush_idle;
   assign o_take_chunk = pf_chunk;
   assign o_fg_avail = !pf_empty && above_reserve && flush_idle && !claim_gnt && !take_pop;
@@ -322,7 +327,7 @@ module imc_alloc
     end
   end
 
-  assign claim_gnt = i_claim_valid && claim_seen_r && flush_idle
+  assign claim_gnt = i_claim_valid && claim_seen_r && flush_idle && !avail_short
                      && ({1'b0, avail_r} >= claim_need_r);
 
   always_ff @(posedge i_clk) begin
@@ -417,8 +422,9 @@ module imc_alloc
                                     - {1'b0, head_r[ENTRY_IDX_W-1:0]}) : line_room;
   assign read_count = (readable < 32'(line_limit)) ? readable[ENTRY_CNT_W-1:0] : line_limit;
   assign hole_skip = hole_valid && (head_r == hole_start) && !read_busy_r;
-  assign read_issue = !read_busy_r && flush_idle && (stage_left_r == '0) && (readable != '0)
-                      && (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES)) && !hole_skip;
+  assign read_issue = !read_busy_r && (stage_left_r == '0) && (readable != '0) && !hole_skip
+                      && (flush_idle ? (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES))
+                                     : flush_cycle);
   assign read_done = i_r_valid && read_busy_r && !ar_valid_r;
   assign read_error = read_done && (i_r.resp[1] != 1'b0);
 
@@ -661,6 +667,10 @@ module imc_alloc
   assign o_ring_head = ring_head_r;
   assign o_ring_tail = tail_r;
 
+  // FLUSH cycles ring lines from the head to the tail until the head has passed
+  // every lost span, so that the free chunks sit together from the head.
+  assign flush_cycle = (flush_state_r == FLUSH_MOVE) && pf_empty && hole_valid;
+
   // FLUSH writes every buffered chunk to the ring once the grace list is empty
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -676,12 +686,19 @@ module imc_alloc
           if (grace_empty && !add_busy_r && !read_busy_r) flush_state_r <= FLUSH_MOVE;
         end
         FLUSH_MOVE: begin
-          if (gather_flush && (gather_count_r == '0 || gather_write)) flush_state_r <= FLUSH_ACK;
+          if (gather_flush && (gather_count_r == '0 || gather_write) && !read_busy_r && !hole_valid)
+          begin
+            flush_state_r <= FLUSH_ACK;
+          end
         end
         FLUSH_ACK: begin
           if (!w_valid_r && write_queue_empty && !merge_valid_r && !lost_valid_r) begin
-            flush_state_r <= FLUSH_IDLE;
-            flush_done_r  <= 1'b1;
+            if (hole_valid) begin
+              flush_state_r <= FLUSH_MOVE;
+            end else begin
+              flush_state_r <= FLUSH_IDLE;
+              flush_done_r  <= 1'b1;
+            end
           end
         end
         default: flush_state_r <= FLUSH_IDLE;
@@ -726,7 +743,7 @@ module imc_alloc
     end
   end
 
-  assign o_free_count = avail_r;
+  assign o_free_count = avail_short ? '0 : avail_r;
   assign o_pool_low = !above_reserve;
   assign o_refill = refill_r;
   assign o_err = err_r;
