@@ -120,14 +120,16 @@ module tb_alloc;
   bit write_fail[$];
   chunk_t write_chunks[$][$];
   bit fail_next_read;
+  bit random_ring_errors;
   bit fail_next_write;
   bit [31:0] fail_write_pattern;
   addr_t expected_err[$];
   bit traffic_on;
   bit backpressure;
+  bit hold_reads;
 
   always @(posedge clk) begin
-    ar_ready <= !backpressure || ($urandom_range(3) != 0);
+    ar_ready <= !hold_reads && (!backpressure || ($urandom_range(3) != 0));
     w_ready  <= !backpressure || ($urandom_range(3) != 0);
     r_valid  <= 1'b0;
     b_valid  <= 1'b0;
@@ -152,7 +154,7 @@ module tb_alloc;
         r.id <= DNID_RING;
         r.last <= 1'b1;
         r.data <= dram.exists(read_addr[ADDR_W-1:6]) ? dram[read_addr[ADDR_W-1:6]] : '0;
-        if (fail_next_read) begin
+        if (fail_next_read || (random_ring_errors && $urandom_range(3) == 0)) begin
           r.resp <= RESP_SLVERR;
           expected_err.push_back(read_addr);
           fail_next_read = 0;
@@ -164,7 +166,8 @@ module tb_alloc;
         chunk_t chunks[$];
         if (w.id != DNID_RING) $error("ring write with ID %h", w.id);
         chunks.delete();
-        fail = fail_next_write || fail_write_pattern[0];
+        fail = fail_next_write || fail_write_pattern[0] ||
+            (random_ring_errors && $urandom_range(3) == 0);
         fail_next_write = 0;
         fail_write_pattern = fail_write_pattern >> 1;
 
@@ -272,6 +275,7 @@ module tb_alloc;
 
   // Keep the ring spans of failed writes that the head has not passed. Past the
   // kept number, a new span joins the newest and the entries between are lost.
+  // Under random ring errors the head moves at will, so no span is kept.
   function automatic void note_failed_write(addr_t addr, logic [STRB_W-1:0] strb,
                                             chunk_t chunks[$]);
     int first;
@@ -285,6 +289,7 @@ module tb_alloc;
     end
     first += int'((addr - RING_BASE) / 4);
     last += int'((addr - RING_BASE) / 4);
+    if (random_ring_errors) return;
     if (span_start.size() < KEPT_SPANS) begin
       span_start.push_back(first);
       span_end.push_back((last + 1) % RING_ENTRIES);
@@ -322,8 +327,10 @@ module tb_alloc;
   int ring_errors;
   int ring_writes;
   int gather_refills;
+  int flush_reads;
   always @(posedge clk) begin
     if (ar_valid && ar_ready) ring_reads++;
+    if (ar_valid && ar_ready && u_dut.flush_state_r != u_dut.FLUSH_IDLE) flush_reads++;
     if (w_valid && w_ready) ring_writes++;
     if (u_dut.gather_pop) gather_refills++;
   end
@@ -465,6 +472,39 @@ module tb_alloc;
              ring_tail, free_now, lost.size());
   endtask
 
+  // After random ring errors the lost set is not known, so check the ring is
+  // whole and take its entries as the pool that is left
+  task automatic adopt_ring_after_errors();
+    bit seen[chunk_t];
+    int free_now;
+    free_now = free_count;
+    if (ring_tail != (ring_head + free_now) % RING_ENTRIES) begin
+      $error("after ring errors: ring tail %0d is not head %0d plus %0d free", ring_tail,
+             ring_head, free_now);
+      errors++;
+    end
+    for (int index = 0; index < free_now; index++) begin
+      chunk_t chunk;
+      chunk = ring_entry((ring_head + index) % RING_ENTRIES);
+      if (!pool.exists(chunk) || seen.exists(chunk)) begin
+        $error("after ring errors: ring holds chunk %0d, unknown or repeated", chunk);
+        errors++;
+      end
+      seen[chunk] = 1'b1;
+    end
+    foreach (pool[chunk]) begin
+      if (!seen.exists(chunk)) lost[chunk] = 1'b1;
+    end
+    foreach (lost[chunk]) pool.delete(chunk);
+    if (pool_total != pool.size() + lost.size()) begin
+      $error("after ring errors: pool count %0d, expected %0d", pool_total,
+             pool.size() + lost.size());
+      errors++;
+    end
+    $display("[%0d] %0d ring errors so far, %0d chunks free and %0d lost", cycle, ring_errors,
+             free_now, lost.size());
+  endtask
+
   task automatic flush();
     @(negedge clk);
     flush_req = 1'b1;
@@ -526,6 +566,29 @@ module tb_alloc;
   endtask
 
   // Allocate every chunk above the reserve, then the reserve through a full claim
+  // Claim chunks for a page operation that takes them all
+  task automatic claim_chunks(int count);
+    @(negedge clk);
+    want_take += count;
+    claim_valid = 1'b1;
+    claim_count = COUNT_W'(count);
+    claim_present = '0;
+    claim_full = 1'b1;
+    @(posedge clk);
+    while (!claim_gnt) @(posedge clk);
+    @(negedge clk);
+    claim_valid = 1'b0;
+  endtask
+
+  // A short free count reads zero, keeps pool low and grants nothing
+  task automatic check_short(string when);
+    if (free_count != 0 || !pool_low || fg_avail) begin
+      $error("%s: free count %0d, pool low %0d, foreground offer %0d", when, free_count, pool_low,
+             fg_avail);
+      errors++;
+    end
+  endtask
+
   task automatic allocate_all();
     int start_count;
     start_count = handed;
@@ -659,15 +722,109 @@ module tb_alloc;
              lost.size(), free_count, 9 * LINE_ENTRIES, pool.size());
       errors++;
     end
+
+    // FLUSH cycles the ring past the lost spans
+    drain_and_flush();
     allocate_all();
     drain_and_flush();
-    if (ring_errors != 9 || expected_err.size() != 0) begin
+
+    // A failed write lands behind a partial line at the head, with a good line after it
+    $display("[%0d] failed ring write behind a partial line", cycle);
+    reset_allocator();
+    pool_add(chunk_t'(40000), 36, 0);
+    flush();
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    check_ring_image("before the failed write");
+    fail_next_write = 1;
+    pool_add(chunk_t'(41000), 12, 0);
+    pool_add(chunk_t'(42000), 16, 0);
+    wait_ring_errors(10);
+
+    // Let the good line be acknowledged, so that it is readable before the head moves
+    while (write_delay.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (lost.size() != 12) begin
+      $error("%0d chunks lost to a failed write of 12", lost.size());
+      errors++;
+    end
+    allocate_all();
+    drain_and_flush();
+    if (ring_errors != 10 || expected_err.size() != 0) begin
       $error("%0d ring errors reported, %0d missing", ring_errors, expected_err.size());
       errors++;
     end
 
-    $display("ring reads %0d, ring writes %0d, refills from the gather line %0d", ring_reads,
-             ring_writes, gather_refills);
+    // A ring read fails after claims have taken every chunk it held
+    $display("[%0d] ring loss under a claim", cycle);
+    reset_allocator();
+    pool_add(chunk_t'(60000), 40, 0);
+    hold_reads = 1;
+    fail_next_read = 1;
+    flush();
+    for (int index = 0; index < 4; index++) claim_chunks(8);
+    if (free_count != 8) begin
+      $error("free count %0d after claiming 32 of 40", free_count);
+      errors++;
+    end
+    for (int position = 0; position < LINE_ENTRIES; position++) lose_chunk(ring_entry(position));
+    hold_reads = 0;
+    wait_ring_errors(11);
+    while (want_take > 8) @(negedge clk);
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    check_short("after the loss");
+    begin
+      bit granted;
+      claim_valid = 1'b1;
+      claim_count = COUNT_W'(1);
+      claim_present = '0;
+      claim_full = 1'b1;
+      granted = 0;
+      repeat (20) begin
+        @(posedge clk);
+        granted |= claim_gnt;
+      end
+      @(negedge clk);
+      claim_valid = 1'b0;
+      if (granted) begin
+        $error("claim granted while the free count was short");
+        errors++;
+      end
+    end
+    pool_add(chunk_t'(61000), 4, 0);
+    while (want_take > 4) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check_short("after a small addition");
+    pool_add(chunk_t'(62000), 12, 0);
+    while (want_take > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (free_count != pool.size() - held.size()) begin
+      $error("free count %0d after the shortfall, expected %0d", free_count,
+             pool.size() - held.size());
+      errors++;
+    end
+    drain_and_flush();
+
+    // Reads and writes of the ring fail at random under traffic
+    $display("[%0d] random traffic with ring errors", cycle);
+    reset_allocator();
+    pool_add(chunk_t'(50000), 200, 0);
+    random_ring_errors = 1;
+    traffic_on = 1;
+    repeat (4000) @(negedge clk);
+    drain();
+    random_ring_errors = 0;
+    flush();
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    adopt_ring_after_errors();
+    allocate_all();
+    drain_and_flush();
+    if (expected_err.size() != 0) begin
+      $error("%0d ring errors not reported", expected_err.size());
+      errors++;
+    end
+
+    $display("ring reads %0d (%0d in FLUSH), ring writes %0d, refills from the gather line %0d",
+             ring_reads, flush_reads, ring_writes, gather_refills);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("handed out %0d chunks", handed);
     $display("PASS");
