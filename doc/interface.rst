@@ -907,10 +907,12 @@ Errors
      - The line becomes POISON, the operation completes, bit 5 or 6
    * - Downstream error on a free-ring access
      - The chunks that the failed read or write carried are lost and never
-       handed out, so FREE_CHUNKS drops by their number and falls short of
-       POOL_CHUNKS less the referenced chunks. While five failed writes wait
-       for the ring head to pass them, a further failed write also loses the
-       chunks written between it and the previous one. Bit 8.
+       handed out, so FREE_CHUNKS drops by their number (and reads zero while
+       page operations hold claims on more chunks than are left), and FLUSH
+       still gathers every remaining free chunk from RING_HEAD. While five
+       failed writes wait for the ring head to pass them, a further failed
+       write also loses the chunks written between it and the previous one.
+       Bit 8.
    * - Unmatched downstream response
      - Dropped, bit 4, DN_DROPPED counts it
 
