@@ -315,6 +315,7 @@ module imc_mig
     .o_policy_pop(policy_pop),
     .i_slot_active(slot_active),
     .i_slot_mergeable(slot_mergeable),
+    .i_slot_claim_wait(slot_claim_req & ~slot_claim_full),
     .i_slot_req(slot_req),
     .o_start(slot_start),
     .o_start_req(start_req),

@@ -34,6 +34,7 @@ module imc_mig_queue
   // Slots
   input logic [SLOTS-1:0] i_slot_active,
   input logic [SLOTS-1:0] i_slot_mergeable,
+  input logic [SLOTS-1:0] i_slot_claim_wait,
   input mig_req_t [SLOTS-1:0] i_slot_req,
   output logic [SLOTS-1:0] o_start,
   output mig_req_t o_start_req,
@@ -76,6 +77,13 @@ module imc_mig_queue
   logic policy_start;
   logic slot_free;
   logic dispatch_slot;
+  logic [QUEUE_DEPTH-1:0] full_ready;
+  logic full_go;
+  logic [QUEUE_PTR_W-1:0] full_entry;
+  mig_req_t full_req;
+  logic head_go;
+  logic head_hole;
+  logic claim_waits;
 
   // Requests: a write's unpack first, then PAGE_OP, then the walker. The request is
   // registered before the merge compares, which are too deep to follow an input port.
@@ -161,17 +169,49 @@ module imc_mig_queue
     end
   end
 
-  // Policy requests run only when the queue is empty; discarded ones are dropped here
+  // A write's unpack of a full page goes ahead of the queue order, and leaves a hole
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      full_ready[entry] = queue_valid_r[entry] && queue_r[entry].full;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_slot_active[slot] && (i_slot_req[slot].page == queue_r[entry].page)) begin
+          full_ready[entry] = 1'b0;
+        end
+      end
+    end
+    full_entry = '0;
+    for (int entry = QUEUE_DEPTH - 1; entry >= 0; entry--) begin
+      if (full_ready[entry]) full_entry = QUEUE_PTR_W'(entry);
+    end
+    full_req = queue_r[full_entry];
+    if (in_accept && match_queue[full_entry]) begin
+      full_req.cmd  = full_req.cmd || in_req_r.cmd;
+      full_req.walk = full_req.walk || in_req_r.walk;
+    end
+  end
+
+  // While one claim waits above the reserve, no other request that needs the reserve
+  // kept starts, so a slot is always left for a write's unpack
   assign slot_free = (i_slot_active != '1) && !i_hold;
   assign dispatch_slot = i_slot_active[0];
-  assign queue_pop = !queue_empty && !head_blocked && slot_free;
+  assign claim_waits = (i_slot_claim_wait != '0);
+  assign full_go = (full_ready != '0) && slot_free;
+  assign head_hole = !queue_empty && !queue_valid_r[queue_head_r];
+  assign head_go = !full_go && !queue_empty && !head_hole && !head_blocked && slot_free
+                   && (head_req.full || !claim_waits);
+  assign queue_pop = head_go || head_hole;
+
+  // Policy requests run only when the queue is empty; discarded ones are dropped here
   assign policy_start = queue_empty && !in_valid_r && i_policy_valid && i_policy_live
-                        && !policy_blocked && slot_free;
+                        && !policy_blocked && slot_free && !claim_waits;
   assign o_policy_pop = policy_start || (i_policy_valid && !i_policy_live);
 
   always_comb begin
-    o_start_req = head_req;
-    if (!queue_pop) begin
+    if (full_go) begin
+      o_start_req = full_req;
+    end else if (head_go) begin
+      o_start_req = head_req;
+    end else begin
       o_start_req = '0;
       o_start_req.page = i_policy_req.page;
       o_start_req.kind = i_policy_req.kind;
@@ -179,7 +219,7 @@ module imc_mig_queue
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_start
-    assign o_start[slot] = (queue_pop || policy_start) && (dispatch_slot == 1'(slot));
+    assign o_start[slot] = (full_go || head_go || policy_start) && (dispatch_slot == 1'(slot));
   end
 
   always_ff @(posedge i_clk) begin
@@ -193,6 +233,7 @@ module imc_mig_queue
         queue_valid_r[queue_tail_r] <= 1'b1;
         queue_tail_r <= queue_tail_r + 1'b1;
       end
+      if (full_go) queue_valid_r[full_entry] <= 1'b0;
       if (queue_pop) begin
         queue_valid_r[queue_head_r] <= 1'b0;
         queue_head_r <= queue_head_r + 1'b1;

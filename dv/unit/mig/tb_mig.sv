@@ -1290,7 +1290,13 @@ module tb_mig;
     page_op(12, OP_UNPACK, 0);
     repeat (300) @(negedge clk);
     if (claims_granted != grants_before) fail("operation admitted into the reserve");
-    // A write's unpack may use the reserve, even with another claim waiting
+    // A walker visit must leave the other slot to a write's unpack, which may use the
+    // reserve even with another claim waiting
+    cmd_args.walk_first = page_t'(44);
+    cmd_args.walk_count = 2;
+    pulse(walk_start);
+    repeat (100) @(negedge clk);
+    if (u_dut.slot_active == 2'b11) fail("second claim above the reserve took the last slot");
     make_page(31, 1);
     request_unpack(31);
     earlier = cycle;
@@ -1302,6 +1308,7 @@ module tb_mig;
     while (page_op_busy) @(negedge clk);
     if (meta[12].header.state != PAGE_UNPACKED) fail("admitted unpack did not run");
     free_count = 100000;
+    while (walk_busy) @(negedge clk);
     wait_idle();
 
     $display("[%0d] checks", cycle);
