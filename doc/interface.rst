@@ -521,10 +521,11 @@ except the unpack of a full page for a write, which needs only eight free
 chunks. That unpack can use the reserve, so it always completes. It starts
 ahead of other waiting requests, and while one operation waits for chunks
 above the reserve no other such operation starts, so a slot stays free for
-it. Claimed chunks that an operation
-does not use return to the free count once every write of the operation has
-its response. The UNPACK, PACK and REPACK counters count the operations that
-wrote a new entry.
+it.
+
+Claimed chunks that an operation does not use return to the free count once
+every write of the operation has its response. The UNPACK, PACK and REPACK
+counters count the operations that wrote a new entry.
 
 Free-chunk accounting
 ---------------------
