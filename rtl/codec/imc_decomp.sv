@@ -20,6 +20,10 @@ module imc_decomp
   localparam int unsigned BASE_MASK_BITS = LINE_BYTES;
   localparam int unsigned BASE_PAYLOAD_BYTES = 40;
   localparam int unsigned BASE_COUNT_W = $clog2(LINE_BYTES);
+  localparam int unsigned GROUPS = BASE_MASK_BITS / 8;
+  localparam int unsigned GROUP_COUNT_W = 4;
+  localparam int unsigned WITHIN_W = 3;
+  localparam int unsigned PREFIX_LEVELS = $clog2(GROUPS);
 
   // Delta variants in code order from B8D1: base bytes and delta bytes
   localparam int unsigned DELTA_VARIANTS = 6;
@@ -37,11 +41,12 @@ module imc_decomp
   id_t s1_id_r;
   rd_ctx_t s1_ctx_r;
   data_t s1_slot_r;
-  logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] s1_rank_r;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] s1_group_count_r;
+  logic [BASE_MASK_BITS-1:0][WITHIN_W-1:0] s1_within_r;
   data_t slot;
-  logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] rank;
-  logic [BASE_COUNT_W-1:0] group_start;
-  logic [BASE_COUNT_W-1:0] within_group;
+  logic [LINE_GRANULES-1:0][GROUPS-1:0][GROUP_COUNT_W-1:0] candidate_count;
+  logic [LINE_GRANULES-1:0][BASE_MASK_BITS-1:0][WITHIN_W-1:0] candidate_within;
+  logic [GROUP_COUNT_W-1:0] group_sum;
 
   // Stage 2: expanded line
   logic s2_valid_r;
@@ -49,6 +54,9 @@ module imc_decomp
   rd_ctx_t s2_ctx_r;
   data_t s2_data_r;
   logic s2_error_r;
+  logic [PREFIX_LEVELS:0][GROUPS-1:0][BASE_COUNT_W-1:0] prefix;
+  logic [GROUPS-1:0][BASE_COUNT_W-1:0] group_offset;
+  logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] rank;
   data_t [DELTA_VARIANTS-1:0] delta_line;
   data_t base_line;
   data_t expanded;
@@ -78,16 +86,20 @@ module imc_decomp
     endcase
   end
 
-  // Rank each byte among the differing bytes of a BASE mask, eight mask bits at a time
+  // Count the mask bits of each group at every granule offset
+  // The counts are taken from the beat before the shift and picked by the
+  // offset last, because the offset arrives late from the read-context table.
   always_comb begin
-    group_start = '0;
-    for (int group = 0; group < BASE_MASK_BITS / 8; group++) begin
-      within_group = '0;
-      for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        rank[group*8+bit_index] = group_start + within_group;
-        within_group = within_group + BASE_COUNT_W'(slot[group*8+bit_index]);
+    for (int offset = 0; offset < LINE_GRANULES; offset++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_sum = '0;
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          candidate_within[offset][group*8+bit_index] = WITHIN_W'(group_sum);
+          group_sum = group_sum
+              + GROUP_COUNT_W'(i_r.data[offset*GRANULE_BITS+group*8+bit_index]);
+        end
+        candidate_count[offset][group] = group_sum;
       end
-      group_start = group_start + within_group;
     end
   end
 
@@ -97,11 +109,12 @@ module imc_decomp
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && !bypass) begin
-      s1_id_r   <= i_r.id;
-      s1_ctx_r  <= i_r.ctx;
+    if (i_valid) begin
+      s1_id_r <= i_r.id;
+      s1_ctx_r <= i_r.ctx;
       s1_slot_r <= slot;
-      s1_rank_r <= rank;
+      s1_group_count_r <= candidate_count[i_r.ctx.gran];
+      s1_within_r <= candidate_within[i_r.ctx.gran];
     end
   end
 
@@ -131,6 +144,33 @@ module imc_decomp
     end
   end
 
+  // Sum the group counts in a prefix tree
+  for (genvar group = 0; group < GROUPS; group++) begin : g_prefix_start
+    assign prefix[0][group] = BASE_COUNT_W'(s1_group_count_r[group]);
+  end
+
+  for (genvar level = 0; level < PREFIX_LEVELS; level++) begin : g_prefix_level
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      if (group[level]) begin : g_add
+        assign prefix[level+1][group] = prefix[level][group]
+            + prefix[level][((group>>level)<<level)-1];
+      end else begin : g_keep
+        assign prefix[level+1][group] = prefix[level][group];
+      end
+    end
+  end
+
+  // Rank each byte among the differing bytes of a BASE mask
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_offset[group] = (group == 0) ? '0 : prefix[PREFIX_LEVELS][group-1];
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        rank[group*8+bit_index] = group_offset[group]
+            + BASE_COUNT_W'(s1_within_r[group*8+bit_index]);
+      end
+    end
+  end
+
   // Expand the BASE codes against the page's base line
   always_comb begin
     for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
@@ -138,7 +178,7 @@ module imc_decomp
       if (s1_slot_r[byte_index]) begin
         base_line[byte_index*8+:8] = '0;
         for (int payload = 0; payload < BASE_PAYLOAD_BYTES; payload++) begin
-          if (s1_rank_r[byte_index] == BASE_COUNT_W'(payload)) begin
+          if (rank[byte_index] == BASE_COUNT_W'(payload)) begin
             base_line[byte_index*8+:8] = s1_slot_r[(BASE_MASK_BITS/8+payload)*8+:8];
           end
         end
