@@ -234,6 +234,10 @@ module tb_tracker;
   int max_len;
   int phase_txns;
   bit hold_comp;
+  int ar_pct;
+  int aw_pct;
+  int w_pct;
+  bit single_beats;
   bit pair_hold;
   bit fixed_latency;
   int force_port;
@@ -429,7 +433,12 @@ module tb_tracker;
     txn.burst = $urandom_range(2);
     bytes = longint'(1) << txn.size;
     txn.addr = (page << 12) | (line << 6) | longint'($urandom_range(63));
-    if ($urandom_range(99) < 30 && txn.burst != 2) txn.burst = 3;
+    if ((single_beats || $urandom_range(99) < 30) && txn.burst != 2) txn.burst = 3;
+    if (single_beats) begin
+      txn.size  = 6;
+      txn.burst = 3;
+      txn.addr  = txn.addr & ~longint'(63);
+    end
     unique case (txn.burst)
       3: begin
         txn.burst = 1;
@@ -629,7 +638,7 @@ module tb_tracker;
 
       // Present the next AR
       if (!pair_hold && (!arvalid || arready)) begin
-        if (issued_txns < phase_txns && $urandom_range(99) < 60) begin
+        if (issued_txns < phase_txns && $urandom_range(99) < ar_pct) begin
           txn = make_txn(1'b0);
           if (txn.len >= 0) begin
             arid <= ID_W'(txn.id);
@@ -645,7 +654,7 @@ module tb_tracker;
 
       // Present the next AW; its W beats follow in order
       if (!awvalid || awready) begin
-        if (issued_txns < phase_txns && wq.size() < 4 && $urandom_range(99) < 40) begin
+        if (issued_txns < phase_txns && wq.size() < 4 && $urandom_range(99) < aw_pct) begin
           txn = make_txn(1'b1);
           if (txn.len >= 0) begin
             awid <= ID_W'(txn.id);
@@ -664,7 +673,7 @@ module tb_tracker;
       end
 
       // Present the next W beat
-      if (!pair_hold && (!wvalid || wready) && wq.size() > 0 && $urandom_range(99) < 80) begin
+      if (!pair_hold && (!wvalid || wready) && wq.size() > 0 && $urandom_range(99) < w_pct) begin
         txn  = wq[0];
         addr = beat_addr(txn.addr, txn.size, txn.len, txn.burst, w_beat);
         strb = beat_lanes(addr, txn.size);
@@ -1372,6 +1381,48 @@ module tb_tracker;
     force_port = -1;
   endtask
 
+  // Measured: line operations per cycle with single-beat traffic, 2:1 reads to writes,
+  // no backpressure and stubs that answer at once
+  task automatic measure_throughput();
+    longint start_cycle;
+    longint elapsed;
+    int lines_before;
+    int lines;
+    real rate;
+    phase_name = "throughput";
+    p_park = 0;
+    p_error = 0;
+    p_partial = 0;
+    p_hot = 0;
+    p_oob = 0;
+    p_zero_data = 0;
+    ready_pct = 100;
+    max_delay = 0;
+    max_len = 0;
+    fixed_latency = 1'b1;
+    single_beats = 1'b1;
+    ar_pct = 100;
+    aw_pct = 50;
+    w_pct = 100;
+    phase_txns = 3000;
+    issued_txns = 0;
+    lines_before = rd_lines_expected + wr_lines_expected;
+    start_cycle = cycle;
+    drain();
+    lines = rd_lines_expected + wr_lines_expected - lines_before;
+    elapsed = last_progress - start_cycle;
+    rate = real'(lines) / real'(elapsed);
+    $display(
+        "phase throughput: %0d line operations from the first request to the last response in %0d cycles, %0.3f per cycle",
+        lines, elapsed, rate);
+    if (rate < 0.9) fail($sformatf("throughput %0.3f lines per cycle, below 0.9", rate));
+    fixed_latency = 1'b0;
+    single_beats = 1'b0;
+    ar_pct = 60;
+    aw_pct = 40;
+    w_pct = 80;
+  endtask
+
   // Directed: upstream accepts nothing in reset and accepts in the first cycle after it
   task automatic directed_reset_accept(bit mid_traffic);
     bit   seen;
@@ -1470,6 +1521,10 @@ module tb_tracker;
     max_delay = 4;
     phase_name = "start";
     hold_comp = 1'b0;
+    ar_pct = 60;
+    aw_pct = 40;
+    w_pct = 80;
+    single_beats = 1'b0;
     pair_hold = 1'b0;
     pair_fire = 1'b0;
     fixed_latency = 1'b0;
@@ -1490,6 +1545,7 @@ module tb_tracker;
     directed_forward(1'b1);
     directed_same_cycle(20);
     directed_latency();
+    measure_throughput();
     run_phase("partial writes", 600, 0, 0, 40, 60, 0, 80, 10, 7);
     run_phase("out of range", 300, 0, 0, 20, 40, 30, 80, 10, 15);
     run_phase("parks and wakes", 800, 25, 0, 30, 60, 5, 70, 20, 7);
