@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from model.flatmem import OKAY, SLVERR
-from model.image import PACKED, parse_entry, slot_address
+from model.image import parse_entry, slot_address
 from tb import Env, EnvConfig
 from tb import regs as reg
 

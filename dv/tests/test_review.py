@@ -10,7 +10,7 @@ from model.flatmem import OKAY, SLVERR
 from model.image import UNPACKED
 from tb import Env, EnvConfig
 from tb import regs as reg
-from test_corners import describe, fill_page, make_full_page_with_zero_line, page_entry, read_page, run_all
+from test_corners import describe, fill_page, make_full_page_with_zero_line, page_entry, read_page
 from test_errors import DownstreamWatch, in_pool, line_block, wait_w_handshake
 from test_latency import RAW_TARGET, LatencyProbe
 from test_reset import PinDriver, quiet_cycles, traffic
