@@ -11,6 +11,12 @@ module tb_codec;
   localparam int unsigned COMP_LATENCY = 4;
   localparam int unsigned DECOMP_LATENCY = 2;
   localparam int unsigned BASE_LINES = 64;
+  localparam int unsigned RANDOM_CODED_LINES = 400;
+  localparam int unsigned MAX_VECTORS = 8192;
+  localparam int unsigned MIN_VECTORS = 1000;
+  localparam int unsigned VECTOR_W = 8 + 4 + 4 + 2 * DATA_W;
+  localparam string VECTOR_FILE = "dv/unit/codec/cases/comp_vectors.hex";
+  localparam string BASE_FILE = "dv/unit/codec/cases/base_lines.hex";
 
   // Codes and sizes as the specification lists them
   localparam logic [3:0] ZERO = 4'd0;
@@ -18,6 +24,7 @@ module tb_codec;
   localparam logic [3:0] FIRST_DELTA = 4'd2;
   localparam logic [3:0] LAST_DELTA = 4'd7;
   localparam logic [3:0] BASE1 = 4'd8;
+  localparam logic [3:0] BASE2 = 4'd9;
   localparam logic [3:0] BASE3 = 4'd10;
   localparam logic [3:0] RAW = 4'd11;
   localparam logic [3:0] POISON = 4'd15;
@@ -28,6 +35,12 @@ module tb_codec;
   localparam int BASE_CAPACITY[8:10] = '{8, 24, 40};
 
   typedef byte unsigned line_bytes_t[LINE_BYTES];
+
+  // A line sent back through the decompressor, with the line it must give
+  typedef struct {
+    dn_r_t beat;
+    data_t line;
+  } loop_beat_t;
 
   logic clk;
   logic rst_n;
@@ -71,9 +84,25 @@ module tb_codec;
   bit comp_accepted;
   bit drivers_paused;
   data_t base_table[BASE_LINES];
+  bit coded_lines;
+  bit comp_from_vectors;
+  bit loop_all_offsets;
+  int loop_pct;
+  bit dec_from_loop;
+  data_t dec_loop_line;
+  int code_count[16];
+  int loop_count[16][LINE_GRANULES];
+
+  // Directed vectors and their base lines, written by the generator in cases/
+  logic [VECTOR_W-1:0] vectors[MAX_VECTORS];
+  logic [DATA_W-1:0] vector_bases[BASE_LINES];
+  comp_req_t vector_req_q[$];
+  comp_rsp_t vector_rsp_q[$];
+  loop_beat_t loop_q[$];
 
   // Compressor scoreboard
   comp_rsp_t comp_expected_q[$];
+  data_t comp_line_q[$];
   int comp_accept_enables_q[$];
   int comp_accept_cycle_q[$];
   bit comp_head_shown;
@@ -85,6 +114,7 @@ module tb_codec;
   rd_ctx_t dec_expected_ctx_q[$];
   data_t dec_expected_data_q[$];
   bit dec_expected_error_q[$];
+  bit dec_expected_loop_q[$];
   int dec_due_q[$];
 
   imc_comp u_comp (
@@ -171,6 +201,47 @@ module tb_codec;
     return data;
   endfunction
 
+  // Draw a line of elements near zero or near a random base, at some delta width
+  function automatic data_t random_delta_line();
+    data_t data;
+    int variant = $urandom_range(LAST_DELTA, FIRST_DELTA);
+    int k = DELTA_BASE_BYTES[variant];
+    int d = DELTA_BYTES[variant];
+    longint unsigned base = {$urandom, $urandom};
+    longint limit = 64'sd1 <<< (8 * d - 1);
+    data = '0;
+    for (int element = 0; element < LINE_BYTES / k; element++) begin
+      longint delta;
+      longint unsigned value;
+      unique case ($urandom_range(3))
+        0: delta = limit - 64'(2 - $urandom_range(3));
+        1: delta = -limit + 64'(1 - $urandom_range(3));
+        default: delta = longint'($urandom_range(2 * 32'(limit) - 1)) - limit;
+      endcase
+      value = (element == 0 || $urandom_range(1)) ? base + 64'(delta) : 64'(delta);
+      for (int index = 0; index < k; index++) data[(element*k+index)*8+:8] = value[index*8+:8];
+    end
+    return data;
+  endfunction
+
+  // Copy a base line and change some of its bytes
+  function automatic data_t near_base_line(data_t base);
+    int counts[12] = '{0, 1, 7, 8, 9, 23, 24, 25, 39, 40, 41, 64};
+    int count = ($urandom_range(1)) ? counts[$urandom_range(11)] : $urandom_range(LINE_BYTES);
+    data_t data = base;
+    int changed = 0;
+    bit [LINE_BYTES-1:0] touched = '0;
+    while (changed < count) begin
+      int place = $urandom_range(LINE_BYTES - 1);
+      if (!touched[place]) begin
+        touched[place] = 1'b1;
+        data[place*8+:8] = data[place*8+:8] + 8'($urandom_range(255, 1));
+        changed++;
+      end
+    end
+    return data;
+  endfunction
+
   function automatic comp_req_t random_comp_req();
     comp_req_t req;
     req.src = 1'($urandom);
@@ -180,26 +251,17 @@ module tb_codec;
     req.data = random_line();
     req.base_valid = 1'($urandom);
     req.base_idx = BASE_IDX_W'($urandom);
-    return req;
-  endfunction
-
-  // Reference compressor: ZERO for an all-zero line, else RAW
-  function automatic comp_rsp_t comp_model(comp_req_t req);
-    comp_rsp_t rsp;
-    rsp.src = req.src;
-    rsp.tag = req.tag;
-    rsp.page = req.page;
-    rsp.line = req.line;
-    rsp.base_valid = req.base_valid;
-    rsp.base_idx = req.base_idx;
-    if (req.data == '0) begin
-      rsp.code = ZERO;
-      rsp.data = '0;
-    end else begin
-      rsp.code = RAW;
-      rsp.data = req.data;
+    if (coded_lines) begin
+      unique case ($urandom_range(3))
+        0: req.data = random_delta_line();
+        1, 2: begin
+          req.data = near_base_line(base_table[req.base_idx]);
+          req.base_valid = ($urandom_range(7) != 0);
+        end
+        default: ;
+      endcase
     end
-    return rsp;
+    return req;
   endfunction
 
   // Read a little-endian value of some bytes
@@ -207,6 +269,103 @@ module tb_codec;
     longint unsigned value = 0;
     for (int index = count - 1; index >= 0; index--) value = (value << 8) | 64'(line[at+index]);
     return value;
+  endfunction
+
+  // Write a little-endian value into some bytes
+  function automatic void write_le(ref line_bytes_t line, input int at, input int count,
+                                   input longint unsigned value);
+    for (int index = 0; index < count; index++) line[at+index] = value[index*8+:8];
+  endfunction
+
+  // Tell whether a value of some bytes fits a signed delta of fewer bytes
+  function automatic bit fits_delta(longint unsigned value, int width, int delta_width);
+    longint signed extended;
+    longint signed limit;
+    if (width < 8) begin
+      value = value & ((64'd1 << (8 * width)) - 1);
+      if (value[8*width-1]) value = value | ~((64'd1 << (8 * width)) - 1);
+    end
+    extended = signed'(value);
+    limit = 64'sd1 <<< (8 * delta_width - 1);
+    return extended >= -limit && extended < limit;
+  endfunction
+
+  // Reference encoder of one code; returns 0 when the code does not apply
+  function automatic bit encode_model(logic [3:0] code, line_bytes_t line, line_bytes_t base,
+                                      bit base_valid, output line_bytes_t encoded);
+    foreach (encoded[index]) encoded[index] = 8'h00;
+    if (code == ZERO) begin
+      foreach (line[index]) if (line[index] != 0) return 1'b0;
+      return 1'b1;
+    end else if (code == REPEAT) begin
+      foreach (line[index]) if (line[index] != line[index%8]) return 1'b0;
+      for (int index = 0; index < 8; index++) encoded[index] = line[index];
+      return 1'b1;
+    end else if (code >= FIRST_DELTA && code <= LAST_DELTA) begin
+      int k = DELTA_BASE_BYTES[code];
+      int d = DELTA_BYTES[code];
+      int n = LINE_BYTES / k;
+      longint unsigned element_mask = (k == 8) ? '1 : ((64'd1 << (8 * k)) - 1);
+      longint unsigned base_value = read_le(line, 0, k);
+      write_le(encoded, 0, k, base_value);
+      for (int element = 0; element < n; element++) begin
+        longint unsigned value = read_le(line, element * k, k);
+        longint unsigned delta;
+        if (fits_delta(value, k, d)) begin
+          delta = value;
+          encoded[k+element/8][element%8] = 1'b1;
+        end else begin
+          delta = (value - base_value) & element_mask;
+          if (!fits_delta(delta, k, d)) return 1'b0;
+        end
+        write_le(encoded, k + n / 8 + element * d, d, delta);
+      end
+      return 1'b1;
+    end else if (code >= BASE1 && code <= BASE3) begin
+      int next = 8;
+      if (!base_valid) return 1'b0;
+      for (int index = 0; index < LINE_BYTES; index++) begin
+        if (line[index] != base[index]) begin
+          if (next - 8 >= BASE_CAPACITY[code]) return 1'b0;
+          encoded[index/8][index%8] = 1'b1;
+          encoded[next] = line[index];
+          next++;
+        end
+      end
+      return 1'b1;
+    end else if (code == RAW) begin
+      encoded = line;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Reference compressor: the smallest slot, then the lowest code
+  function automatic comp_rsp_t comp_model(comp_req_t req);
+    comp_rsp_t rsp;
+    line_bytes_t line = to_bytes(req.data);
+    line_bytes_t base = to_bytes(base_table[req.base_idx]);
+    line_bytes_t encoded;
+    bit found = 1'b0;
+    rsp.src = req.src;
+    rsp.tag = req.tag;
+    rsp.page = req.page;
+    rsp.line = req.line;
+    rsp.base_valid = req.base_valid;
+    rsp.base_idx = req.base_idx;
+    rsp.code = RAW;
+    rsp.data = req.data;
+    for (int granules = 0; granules <= LINE_GRANULES && !found; granules++) begin
+      for (int code = 0; code <= RAW && !found; code++) begin
+        if (SPEC_GRANULES[code] == granules
+            && encode_model(4'(code), line, base, req.base_valid, encoded)) begin
+          found = 1'b1;
+          rsp.code = 4'(code);
+          rsp.data = to_data(encoded);
+        end
+      end
+    end
+    return rsp;
   endfunction
 
   // Reference expansion of a slot that starts at byte 0
@@ -320,18 +479,64 @@ module tb_codec;
       comp_valid = 1'b0;
       if (comp_spaced) comp_valid = (cycle % 8 == 0);
       else comp_valid = chance(comp_valid_pct);
-      comp_req = random_comp_req();
+      if (comp_from_vectors) begin
+        comp_valid = comp_valid && vector_req_q.size() > 0;
+        if (comp_valid) comp_req = vector_req_q[0];
+      end else begin
+        comp_req = random_comp_req();
+      end
     end
     if (!drivers_paused) comp_out_ready = comp_full_rate || chance(comp_ready_pct);
   end
 
-  // Drive the decompressor
+  // Drive the decompressor, with the compressor's lines first
   always @(negedge clk) begin
     if (!drivers_paused) begin
-      dec_valid = chance(dec_valid_pct);
-      dec_r = random_beat();
+      dec_from_loop = 1'b0;
+      if (loop_q.size() > 0 && chance(loop_pct)) begin
+        automatic loop_beat_t loop = loop_q.pop_front();
+        dec_valid = 1'b1;
+        dec_r = loop.beat;
+        dec_loop_line = loop.line;
+        dec_from_loop = 1'b1;
+      end else begin
+        dec_valid = chance(dec_valid_pct);
+        dec_r = random_beat();
+      end
     end
   end
+
+  // Place a compressed line in a beat at a granule offset, with other bytes around it
+  function automatic dn_r_t loop_beat(comp_rsp_t rsp, int gran);
+    dn_r_t beat;
+    line_bytes_t block = to_bytes(random_data());
+    line_bytes_t encoded = to_bytes(rsp.data);
+    beat.id = ID_W'($urandom);
+    beat.resp = RESP_OKAY;
+    beat.last = 1'b1;
+    beat.ctx.code = rsp.code;
+    beat.ctx.gran = 2'(gran);
+    beat.ctx.base_valid = rsp.base_valid;
+    beat.ctx.base_idx = rsp.base_idx;
+    beat.ctx.counted = 1'($urandom);
+    beat.ctx.epoch = 1'($urandom);
+    for (int index = 0; index < SPEC_GRANULES[rsp.code] * GRANULE_BYTES; index++) begin
+      block[gran*GRANULE_BYTES+index] = encoded[index];
+    end
+    beat.data = to_data(block);
+    return beat;
+  endfunction
+
+  // Send a compressed line back through the decompressor
+  function automatic void loop_back(comp_rsp_t rsp, data_t line);
+    int last_gran = (rsp.code == ZERO) ? LINE_GRANULES - 1 : LINE_GRANULES - SPEC_GRANULES[rsp.code];
+    if (rsp.code > RAW) return;
+    if (loop_all_offsets) begin
+      for (int gran = 0; gran <= last_gran; gran++) loop_q.push_back('{loop_beat(rsp, gran), line});
+    end else begin
+      loop_q.push_back('{loop_beat(rsp, $urandom_range(last_gran)), line});
+    end
+  endfunction
 
   // Check the compressor
   always @(posedge clk) begin
@@ -339,6 +544,8 @@ module tb_codec;
     if (!rst_n) begin
       if (comp_ready !== 1'b0) fail("compressor ready during reset");
       comp_expected_q.delete();
+      comp_line_q.delete();
+      loop_q.delete();
       comp_accept_enables_q.delete();
       comp_accept_cycle_q.delete();
       comp_head_shown   = 1'b0;
@@ -378,18 +585,31 @@ module tb_codec;
       // Compare the taken line
       if (comp_out_valid === 1'b1 && comp_out_ready && comp_expected_q.size() > 0) begin
         automatic comp_rsp_t expected = comp_expected_q.pop_front();
+        automatic data_t line = comp_line_q.pop_front();
         void'(comp_accept_enables_q.pop_front());
         void'(comp_accept_cycle_q.pop_front());
         comp_head_shown = 1'b0;
         comp_checked++;
-        if (comp_out !== expected) begin
+        if (comp_out.code !== expected.code) begin
           fail($sformatf(
-               "compressor gave code %0d, expected %0d for line %h",
+               "compressor gave code %0d, expected %0d for line %h (base valid %b, base %h)",
                comp_out.code,
                expected.code,
+               line,
+               expected.base_valid,
+               base_table[expected.base_idx]
+               ));
+        end else if (comp_out !== expected) begin
+          fail($sformatf(
+               "compressor code %0d encoded line %h as %h, expected %h",
+               comp_out.code,
+               line,
+               comp_out.data,
                expected.data
                ));
         end
+        if (comp_out.code <= RAW) code_count[comp_out.code]++;
+        loop_back(comp_out, line);
       end
 
       // Full rate takes a line every cycle
@@ -397,7 +617,13 @@ module tb_codec;
 
       // Take a new line
       if (comp_valid && comp_ready) begin
-        comp_expected_q.push_back(comp_model(comp_req));
+        if (comp_from_vectors) begin
+          comp_expected_q.push_back(vector_rsp_q.pop_front());
+          void'(vector_req_q.pop_front());
+        end else begin
+          comp_expected_q.push_back(comp_model(comp_req));
+        end
+        comp_line_q.push_back(comp_req.data);
         comp_accept_enables_q.push_back(enables + 1);
         comp_accept_cycle_q.push_back(cycle);
         comp_accepted = 1'b1;
@@ -418,6 +644,7 @@ module tb_codec;
       dec_expected_ctx_q.delete();
       dec_expected_data_q.delete();
       dec_expected_error_q.delete();
+      dec_expected_loop_q.delete();
       dec_due_q.delete();
     end else begin
       bit bypass_error;
@@ -430,6 +657,10 @@ module tb_codec;
         fail("decompressor bypass valid wrong");
       end else if (dec_valid && bypass) begin
         automatic data_t expected = (!bypass_error && dec_r.ctx.code == RAW) ? dec_r.data : '0;
+        if (dec_from_loop) begin
+          expected = dec_loop_line;
+          loop_count[dec_r.ctx.code][dec_r.ctx.gran]++;
+        end
         dec_bypassed++;
         if (dec_out_id[0] !== dec_r.id || dec_out_ctx[0] !== dec_r.ctx) begin
           fail("decompressor bypass id or context wrong");
@@ -451,6 +682,7 @@ module tb_codec;
         automatic rd_ctx_t ctx = dec_expected_ctx_q.pop_front();
         automatic data_t data = dec_expected_data_q.pop_front();
         automatic bit error = dec_expected_error_q.pop_front();
+        automatic bit from_loop = dec_expected_loop_q.pop_front();
         void'(dec_due_q.pop_front());
         dec_expanded++;
         if (dec_out_valid[1] !== 1'b1) begin
@@ -465,11 +697,12 @@ module tb_codec;
           end
           if (dec_out_data[1] !== data) begin
             fail($sformatf(
-                 "decompressor code %0d gran %0d expanded to %h, expected %h",
+                 "decompressor code %0d gran %0d expanded to %h, expected %h%s",
                  ctx.code,
                  ctx.gran,
                  dec_out_data[1],
-                 data
+                 data,
+                 from_loop ? " (the compressed line)" : ""
                  ));
           end
         end
@@ -492,10 +725,20 @@ module tb_codec;
           error = 1'b1;
           data  = '0;
         end
+        if (dec_from_loop) begin
+          if (data !== dec_loop_line) begin
+            fail($sformatf("reference expansion of code %0d disagrees with the line %h",
+                           dec_r.ctx.code, dec_loop_line));
+          end
+          data  = dec_loop_line;
+          error = 1'b0;
+          loop_count[dec_r.ctx.code][dec_r.ctx.gran]++;
+        end
         dec_expected_id_q.push_back(dec_r.id);
         dec_expected_ctx_q.push_back(dec_r.ctx);
         dec_expected_data_q.push_back(data);
         dec_expected_error_q.push_back(error);
+        dec_expected_loop_q.push_back(dec_from_loop);
         dec_due_q.push_back(cycle + DECOMP_LATENCY);
       end
     end
@@ -512,8 +755,73 @@ module tb_codec;
     comp_valid_pct = 0;
     dec_valid_pct = 0;
     comp_spaced = 1'b0;
-    while (comp_expected_q.size() > 0 || dec_due_q.size() > 0) @(posedge clk);
+    loop_pct = 100;
+    while (comp_expected_q.size() > 0 || loop_q.size() > 0 || dec_due_q.size() > 0) begin
+      @(posedge clk);
+    end
     repeat (4) @(posedge clk);
+  endtask
+
+  // Read the directed vectors, and check each against the reference encoder
+  task automatic load_vectors();
+    int count = 0;
+    foreach (vectors[index]) vectors[index] = '1;
+    foreach (vector_bases[index]) vector_bases[index] = 'x;
+    $readmemh(VECTOR_FILE, vectors);
+    $readmemh(BASE_FILE, vector_bases);
+    foreach (vector_bases[index]) begin
+      if ($isunknown(vector_bases[index])) fail($sformatf("base line %0d not read", index));
+    end
+    foreach (base_table[index]) base_table[index] = vector_bases[index];
+    foreach (vectors[index]) begin
+      comp_req_t req;
+      comp_rsp_t rsp;
+      comp_rsp_t model;
+      if (vectors[index] === '1) break;
+      if ($isunknown(vectors[index])) begin
+        fail($sformatf("vector %0d unreadable", index));
+        break;
+      end
+      req.src = 1'($urandom);
+      req.tag = TAG_W'($urandom);
+      req.page = PAGE_W'($urandom);
+      req.line = LINE_W'($urandom);
+      req.base_idx = BASE_IDX_W'(vectors[index][VECTOR_W-1-:8]);
+      req.base_valid = vectors[index][VECTOR_W-9-:4] != 4'd0;
+      rsp.code = vectors[index][VECTOR_W-13-:4];
+      req.data = vectors[index][2*DATA_W-1-:DATA_W];
+      rsp.data = vectors[index][DATA_W-1:0];
+      rsp.src = req.src;
+      rsp.tag = req.tag;
+      rsp.page = req.page;
+      rsp.line = req.line;
+      rsp.base_valid = req.base_valid;
+      rsp.base_idx = req.base_idx;
+
+      // A disagreement here is between the two reference encoders, not the design
+      model = comp_model(req);
+      if (model !== rsp) begin
+        fail($sformatf("vector %0d: encoder model gives code %0d %h, reference gives code %0d %h",
+                       index, rsp.code, rsp.data, model.code, model.data));
+      end
+      vector_req_q.push_back(req);
+      vector_rsp_q.push_back(rsp);
+      count++;
+    end
+    if (count < MIN_VECTORS) fail($sformatf("only %0d vectors read from %s", count, VECTOR_FILE));
+  endtask
+
+  // Every code must have been chosen, and expanded at every offset its slot allows
+  task automatic check_coverage();
+    for (int code = 0; code <= RAW; code++) begin
+      int last_gran = (code == ZERO) ? LINE_GRANULES - 1 : LINE_GRANULES - SPEC_GRANULES[code];
+      if (code_count[code] == 0) fail($sformatf("compressor never chose code %0d", code));
+      for (int gran = 0; gran <= last_gran; gran++) begin
+        if (loop_count[code][gran] == 0) begin
+          fail($sformatf("code %0d never decompressed at granule %0d", code, gran));
+        end
+      end
+    end
   endtask
 
   // Test sequence
@@ -541,10 +849,32 @@ module tb_codec;
     drivers_paused = 1'b0;
     comp_head_shown = 1'b0;
     comp_prev_stalled = 1'b0;
-    foreach (base_table[index]) base_table[index] = random_data();
+    coded_lines = 1'b1;
+    comp_from_vectors = 1'b0;
+    loop_all_offsets = 1'b0;
+    loop_pct = 100;
+    dec_from_loop = 1'b0;
+    foreach (code_count[code]) code_count[code] = 0;
+    foreach (loop_count[code, gran]) loop_count[code][gran] = 0;
+    load_vectors();
+    foreach (base_table[index]) base_table[index] = vector_bases[index];
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
+
+    $display("codec: %0d directed vectors, every granule offset through the decompressor",
+             vector_req_q.size());
+    phase = "vectors";
+    comp_from_vectors = 1'b1;
+    loop_all_offsets = 1'b1;
+    comp_valid_pct = 90;
+    comp_ready_pct = 80;
+    while (vector_req_q.size() > 0) @(posedge clk);
+    drain();
+    comp_from_vectors = 1'b0;
+    loop_all_offsets = 1'b0;
+    foreach (base_table[index]) base_table[index] = random_data();
+    loop_pct = 60;
 
     $display("codec: latency of single lines");
     phase = "latency";
@@ -594,6 +924,7 @@ module tb_codec;
       comp_out_ready = 1'b1;
       dec_valid = 1'b1;
       dec_r = random_encoded_beat(REPEAT);
+      dec_from_loop = 1'b0;
     end
     @(posedge clk);
     #0.1;
@@ -609,6 +940,7 @@ module tb_codec;
     $display("codec: %0d lines compressed, %0d at latency %0d, %0d bypassed, %0d expanded",
              comp_checked, comp_exact_latency, COMP_LATENCY, dec_bypassed, dec_expanded);
     if (comp_exact_latency < LATENCY_LINES) fail("too few lines at the bare latency");
+    check_coverage();
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
