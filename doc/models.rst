@@ -165,7 +165,9 @@ counterexample shown. Each counterexample has a directed test.
    * - A fill waits for the write-back of the same page
      - A dirty entry is evicted, and its page misses again before the
        write-back is sent. The fill reads the old entry from DRAM, so the
-       chunk the page grew into is referenced by no entry and leaks.
+       chunk the page grew into is referenced by no entry, and a later
+       partial write merges over the old line. The checker reports either
+       one first, since it runs on several threads.
      - ``test_corners.test_victim_with_reads_in_flight``
    * - Freed chunks wait for the grace period
      - A read resolves its chunk, PAGE_OP UNPACK moves the page and frees the
