@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# Prove a surviving mutant equal to the unmutated design
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+import table
+
+# Proof settings for each survivor argued equivalent. Nets of both copies are matched by
+# name, except the ones listed, so that the partition holding the fault also holds the
+# state that masks it. Reset faults need an invariant across cycles, so they use PDR from
+# one common start state; the others use k-induction to the given depth.
+PROOFS = {
+    "M02": {"top": "imc_mig", "engine": "pdr",
+            "nomatch": ["u_linebuf.head_tag_r", "u_linebuf.head_valid_r", "u_linebuf.o_slot",
+                        "u_linebuf.o_id", "u_linebuf.o_error", "buf_slot", "buf_id", "buf_error",
+                        r"/^g_slot\[\d+\]\.u_slot\.i_ret_id$/"]},
+    "M21": {"top": "imc_meta_cache", "engine": "induction", "depth": 3,
+            "nomatch": ["whole_lock_slot", "rd_lock_slot_r", "rd_to_lock_r", "u_lock.o_read_slot"]},
+    "M22": {"top": "imc_tracker_wr", "engine": "pdr",
+            "nomatch": ["ltail_r", "ltail_nxt", "valid_r", "valid_nxt"]},
+    "M30": {"top": "imc_alloc", "engine": "pdr",
+            "nomatch": ["stage_pos_r", "stage_left_r", "stage_chunk", "pf_push0",
+                        "u_prefetch.i_chunk0", "u_prefetch.i_push0"]},
+}
+
+
+def root_dir():
+    return os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+
+def design_files(tree, bench):
+    """Expand a testbench file list to the design sources it names."""
+    files = []
+
+    def walk(listing):
+        with open(os.path.join(tree, listing), encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split()
+                if not words:
+                    continue
+                if words[0] in ("-f", "-F"):
+                    walk(words[1])
+                elif words[0].startswith("rtl/") and words[0] not in files:
+                    files.append(words[0])
+
+    walk(f"{bench}/tb.f")
+    return files
+
+
+def read_script(tree, files, top, common_start):
+    paths = " ".join(os.path.join(tree, name) for name in files)
+    lines = [f"read_slang -DSYNTHESIS --best-effort-hierarchy --top {top} {paths}"]
+    # Keep the RAM macros as black boxes, matched by instance, because no mutant lies in them
+    if any(name.startswith("rtl/macros/") for name in files):
+        lines.append("blackbox fakeram7_* fakeregfile_*")
+    lines += [f"prep -top {top}", "flatten", "memory_map", "opt_clean"]
+    # Start both copies from one state, so that only a reset can part them
+    if common_start:
+        lines.append("setundef -init -zero")
+    return "\n".join(lines)
+
+
+def write_config(path, tree, mutant, files, proof):
+    pdr = proof["engine"] == "pdr"
+    config = [
+        "[gold]", read_script(tree, files, proof["top"], pdr), "",
+        "[gate]", read_script(mutant, files, proof["top"], pdr), "",
+        "[collect *]", "", "[match *]",
+    ]
+    for pattern in proof.get("nomatch", []):
+        config += [f"gold-nomatch {pattern}", f"gate-nomatch {pattern}"]
+    # Quick SAT first for the many partitions the fault does not reach
+    config += ["", "[strategy quick]", "use sat", "depth 2", "", "[strategy proof]", "use sby"]
+    if pdr:
+        config += ["xprop off", "engine abc pdr"]
+    else:
+        config += [f"depth {proof.get('depth', 5)}", "engine smtbmc bitwuzla"]
+    config += [f"timeout {proof.get('timeout', 1200)}", ""]
+    with open(path, "w") as handle:
+        handle.write("\n".join(config))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the equivalence proof of a survivor")
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--tree", default=root_dir(), help="tree holding the unmutated rtl/")
+    parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"),
+                        help="folder holding the mutated copies")
+    args = parser.parse_args()
+    tree = os.path.abspath(args.tree)
+
+    rows = {row["id"]: row for row in table.load()}
+    failed = 0
+    for ident in args.ids:
+        row = rows.get(ident)
+        proof = PROOFS.get(ident)
+        if row is None or proof is None:
+            print(f"{ident}: no proof settings")
+            failed += 1
+            continue
+        mutant = os.path.join(os.path.abspath(args.out), ident)
+        if not os.path.isdir(os.path.join(mutant, "rtl")):
+            print(f"{ident}: no mutated copy in {mutant}, run the row first")
+            failed += 1
+            continue
+
+        # Prove in a fresh folder below the copy
+        folder = os.path.join(mutant, "equiv")
+        if os.path.exists(folder):
+            shutil.rmtree(folder)
+        os.makedirs(folder)
+        write_config(os.path.join(folder, "proof.eqy"), tree, mutant,
+                     design_files(tree, row["test"]), proof)
+        print(f"{ident}: proving at {proof['top']}", flush=True)
+        with open(os.path.join(folder, "eqy.log"), "w") as log:
+            status = subprocess.run(["eqy", "-j", "4", "-f", "proof.eqy"], cwd=folder, stdout=log,
+                                    stderr=subprocess.STDOUT).returncode
+        verdict = "proved equal" if status == 0 else f"not proved (exit {status})"
+        print(f"{ident} {row['file']}:{row['line']} at {proof['top']}: {verdict}")
+        if status != 0:
+            failed += 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
