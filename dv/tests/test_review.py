@@ -427,6 +427,8 @@ async def test_second_review2_reset_between_aw_and_w(dut):
     failures = []
 
     # Hold WREADY low, wait for a write address to be taken, then reset with the controller not reset
+    accept_data = env.dram._accept_write_data
+    env.dram._accept_write_data = lambda: None
     pins = PinDriver(env)
     pins.set("i_dn_wready", 0)
     write = cocotb.start_soon(env.up.write(line_address(2, 3), random_line(rng)))
@@ -445,7 +447,8 @@ async def test_second_review2_reset_between_aw_and_w(dut):
     await env.reset()
     pins.stop()
     await env.cycles(1)
-    dut.i_dn_wready.value = 1
+    env.dram._accept_write_data = accept_data
+    dut.i_dn_wready.value = env.dram.drive_w
     await write
 
     # Later writes must land at their own addresses
