@@ -75,7 +75,8 @@ module imc_comp
   data_t s3_other_r;
   logic [MASK_BITS-1:0] s3_differ_r;
   lanes_t s3_lanes_r;
-  logic [MASK_BITS-1:0][SHIFT_W-1:0] s3_shift_r;
+  logic [GROUPS-1:0][SHIFT_W-1:0] s3_group_offset_r;
+  logic [MASK_BITS-1:0][WITHIN_W-1:0] s3_group_rank_r;
   logic [DELTA_VARIANTS-1:0] delta_fits;
   data_t [DELTA_VARIANTS-1:0] delta_encoding;
   code_set_t fits;
@@ -84,14 +85,14 @@ module imc_comp
   logic [3:0] other_pick;
   data_t other_data;
   logic [PREFIX_LEVELS:0][GROUPS-1:0][SUM_W-1:0] prefix;
-  logic [GROUPS-1:0][SUM_W-1:0] group_offset;
-  logic [MASK_BITS-1:0][SHIFT_W-1:0] shift;
+  logic [GROUPS-1:0][SHIFT_W-1:0] group_offset;
   logic [SUM_W-1:0] same_total;
   lanes_t differ_lanes;
 
   // Stage 4: packed encoding
   logic s4_valid_r;
   comp_rsp_t s4_rsp_r;
+  logic [MASK_BITS-1:0][SHIFT_W-1:0] shift;
   logic [SHIFT_W:0][LINE_BYTES-1:0][7:0] lane_data;
   logic [SHIFT_W:0][LINE_BYTES-1:0] lane_valid;
   logic [SHIFT_W-1:0][LINE_BYTES-1:0][SHIFT_W-1:0] lane_shift;
@@ -247,14 +248,10 @@ module imc_comp
     end
   end
 
-  // Shift each differing byte down by the equal bytes below it
+  // Take the equal bytes below each group, and below the line
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      group_offset[group] = (group == 0) ? '0 : prefix[PREFIX_LEVELS][group-1];
-      for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        shift[group*8+bit_index] = SHIFT_W'(group_offset[group])
-            + SHIFT_W'(s2_group_rank_r[group*8+bit_index]);
-      end
+      group_offset[group] = (group == 0) ? '0 : SHIFT_W'(prefix[PREFIX_LEVELS][group-1]);
     end
     same_total = prefix[PREFIX_LEVELS][GROUPS-1];
   end
@@ -323,7 +320,18 @@ module imc_comp
       s3_other_r <= other_data;
       s3_differ_r <= s2_differ_r;
       s3_lanes_r <= differ_lanes;
-      s3_shift_r <= shift;
+      s3_group_offset_r <= group_offset;
+      s3_group_rank_r <= s2_group_rank_r;
+    end
+  end
+
+  // Shift each differing byte down by the equal bytes below it
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        shift[group*8+bit_index] = s3_group_offset_r[group]
+            + SHIFT_W'(s3_group_rank_r[group*8+bit_index]);
+      end
     end
   end
 
@@ -332,7 +340,7 @@ module imc_comp
   // shifts grow with the byte index by less than the index does.
   assign lane_data[0] = s3_lanes_r;
   assign lane_valid[0] = s3_differ_r;
-  assign lane_shift[0] = s3_shift_r;
+  assign lane_shift[0] = shift;
 
   for (genvar level = 0; level < SHIFT_W; level++) begin : g_compact
     localparam int unsigned STEP = 1 << level;
