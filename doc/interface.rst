@@ -175,7 +175,7 @@ operations take at most MIG_SHARE of every eight grants on a channel while
 foreground requests wait, and idle slots go to whoever asks.
 
 For DN_QUIET_CYCLES cycles after reset the block issues nothing downstream
-and accepts and drops every response. A response whose ID has nothing
+and accepts and drops every response, without counting or reporting it. A response whose ID has nothing
 outstanding is accepted, dropped, counted in DN_DROPPED and reported in
 ERR_STATUS.
 
@@ -811,7 +811,8 @@ CMD_DONE bit, even if it recorded errors on the way.
      - Error
      - Address recorded
    * - 0
-     - Downstream error on a foreground read
+     - Downstream error on a foreground read, or on the read of a partial
+       write
      - DRAM address of the read
    * - 1
      - Downstream error on a foreground write
@@ -903,8 +904,8 @@ Errors
      - SLVERR on the B. The line becomes POISON, so every later read of it
        gets SLVERR until a full write replaces it. Bit 1.
    * - Downstream error on the read of a partial write
-     - SLVERR on the B, nothing written, metadata unchanged. A read behind
-       the write fetches the line itself.
+     - SLVERR on the B, nothing written, metadata unchanged, bit 0. A read
+       behind the write fetches the line itself.
    * - Invalid code in an entry
      - SLVERR on that beat, bit 3
    * - Downstream error in a page operation

@@ -125,7 +125,8 @@ module imc_dn_resp
   assign r_drop = r_valid_r && !r_hit;
   assign b_hit = b_valid_r && b_id_r[ID_W-1] && (wr_count_r[b_slot] != '0) && (b_class != DNC_NONE);
   assign b_drop = b_valid_r && !b_hit;
-  assign r_fg_error = r_hit && (r_class == DNC_FG_READ) && r_resp_r[1];
+  assign r_fg_error = r_hit && r_resp_r[1]
+                      && ((r_class == DNC_FG_READ) || (r_class == DNC_RMW_READ));
 
   // Route read data by ID class
   always_comb begin
