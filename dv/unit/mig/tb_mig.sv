@@ -360,7 +360,7 @@ module tb_mig;
   endtask
 
   // Mark some stored lines of a page to fail on their next read
-  task automatic plan_read_faults(int page, int one_in);
+  task automatic mark_read_faults(int page, int one_in);
     for (int line = 0; line < PAGE_LINES; line++) begin
       if (code_granules(meta[page].field[line].code) != 0 && $urandom_range(one_in - 1) == 0) begin
         fail_read[slot_key(meta[page], line)] = 1'b1;
@@ -976,7 +976,7 @@ module tb_mig;
     make_page(DONE_PAGE, 3);
     make_page(EMPTY_PAGE, 2);
     for (int page = 0; page < UNPACK_PAGES; page++) begin
-      if (page % 3 == 1) plan_read_faults(page, 16);
+      if (page % 3 == 1) mark_read_faults(page, 16);
     end
     repeat (5) @(negedge clk);
     rst_n = 1;
@@ -1037,7 +1037,7 @@ module tb_mig;
 
     $display("[%0d] packs with read and write errors", cycle);
     inject_write_faults = 1;
-    for (int page = 0; page < 6; page++) plan_read_faults(page, 12);
+    for (int page = 0; page < 6; page++) mark_read_faults(page, 12);
     fork
       for (int page = 0; page < 6; page++) page_op_wait(page, OP_PACK);
       begin
@@ -1065,7 +1065,7 @@ module tb_mig;
     for (int page = 24; page < 28; page++) begin
       if (meta[page].header.dead == 0)
         fail($sformatf("page %0d built without dead granules", page));
-      plan_read_faults(page, 20);
+      mark_read_faults(page, 20);
     end
     inject_write_faults = 1;
     fork
