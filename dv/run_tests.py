@@ -13,13 +13,29 @@ import xml.etree.ElementTree as ElementTree
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 DV = ROOT / "dv"
 
-# Test modules and their fixed seeds
+# Builds other than the default, at the ends of the parameter ranges
+BUILDS = {
+    "default": {},
+    "small": {"META_ENTRIES": 128, "READ_TRACKERS": 32, "WRITE_TRACKERS": 16, "BASE_ENTRIES": 16},
+    "large": {"META_ENTRIES": 1024},
+}
+
+# Test modules, their fixed seeds and builds
 MODULES = [
-    ("test_smoke", 1),
-    ("test_image", 1),
-    ("test_random", 1),
-    ("test_random", 2),
-    *[(name, 1) for name in ("test_reset", "test_errors", "test_corners", "test_latency", "test_review")],
+    ("test_smoke", 1, "default"),
+    ("test_image", 1, "default"),
+    ("test_random", 1, "default"),
+    ("test_random", 2, "default"),
+    ("test_reset", 1, "default"),
+    ("test_errors", 1, "default"),
+    ("test_corners", 1, "default"),
+    ("test_latency", 1, "default"),
+    ("test_review", 1, "default"),
+    ("test_smoke", 1, "small"),
+    ("test_image", 1, "small"),
+    ("test_random", 3, "small"),
+    ("test_smoke", 1, "large"),
+    ("test_image", 1, "large"),
 ]
 
 TOP = "imc_top"
@@ -41,8 +57,10 @@ def parse_results(path):
     return outcomes
 
 
-def run_module(module, seed, build, time_limit, simulator, seed_arguments, filelist):
-    folder = build / f"{module}.s{seed}"
+def run_module(module, seed, variant, build, time_limit, simulator, seed_arguments, filelist):
+    name = f"{module} seed {seed}" + ("" if variant == "default" else f" {variant} build")
+    folder = build / (f"{module}.s{seed}" + ("" if variant == "default" else f".{variant}"))
+    parameters = BUILDS[variant]
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
     log = folder / "sim.log"
@@ -55,13 +73,16 @@ def run_module(module, seed, build, time_limit, simulator, seed_arguments, filel
         COCOTB_TOPLEVEL=TOP,
         COCOTB_RANDOM_SEED=str(seed),
         COCOTB_RESULTS_FILE=str(results),
+        TOP_PARAMETERS=" ".join(f"{key}={value}" for key, value in parameters.items()),
         PYTHONPATH=os.pathsep.join([str(DV), str(DV / "tests"), environment.get("PYTHONPATH", "")]),
     )
     command = shlex.split(simulator) + ["-f", str(filelist), "--top", TOP]
+    for key, value in parameters.items():
+        command += ["-G", f"{key}={value}"]
     if seed_arguments:
         command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
 
-    print(f"{module} seed {seed}: running", flush=True)
+    print(f"{name}: running", flush=True)
     started = time.time()
     try:
         with open(log, "w") as output:
@@ -81,7 +102,7 @@ def run_module(module, seed, build, time_limit, simulator, seed_arguments, filel
         return [("run", False, "results file lists no test")], log
     if status != 0:
         outcomes = [(name, False, f"simulator exit status {status}") for name, _, _ in outcomes]
-    print(f"{module} seed {seed}: finished in {elapsed:.0f} s", flush=True)
+    print(f"{name}: finished in {elapsed:.0f} s", flush=True)
     return outcomes, log
 
 
@@ -126,14 +147,14 @@ def main():
 
     modules = MODULES
     if arguments.only:
-        modules = [(m, s) for m, s in MODULES if m in arguments.only]
-        unknown = set(arguments.only) - {m for m, _ in MODULES}
+        modules = [entry for entry in MODULES if entry[0] in arguments.only]
+        unknown = set(arguments.only) - {entry[0] for entry in MODULES}
         if unknown:
             print(f"unknown test modules: {', '.join(sorted(unknown))}")
             print("0 passed, 1 failed")
             return 1
     if arguments.seed is not None:
-        modules = sorted({(m, arguments.seed) for m, _ in modules})
+        modules = sorted({(module, arguments.seed, variant) for module, _, variant in modules})
 
     build = pathlib.Path(arguments.build).resolve()
     passed = 0
@@ -147,16 +168,17 @@ def main():
                 failed += 1
                 print(f"  FAIL model.{name}: {reason}, log in {log}")
         print(f"model unit tests: {sum(ok for _, ok, _ in outcomes)} of {len(outcomes)} passed", flush=True)
-    for module, seed in modules:
-        outcomes, log = run_module(module, seed, build, arguments.time_limit, simulator, seed_arguments,
+    for module, seed, variant in modules:
+        outcomes, log = run_module(module, seed, variant, build, arguments.time_limit, simulator, seed_arguments,
                                    pathlib.Path(arguments.filelist).resolve())
+        suffix = "" if variant == "default" else f" {variant} build"
         for name, ok, reason in outcomes:
             if ok:
                 passed += 1
-                print(f"  PASS {module}.{name} seed {seed}")
+                print(f"  PASS {module}.{name} seed {seed}{suffix}")
             else:
                 failed += 1
-                print(f"  FAIL {module}.{name} seed {seed}: {reason}, log in {log}")
+                print(f"  FAIL {module}.{name} seed {seed}{suffix}: {reason}, log in {log}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

@@ -1,6 +1,7 @@
 # Testbench environment
 
 import logging
+import os
 from dataclasses import dataclass, field
 
 import cocotb
@@ -19,6 +20,27 @@ from .upstream import Upstream
 
 PAGE_BYTES = 4096
 CHUNK_BYTES = 512
+
+# Parameters of the default build
+DEFAULT_PARAMETERS = {
+    "META_ENTRIES": 512,
+    "READ_TRACKERS": 96,
+    "WRITE_TRACKERS": 48,
+    "BASE_ENTRIES": 64,
+    "REGIONS": 8,
+    "PAGE_BITS": 24,
+    "DN_QUIET_CYCLES": 512,
+}
+
+
+def build_parameters():
+    """Top-level parameters of the build under test, as the test runner passes them in TOP_PARAMETERS."""
+    parameters = dict(DEFAULT_PARAMETERS)
+    for item in os.environ.get("TOP_PARAMETERS", "").split():
+        key, value = item.split("=")
+        parameters[key] = int(value)
+    return parameters
+
 
 # Outputs that must stay low while reset is asserted
 RESET_QUIET_OUTPUTS = [
@@ -99,9 +121,10 @@ class Env:
     def note(self, text):
         self.log.info("cycle %d: %s", self.cycle(), text)
 
-    def fault(self, text):
+    def fault(self, text, show=False):
+        """Record a failure; the first 60 are logged, and any that show is set for."""
         self.faults.append(f"cycle {self.cycle()}: {text}")
-        if len(self.faults) <= 60:
+        if show or len(self.faults) <= 60:
             self.log.error("cycle %d: %s", self.cycle(), text)
 
     def finish(self):
@@ -241,6 +264,6 @@ class Env:
         if pool != len(self.pool):
             report.fault(f"POOL_CHUNKS reads {pool}, {len(self.pool)} chunks were added")
         self.note(f"image check: {report.summary()}")
-        for text in report.faults:
-            self.fault(f"image: {text}")
+        for index, text in enumerate(report.faults):
+            self.fault(f"image: {text}", show=index < 20)
         return report

@@ -7,6 +7,7 @@ import cocotb
 
 from model.flatmem import DECERR, OKAY
 from tb import Env, EnvConfig
+from tb.env import build_parameters
 from tb import regs as reg
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -25,11 +26,12 @@ async def test_smoke(dut):
 
     # Read the identity and build parameters
     env.note("reading identity registers")
+    build = build_parameters()
     expected = {
         reg.ID: reg.ID_VALUE,
         reg.VERSION: reg.VERSION_VALUE,
-        reg.PARAMS0: 48 << 24 | 96 << 16 | 512,
-        reg.PARAMS1: 24 << 16 | 8 << 8 | 64,
+        reg.PARAMS0: build["WRITE_TRACKERS"] << 24 | build["READ_TRACKERS"] << 16 | build["META_ENTRIES"],
+        reg.PARAMS1: build["PAGE_BITS"] << 16 | build["REGIONS"] << 8 | build["BASE_ENTRIES"],
         reg.STATUS: 0,
     }
     for address, value in expected.items():
