@@ -338,7 +338,7 @@ module imc_comp
   // Compact the differing bytes, one shift bit per level from the lowest
   // Lower shift bits first never lets two bytes meet in one lane, because the
   // shifts grow with the byte index by less than the index does.
-  assign lane_data[0] = s3_lanes_r;
+  assign lane_data[0]  = s3_lanes_r;
   assign lane_valid[0] = s3_differ_r;
   assign lane_shift[0] = shift;
 
@@ -378,8 +378,8 @@ module imc_comp
 
   // Pack the mask and the compacted bytes, or the other encoding
   assign base_encoding = DATA_W'({lane_data[SHIFT_W][PAYLOAD_BYTES-1:0], s3_differ_r});
-  assign s3_base_code = s3_code_r inside {CODE_BASE1, CODE_BASE2, CODE_BASE3};
-  assign packed_data = s3_base_code ? base_encoding : s3_other_r;
+  assign s3_base_code  = s3_code_r inside {CODE_BASE1, CODE_BASE2, CODE_BASE3};
+  assign packed_data   = s3_base_code ? base_encoding : s3_other_r;
 
   always_ff @(posedge i_clk) begin
     if (advance && s3_valid_r) begin

@@ -95,8 +95,7 @@ module imc_decomp
         group_sum = '0;
         for (int bit_index = 0; bit_index < 8; bit_index++) begin
           candidate_within[offset][group*8+bit_index] = WITHIN_W'(group_sum);
-          group_sum = group_sum
-              + GROUP_COUNT_W'(i_r.data[offset*GRANULE_BITS+group*8+bit_index]);
+          group_sum = group_sum + GROUP_COUNT_W'(i_r.data[offset*GRANULE_BITS+group*8+bit_index]);
         end
         candidate_count[offset][group] = group_sum;
       end

@@ -11,7 +11,6 @@ module tb_codec;
   localparam int unsigned COMP_LATENCY = 4;
   localparam int unsigned DECOMP_LATENCY = 2;
   localparam int unsigned BASE_LINES = 64;
-  localparam int unsigned RANDOM_CODED_LINES = 400;
   localparam int unsigned MAX_VECTORS = 8192;
   localparam int unsigned MIN_VECTORS = 1000;
   localparam int unsigned VECTOR_W = 8 + 4 + 4 + 2 * DATA_W;
@@ -209,11 +208,13 @@ module tb_codec;
     int d = DELTA_BYTES[variant];
     longint unsigned base = {$urandom, $urandom};
     longint limit = 64'sd1 <<< (8 * d - 1);
+    int choice;
     data = '0;
     for (int element = 0; element < LINE_BYTES / k; element++) begin
       longint delta;
       longint unsigned value;
-      unique case ($urandom_range(3))
+      choice = $urandom_range(3);
+      unique case (choice)
         0: delta = limit - 64'(2 - $urandom_range(3));
         1: delta = -limit + 64'(1 - $urandom_range(3));
         default: delta = longint'($urandom_range(2 * 32'(limit) - 1)) - limit;
@@ -234,7 +235,7 @@ module tb_codec;
     while (changed < count) begin
       int place = $urandom_range(LINE_BYTES - 1);
       if (!touched[place]) begin
-        touched[place] = 1'b1;
+        touched[place]   = 1'b1;
         data[place*8+:8] = data[place*8+:8] + 8'($urandom_range(255, 1));
         changed++;
       end
@@ -252,7 +253,8 @@ module tb_codec;
     req.base_valid = 1'($urandom);
     req.base_idx = BASE_IDX_W'($urandom);
     if (coded_lines) begin
-      unique case ($urandom_range(3))
+      int choice = $urandom_range(3);
+      unique case (choice)
         0: req.data = random_delta_line();
         1, 2: begin
           req.data = near_base_line(base_table[req.base_idx]);
@@ -357,8 +359,9 @@ module tb_codec;
     rsp.data = req.data;
     for (int granules = 0; granules <= LINE_GRANULES && !found; granules++) begin
       for (int code = 0; code <= RAW && !found; code++) begin
-        if (SPEC_GRANULES[code] == granules
-            && encode_model(4'(code), line, base, req.base_valid, encoded)) begin
+        if (SPEC_GRANULES[code] == granules && encode_model(
+                4'(code), line, base, req.base_valid, encoded
+            )) begin
           found = 1'b1;
           rsp.code = 4'(code);
           rsp.data = to_data(encoded);
@@ -727,8 +730,11 @@ module tb_codec;
         end
         if (dec_from_loop) begin
           if (data !== dec_loop_line) begin
-            fail($sformatf("reference expansion of code %0d disagrees with the line %h",
-                           dec_r.ctx.code, dec_loop_line));
+            fail($sformatf(
+                 "reference expansion of code %0d disagrees with the line %h",
+                 dec_r.ctx.code,
+                 dec_loop_line
+                 ));
           end
           data  = dec_loop_line;
           error = 1'b0;
@@ -801,8 +807,14 @@ module tb_codec;
       // A disagreement here is between the two reference encoders, not the design
       model = comp_model(req);
       if (model !== rsp) begin
-        fail($sformatf("vector %0d: encoder model gives code %0d %h, reference gives code %0d %h",
-                       index, rsp.code, rsp.data, model.code, model.data));
+        fail($sformatf(
+             "vector %0d: encoder model gives code %0d %h, reference gives code %0d %h",
+             index,
+             rsp.code,
+             rsp.data,
+             model.code,
+             model.data
+             ));
       end
       vector_req_q.push_back(req);
       vector_rsp_q.push_back(rsp);
@@ -872,7 +884,7 @@ module tb_codec;
     while (vector_req_q.size() > 0) @(posedge clk);
     drain();
     comp_from_vectors = 1'b0;
-    loop_all_offsets = 1'b0;
+    loop_all_offsets  = 1'b0;
     foreach (base_table[index]) base_table[index] = random_data();
     loop_pct = 60;
 
