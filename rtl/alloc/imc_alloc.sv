@@ -79,6 +79,9 @@ module imc_alloc
   localparam int unsigned HELD_W = $clog2(PREFETCH_DEPTH + LINE_ENTRIES + 1);
   localparam int unsigned HOLE_QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_W = 32 + ENTRY_CNT_W;
+  localparam int unsigned UNACKED_W = $clog2(WRITE_DEPTH * LINE_ENTRIES + 1);
+  localparam int unsigned CLAIMED_W = 8;
+  localparam int unsigned RESERVE_LOW_W = COUNT_W + 2;
 
   typedef enum logic [1:0] {
     FLUSH_IDLE,
@@ -87,14 +90,21 @@ module imc_alloc
     FLUSH_ACK
   } flush_state_e;
 
+  // Configuration copies
+  logic [31:0] ring_entries_r;
+  logic [31:0] reserve_r;
+  logic [32-RESERVE_LOW_W:0] reserve_up_r;
+  logic [32-RESERVE_LOW_W:0] reserve_down_r;
+  addr_t ring_base_r;
+
   // Ring state
   logic [31:0] head_r;
   logic [31:0] tail_r;
   logic [31:0] ring_count_r;
-  logic [31:0] unacked_r;
+  logic [UNACKED_W-1:0] unacked_r;
   logic [31:0] readable;
   logic [DELTA_W-1:0] ring_delta;
-  logic [DELTA_W-1:0] unacked_delta;
+  logic [UNACKED_W-1:0] unacked_delta;
   logic [HELD_W-1:0] ring_held_r;
   logic [HELD_W-1:0] held_up;
   logic [HELD_W-1:0] held_down;
@@ -200,9 +210,9 @@ module imc_alloc
 
   // Counts and claims
   logic [31:0] avail_r;
-  logic [31:0] claimed_r;
+  logic [CLAIMED_W-1:0] claimed_r;
   logic [DELTA_W-1:0] avail_delta;
-  logic [DELTA_W-1:0] claimed_delta;
+  logic [CLAIMED_W-1:0] claimed_delta;
   logic above_reserve;
   logic avail_short;
   logic claim_seen_r;
@@ -231,6 +241,20 @@ module imc_alloc
   endfunction
 
   assign flush_idle = (flush_state_r == FLUSH_IDLE);
+
+  // Copy the configuration into local flops, so that the counter paths start
+  // here and not at the register block. It is static while the block runs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_base_r <= '0;
+      ring_entries_r <= '0;
+      reserve_r <= '0;
+    end else begin
+      ring_base_r <= i_ring_base;
+      ring_entries_r <= i_ring_entries;
+      reserve_r <= i_reserve;
+    end
+  end
 
   // Grace list
   imc_alloc_grace #(
@@ -274,9 +298,11 @@ module imc_alloc
   assign stage_chunk = stage_r[stage_pos_r][CHUNK_W-1:0];
   assign pf_push0 = (stage_left_r != '0) && pf_room0 && flush_idle;
 
-  // Refill from the gather line only while the ring holds nothing
+  // Refill from the gather line only while the ring holds nothing. A line that is
+  // being written gives up nothing, or its last entry would be both written and kept.
   assign gather_pop = !free_valid && flush_idle && (gather_count_r != '0) && pf_room1
-                      && (ring_count_r == '0) && !read_busy_r && (stage_left_r == '0);
+                      && (ring_count_r == '0) && !read_busy_r && (stage_left_r == '0)
+                      && !gather_write;
   assign gather_last = gather_start + gather_count_r[ENTRY_IDX_W-1:0] - 1'b1;
 
   assign pf_push1 = free_to_pf || gather_pop;
@@ -309,21 +335,41 @@ module imc_alloc
   // Ring losses after a claim can take the free count below zero, so its top bit
   // marks a shortfall that only frees and additions can make up
   assign avail_short = avail_r[31];
-  assign above_reserve = !avail_short && (avail_r > i_reserve);
+  assign above_reserve = !avail_short && (avail_r > reserve_r);
   assign o_take_valid = !pf_empty && (claimed_r != '0) && flush_idle;
   assign o_take_chunk = pf_chunk;
   assign o_fg_avail = !pf_empty && above_reserve && flush_idle && !claim_gnt && !take_pop;
   assign o_fg_chunk = pf_chunk;
 
   // Hold the claim threshold a cycle to keep the compare off the count adder. The
-  // reserve moves by the small signed difference of count and present, so one add does.
+  // reserve moves by the small signed difference of count and present, so only its
+  // low bits are added, and the high bits pick a copy held one up or one down.
   always_comb begin
     logic [COUNT_W:0] change;
+    logic [RESERVE_LOW_W+1:0] low_sum;
+    logic [32-RESERVE_LOW_W:0] high;
     change = {1'b0, i_claim_count} - {1'b0, i_claim_present};
-    if (i_claim_full || (i_reserve < 32'(i_claim_present))) begin
+    low_sum = {2'b00, reserve_r[RESERVE_LOW_W-1:0]}
+              + {{(RESERVE_LOW_W + 1 - COUNT_W) {change[COUNT_W]}}, change};
+    unique case (low_sum[RESERVE_LOW_W+1:RESERVE_LOW_W])
+      2'b01:   high = reserve_up_r;
+      2'b11:   high = reserve_down_r;
+      default: high = {1'b0, reserve_r[31:RESERVE_LOW_W]};
+    endcase
+    if (i_claim_full || (reserve_r < 32'(i_claim_present))) begin
       claim_need = 33'(i_claim_count);
     end else begin
-      claim_need = {1'b0, i_reserve} + {{(32 - COUNT_W) {change[COUNT_W]}}, change};
+      claim_need = {high, low_sum[RESERVE_LOW_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_up_r   <= '0;
+      reserve_down_r <= '0;
+    end else begin
+      reserve_up_r   <= {1'b0, reserve_r[31:RESERVE_LOW_W]} + 1'b1;
+      reserve_down_r <= {1'b0, reserve_r[31:RESERVE_LOW_W]} - 1'b1;
     end
   end
 
@@ -345,14 +391,14 @@ module imc_alloc
   // Count changes of this cycle
   always_comb begin
     avail_delta   = DELTA_W'(free_accept) - DELTA_W'(fg_pop);
-    claimed_delta = -DELTA_W'(take_pop);
+    claimed_delta = -CLAIMED_W'(take_pop);
     if (claim_gnt) begin
       avail_delta   = avail_delta - DELTA_W'(i_claim_count);
-      claimed_delta = claimed_delta + DELTA_W'(i_claim_count);
+      claimed_delta = claimed_delta + CLAIMED_W'(i_claim_count);
     end
     if (i_release_valid) begin
       avail_delta   = avail_delta + DELTA_W'(i_release_count);
-      claimed_delta = claimed_delta - DELTA_W'(i_release_count);
+      claimed_delta = claimed_delta - CLAIMED_W'(i_release_count);
     end
     if (read_error) avail_delta = avail_delta - DELTA_W'(read_count_r);
     avail_delta = avail_delta - failed_count;
@@ -366,14 +412,14 @@ module imc_alloc
       claimed_r <= '0;
     end else begin
       avail_r   <= avail_r + {{(32 - DELTA_W) {avail_delta[DELTA_W-1]}}, avail_delta} - lost_extra;
-      claimed_r <= claimed_r + {{(32 - DELTA_W) {claimed_delta[DELTA_W-1]}}, claimed_delta};
+      claimed_r <= claimed_r + claimed_delta;
     end
   end
 
   // Pool addition
   assign pool_after_add = {1'b0, pool_total_r} + {1'b0, i_pool_count};
   assign add_refuse = add_busy_r || (i_pool_count == '0) || !flush_idle
-                      || (pool_after_add > {1'b0, i_ring_entries});
+                      || (pool_after_add > {1'b0, ring_entries_r});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -412,7 +458,7 @@ module imc_alloc
   assign o_pool_count = pool_total_r;
 
   // Ring read of the line at the head
-  assign readable = ring_count_r - unacked_r;
+  assign readable = ring_count_r - 32'(unacked_r);
   assign line_room = ENTRY_CNT_W'(LINE_ENTRIES) - {1'b0, head_r[ENTRY_IDX_W-1:0]};
 
   // Stop a read short of a lost span in the same ring line
@@ -442,7 +488,7 @@ module imc_alloc
         read_busy_r <= 1'b1;
         read_count_r <= read_count;
         ar_r <= '0;
-        ar_r.addr <= i_ring_base + ADDR_W'({head_r[31:ENTRY_IDX_W], 6'b0});
+        ar_r.addr <= ring_base_r + ADDR_W'({head_r[31:ENTRY_IDX_W], 6'b0});
         ar_r.id <= DNID_RING;
         ar_r.ctx.code <= CODE_RAW;
       end else if (ar_valid_r && i_ar_ready) begin
@@ -529,7 +575,7 @@ module imc_alloc
     end else begin
       if (gather_write) begin
         w_valid_r <= 1'b1;
-        w_r.addr <= i_ring_base + ADDR_W'({tail_r[31:ENTRY_IDX_W], 6'b0});
+        w_r.addr <= ring_base_r + ADDR_W'({tail_r[31:ENTRY_IDX_W], 6'b0});
         w_r.id <= DNID_RING;
         w_r.len <= '0;
         w_r.data <= w_data;
@@ -564,7 +610,7 @@ module imc_alloc
   );
 
   assign acked_line = acked_start[31:ENTRY_IDX_W];
-  assign acked_end = ring_step(acked_start, acked_count, i_ring_entries);
+  assign acked_end = ring_step(acked_start, acked_count, ring_entries_r);
   assign failed_count = write_error ? DELTA_W'(acked_count) : '0;
 
   // Lost spans wait in a queue, with the newest held apart so that one more
@@ -621,15 +667,15 @@ module imc_alloc
       merge_to_r <= acked_start;
       lost_valid_r <= merge_valid_r;
       lost_extra_r <= (merge_to_r >= merge_from_r) ? merge_to_r - merge_from_r
-                      : merge_to_r + i_ring_entries - merge_from_r;
+                      : merge_to_r + ring_entries_r - merge_from_r;
     end
   end
 
   // Head, tail and the entries between them
   assign ring_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
                       - (read_done ? DELTA_W'(read_count_r) : '0) - failed_count;
-  assign unacked_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
-                         - ((i_b_valid && !write_queue_empty) ? DELTA_W'(acked_count) : '0);
+  assign unacked_delta = (gather_write ? UNACKED_W'(gather_count_r) : '0)
+                         - ((i_b_valid && !write_queue_empty) ? UNACKED_W'(acked_count) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -638,12 +684,12 @@ module imc_alloc
       ring_count_r <= '0;
       unacked_r <= '0;
     end else begin
-      if (read_done) head_r <= ring_step(head_r, read_count_r, i_ring_entries);
+      if (read_done) head_r <= ring_step(head_r, read_count_r, ring_entries_r);
       else if (hole_skip) head_r <= hole_end;
-      if (gather_write) tail_r <= ring_step(tail_r, gather_count_r, i_ring_entries);
+      if (gather_write) tail_r <= ring_step(tail_r, gather_count_r, ring_entries_r);
       ring_count_r <= ring_count_r + {{(32 - DELTA_W) {ring_delta[DELTA_W-1]}}, ring_delta}
                       - lost_extra;
-      unacked_r <= unacked_r + {{(32 - DELTA_W) {unacked_delta[DELTA_W-1]}}, unacked_delta};
+      unacked_r <= unacked_r + unacked_delta;
     end
   end
 
@@ -660,7 +706,7 @@ module imc_alloc
     end else begin
       ring_held_r <= ring_held_r + held_up - held_down;
       ring_head_r <= (head_r >= 32'(ring_held_r)) ? head_r - 32'(ring_held_r)
-                     : head_r + i_ring_entries - 32'(ring_held_r);
+                     : head_r + ring_entries_r - 32'(ring_held_r);
     end
   end
 
@@ -733,11 +779,11 @@ module imc_alloc
       if (write_error) begin
         if (read_error || held_error_r) begin
           held_error_r <= 1'b1;
-          held_addr_r  <= i_ring_base + ADDR_W'({acked_line, 6'b0});
+          held_addr_r  <= ring_base_r + ADDR_W'({acked_line, 6'b0});
         end else begin
           err_r.valid <= 1'b1;
           err_r.kind  <= ERR_RING;
-          err_r.addr  <= i_ring_base + ADDR_W'({acked_line, 6'b0});
+          err_r.addr  <= ring_base_r + ADDR_W'({acked_line, 6'b0});
         end
       end
     end
@@ -791,11 +837,11 @@ module imc_alloc
 
   a_free_plus_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    avail_r + claimed_r + held_r + lost_r == pool_total_r)
+    avail_r + 32'(claimed_r) + held_r + lost_r == pool_total_r)
   else $error("free plus allocated chunks differ from the pool");
   a_buffered_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buffered + lost_r == avail_r + claimed_r + lost_r)
+    buffered + lost_r == avail_r + 32'(claimed_r) + lost_r)
   else $error("buffered chunks differ from the free count");
   a_gather_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_push |-> !gather_full)
@@ -813,7 +859,7 @@ module imc_alloc
     read_issue && hole_valid |-> head_r != hole_start)
   else $error("ring read of a lost span");
   a_ring_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_count_r <= i_ring_entries)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_count_r <= ring_entries_r)
   else $error("free ring overflow");
   a_write_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !write_queue_empty)
@@ -821,6 +867,10 @@ module imc_alloc
   a_read_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> read_busy_r && !ar_valid_r)
   else $error("ring read data without a read");
+  a_claim_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_gnt |-> 32'(claimed_r) + 32'(i_claim_count) < 2 ** CLAIMED_W)
+  else $error("claimed chunks past the claim counter");
   a_claim_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release_valid |-> 32'(i_release_count) + 32'(take_pop) <= claimed_r)
