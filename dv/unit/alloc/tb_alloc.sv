@@ -13,6 +13,7 @@ module tb_alloc;
 
   logic clk;
   logic rst_n;
+  int reserve_level = RESERVE;
 
   logic fg_avail;
   chunk_t fg_chunk;
@@ -62,7 +63,7 @@ module tb_alloc;
     .i_rst_n(rst_n),
     .i_ring_base(RING_BASE),
     .i_ring_entries(32'(RING_ENTRIES)),
-    .i_reserve(32'(RESERVE)),
+    .i_reserve(32'(reserve_level)),
     .o_fg_avail(fg_avail),
     .o_fg_chunk(fg_chunk),
     .i_fg_take(fg_take),
@@ -339,7 +340,7 @@ module tb_alloc;
   always @(posedge clk) begin
     if (rst_n) begin
       if (fg_take && fg_avail) begin
-        if (free_count <= RESERVE) begin
+        if (free_count <= reserve_level) begin
           $error("foreground took a chunk with %0d free", free_count);
           errors++;
         end
@@ -356,6 +357,17 @@ module tb_alloc;
       end
       if (release_valid) claimed -= release_count;
       if (claim_valid && claim_gnt) begin
+        int need;
+
+        // An optional claim leaves the reserve less the page's present chunks
+        need = claim_count;
+        if (!claim_full && reserve_level + claim_count - claim_present > need) begin
+          need = reserve_level + claim_count - claim_present;
+        end
+        if (free_count < need) begin
+          $error("claim of %0d granted with %0d free, %0d needed", claim_count, free_count, need);
+          errors++;
+        end
         claimed += claim_count;
         if (traffic_on) want_take += $urandom_range(claim_count);
       end
@@ -587,6 +599,55 @@ module tb_alloc;
              fg_avail);
       errors++;
     end
+  endtask
+
+  // With the free count held, every claim is granted exactly when the free
+  // count covers its need
+  task automatic check_claim_thresholds(int level);
+    int wrong;
+    int tried;
+    wrong = 0;
+    tried = 0;
+    reserve_level = level;
+    for (int offset = -8; offset <= 8; offset += 4) begin
+      int free_target;
+      free_target = level + offset;
+      reset_allocator();
+      if (free_target > 0) pool_add(chunk_t'(70000), free_target, 0);
+      repeat (4) @(negedge clk);
+      for (int full = 0; full < 2; full++) begin
+        for (int count = 1; count <= 8; count++) begin
+          for (int present = 0; present <= 8; present++) begin
+            int need;
+            bit granted;
+            need = count;
+            if (!full && level + count - present > need) need = level + count - present;
+            claim_valid = 1'b1;
+            claim_count = COUNT_W'(count);
+            claim_present = COUNT_W'(present);
+            claim_full = full[0];
+            granted = 0;
+            repeat (4) begin
+              @(posedge clk);
+              granted |= claim_gnt;
+              #0;
+              if (granted) break;
+            end
+            @(negedge clk);
+            claim_valid = 1'b0;
+            while (claimed != 0 || release_valid) @(negedge clk);
+            tried++;
+            if (granted != (free_target >= need)) begin
+              $error("reserve %0d, %0d free: claim of %0d with %0d present (full %0d) granted %0d",
+                     level, free_target, count, present, full, granted);
+              wrong++;
+            end
+          end
+        end
+      end
+    end
+    errors += wrong;
+    $display("[%0d] reserve %0d: %0d claims tried, %0d wrong", cycle, level, tried, wrong);
   endtask
 
   task automatic allocate_all();
@@ -822,6 +883,11 @@ module tb_alloc;
       $error("%0d ring errors not reported", expected_err.size());
       errors++;
     end
+
+    $display("[%0d] claim thresholds", cycle);
+    check_claim_thresholds(8);
+    check_claim_thresholds(62);
+    check_claim_thresholds(64);
 
     $display("ring reads %0d (%0d in FLUSH), ring writes %0d, refills from the gather line %0d",
              ring_reads, flush_reads, ring_writes, gather_refills);
