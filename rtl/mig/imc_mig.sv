@@ -255,6 +255,7 @@ module imc_mig
   logic buf_comp;
   logic buf_drop;
   logic rsp_valid;
+  logic rsp_skid_ready;
   comp_rsp_t rsp;
   logic rsp_slot;
   logic b_slot;
@@ -715,15 +716,16 @@ module imc_mig
   ) u_rsp_skid (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_comp_rsp_valid),
+    .i_valid(i_comp_rsp_valid && i_rst_n),
     .i_data (i_comp_rsp),
-    .o_ready(o_comp_rsp_ready),
+    .o_ready(rsp_skid_ready),
     .o_valid(rsp_valid),
     .o_data (rsp),
     .i_ready(slot_rsp_ready[rsp_slot])
   );
 
   assign rsp_slot = rsp.tag[TAG_W-1];
+  assign o_comp_rsp_ready = i_rst_n && rsp_skid_ready;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rsp
     assign slot_rsp_valid[slot] = rsp_valid && (rsp_slot == 1'(slot));

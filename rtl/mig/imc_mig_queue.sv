@@ -111,7 +111,7 @@ module imc_mig_queue
   end
 
   assign in_load = !in_valid_r && (in_from_unpack || in_from_op || in_from_walk);
-  assign o_unpack_ready = !in_valid_r;
+  assign o_unpack_ready = i_rst_n && !in_valid_r;
   assign o_op_taken = in_from_op && in_load;
   assign o_walk_taken = in_from_walk && in_load;
 

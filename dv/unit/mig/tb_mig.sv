@@ -510,14 +510,14 @@ module tb_mig;
   // grace period
   int free_count;
   int claimed;
-  chunk_t next_chunk;
+  // Chunk numbers stay fresh across a reset
+  chunk_t next_chunk = chunk_t'(FRESH_FIRST);
   int grace_due[$];
   int claims_granted;
   always @(posedge clk) begin
     claim_gnt  <= 1'b0;
     free_ready <= ($urandom_range(3) != 0);
     if (!rst_n) begin
-      next_chunk <= chunk_t'(FRESH_FIRST);
       claimed = 0;
       take_valid <= 1'b0;
     end else begin
@@ -584,6 +584,7 @@ module tb_mig;
     lock_gnt_valid <= 1'b0;
     if (!rst_n) begin
       gnt_delay = '{-1, -1};
+      for (int page = 0; page < PAGES; page++) locked[page] = 1'b0;
     end else begin
       for (int slot = 0; slot < 2; slot++) begin
         if (gnt_delay[slot] > 0) gnt_delay[slot]--;
@@ -709,6 +710,9 @@ module tb_mig;
     b_valid  <= 1'b0;
     if (!rst_n) begin
       expand_valid <= '0;
+      reads.delete();
+      writes.delete();
+      read_busy.delete();
     end else begin
       if (ar_valid && ar_ready) begin
         logic [ADDR_W+1:0] key;
@@ -770,6 +774,7 @@ module tb_mig;
         write_rsp_t rsp;
         if (w.id[7:1] != 7'b1101000 || w.strb == '0)
           fail("migration write with wrong ID or no strobe");
+        if (w.len != 0 || !w.last) fail("migration write is not a single last beat");
         if (w.addr >= META_BASE) begin
           if (w.data != '0 || w.strb != '1) fail("INIT wrote data that is not zero");
           init_written[w.addr] = 1'b1;
@@ -1357,6 +1362,42 @@ module tb_mig;
              both_slots, both_ports, merges);
     $display("compressor results held %0d cycles, lines poisoned by a failed block %0d",
              comp_stalls, poisoned_by_write);
+
+    $display("[%0d] reset with page operations queued", cycle);
+    hold_locks = 1;
+    for (int page = 56; page < 60; page++) make_page(page, 0);
+    request_unpack(56);
+    request_unpack(57);
+    request_unpack(58);
+    page_op(59, OP_UNPACK, 0);
+    repeat (20) @(negedge clk);
+    if (u_dut.slot_active != 2'b11 || u_dut.u_queue.o_empty) fail("no request queued at reset");
+    rst_n = 0;
+    hold_locks = 0;
+    unpack_valid = 1'b1;
+    unpack_page = page_t'(56);
+    repeat (3) begin
+      @(negedge clk);
+      if (unpack_ready || comp_rsp_ready) fail("ready in reset");
+    end
+    // Request the same pages from the first cycle after reset
+    rst_n = 1;
+    @(posedge clk);
+    if (!unpack_ready) fail("unpack request not taken in the first cycle after reset");
+    @(negedge clk);
+    unpack_valid = 1'b0;
+    if (u_dut.slot_active != '0 || page_op_busy || walk_busy || commit_busy) begin
+      fail("operation survived the reset");
+    end
+    request_unpack(57);
+    request_unpack(58);
+    page_op_wait(59, OP_UNPACK);
+    wait_idle();
+    for (int page = 56; page < 60; page++) begin
+      if (meta[page].header.state != PAGE_UNPACKED)
+        fail($sformatf("page %0d not unpacked after reset", page));
+    end
+
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
