@@ -58,7 +58,8 @@ module imc_mig_place
   logic [COUNT_W-1:0] taken_r;
   chunk_t [PAGE_CHUNKS-1:0] ptr_r;
   logic spare_valid_r;
-  chunk_t spare_r;
+  logic take_req_r;
+  logic take_want;
   logic open_valid_r;
   block_t open_r;
   logic pend_valid_r;
@@ -89,16 +90,17 @@ module imc_mig_place
   assign new_block = !open_valid_r || (place[OFFSET_W-1:2] != open_r.block);
 
   // A new block moves the open one to the pending register, which must be empty. A line
-  // that enters a new chunk waits a cycle for the chunk to arrive in the spare register,
-  // which keeps the take handshake off the placement path.
+  // that enters a new chunk asks for it from a register and waits until the chunk is in
+  // its pointer, which keeps the take handshake off the placement path.
   assign room = !open_valid_r || !new_block || !pend_valid_r;
-  assign o_take = i_valid && (granules != '0) && need_take && !spare_valid_r;
+  assign take_want = i_valid && (granules != '0) && need_take && !spare_valid_r;
+  assign o_take = take_req_r && !spare_valid_r;
   assign o_ready = (granules == '0) || (room && (!need_take || spare_valid_r));
   assign consume = i_valid && o_ready;
   assign close = i_flush && !i_valid && open_valid_r && !pend_valid_r;
 
   // Align the encoded bytes and strobes to the slot in its block
-  assign chunk = need_take ? spare_r : ptr_r[place[7:5]];
+  assign chunk = ptr_r[place[7:5]];
   assign shifted = i_data << (128 * place[1:0]);
   assign mask = LINE_GRANULES'(((5'b1 << granules) - 1'b1) << place[1:0]);
 
@@ -113,15 +115,18 @@ module imc_mig_place
       bump_r <= '0;
       taken_r <= '0;
       spare_valid_r <= 1'b0;
+      take_req_r <= 1'b0;
       open_valid_r <= 1'b0;
       pend_valid_r <= 1'b0;
     end else if (i_start) begin
       bump_r <= '0;
       taken_r <= '0;
       spare_valid_r <= 1'b0;
+      take_req_r <= 1'b0;
       open_valid_r <= 1'b0;
       pend_valid_r <= 1'b0;
     end else begin
+      take_req_r <= take_want && !(o_take && i_take_gnt);
       if (o_take && i_take_gnt) spare_valid_r <= 1'b1;
       if (o_w_valid && i_w_ready) pend_valid_r <= 1'b0;
       if (consume && granules != '0) begin
@@ -141,9 +146,8 @@ module imc_mig_place
 
   // Blocks and pointers need no reset
   always_ff @(posedge i_clk) begin
-    if (o_take && i_take_gnt) spare_r <= i_take_chunk;
     if (i_start) ptr_r <= '0;
-    else if (consume && granules != '0 && need_take) ptr_r[taken_r[2:0]] <= spare_r;
+    else if (o_take && i_take_gnt) ptr_r[taken_r[2:0]] <= i_take_chunk;
     if ((consume && granules != '0 && new_block && open_valid_r) || close) pend_r <= open_r;
     if (consume && granules != '0) begin
       if (new_block) begin
