@@ -386,7 +386,8 @@ module imc_mig
   // PAGE_OP takes one page at a time
   assign op_refuse = op_busy_r || init_busy || !kind_supported(
       i_cmd_args.op_kind
-  ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) || ((i_cmd_args.op_page >> PAGE_BITS) != '0);
+  ) || (32'(i_cmd_args.op_page) >= i_cfg.page_count) ||
+      ((33'(i_cmd_args.op_page) >> PAGE_BITS) != '0);
 
   assign engine_idle = (slot_active == '0) && queue_empty && !op_busy_r && !init_busy && !walk_busy;
 
