@@ -234,6 +234,7 @@ module tb_tracker;
   int max_len;
   int phase_txns;
   bit hold_comp;
+  bit early_fill_errors;
   int ar_pct;
   int aw_pct;
   int w_pct;
@@ -290,6 +291,8 @@ module tb_tracker;
   wdone_item_t wdone_q[$];
   comp_item_t comp_q[$];
   park_t parked[$];
+  park_t replays[$];
+  logic [3:0] lk_ready_history;
   event_t events[$];
   int lookups_la[longint];
   bit rd_busy[int];
@@ -739,6 +742,41 @@ module tb_tracker;
     end
   endfunction
 
+  // Remember a woken lookup, which must go ahead of new lookups
+  function automatic void note_replay(park_t op, longint woken);
+    if (op.kind != LK_WRITE) begin
+      op.t_park = woken;
+      replays.push_back(op);
+    end
+  endfunction
+
+  // A replayed lookup leaves the list; a new lookup may not pass a replay that waited long
+  function automatic void check_replay_order(int kind, int tag);
+    bit found;
+    found = 1'b0;
+    foreach (replays[i]) begin
+      if (!found && replays[i].kind == kind && replays[i].tag == tag) begin
+        replays.delete(i);
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found && (lk_ready_history == 4'b1111)) begin
+      foreach (replays[i]) begin
+        if (replays[i].t_park <= cycle - 4) begin
+          fail($sformatf(
+               "new lookup of kind %0d tag %0d went ahead of the replay of kind %0d tag %0d",
+               kind,
+               tag,
+               replays[i].kind,
+               replays[i].tag
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
   // A parked operation comes back only after its wake event
   function automatic void check_not_parked(int kind, int tag);
     foreach (parked[i]) begin
@@ -785,6 +823,7 @@ module tb_tracker;
     end
     check_lookup_order(la);
     check_not_parked(int'(req.kind), tag);
+    check_replay_order(int'(req.kind), tag);
     if (req.kind == LK_READ) begin
       rd_busy[tag] = 1'b1;
       rd_busy_la[tag] = la;
@@ -898,6 +937,7 @@ module tb_tracker;
       next_mrsp_valid = 1'b0;
     end else begin
       // Lookup accepted
+      lk_ready_history = {lk_ready_history[2:0], lk_ready};
       if (lk_valid && lk_ready) begin
         lk_cycle = cycle;
         take_lookup(lk);
@@ -984,7 +1024,7 @@ module tb_tracker;
         if (next_mrsp.rsp.status == MRSP_PARK) begin
           op.kind = int'(next_mrsp.rsp.kind);
           op.tag = int'(next_mrsp.rsp.tag);
-          op.reason = $urandom_range(5);
+          op.reason = early_fill_errors ? PARK_MSHR_FILL : $urandom_range(5);
           op.mshr = $urandom_range(7);
           op.page = next_mrsp.la >> 6;
           op.la = next_mrsp.la;
@@ -992,14 +1032,18 @@ module tb_tracker;
           next_mrsp.rsp.reason = 3'(op.reason);
           next_mrsp.rsp.mshr = 3'(op.mshr);
           park_seen[op.kind][op.reason]++;
-          if (op.reason != PARK_REPLAY) begin
+          if (op.reason == PARK_REPLAY) begin
+            note_replay(op, op.t_park);
+          end else begin
             parked.push_back(op);
             offset = $urandom_range(9);
             if (offset < 2) offset = offset - 1;
             else offset = $urandom_range(30);
+            if (early_fill_errors) offset = $urandom_range(1) - 1;
             if (offset < 1) early_wakes++;
             schedule(cycle + 1 + offset, op.reason, op.mshr, op.page,
-                     (op.reason == PARK_MSHR_FILL) && ($urandom_range(99) < p_error));
+                     (op.reason == PARK_MSHR_FILL) && (early_fill_errors || ($urandom_range(99
+                     ) < p_error)));
           end
         end
       end
@@ -1092,6 +1136,8 @@ module tb_tracker;
         if (hit && op.reason == PARK_MSHR_FILL && ev_now.fill_error) begin
           wake_failed(op);
           if (op.t_park >= cycle) early_fails[op.kind]++;
+        end else if (hit) begin
+          note_replay(op, (op.t_park > cycle) ? op.t_park : cycle);
         end
         if (!hit) begin
           parked[remaining] = op;
@@ -1208,6 +1254,54 @@ module tb_tracker;
     end
     $display("memory check: %0d lines compared", lines);
   endtask
+
+  // Round-robin arbiter on its own: the grant is the first request above the last grant
+  localparam int unsigned ARB_N = 6;
+
+  logic [ARB_N-1:0] arb_req;
+  logic arb_advance;
+  logic arb_any;
+  logic [$clog2(ARB_N)-1:0] arb_idx;
+  logic [ARB_N-1:0] arb_grant;
+  int arb_last;
+  int arb_checks;
+
+  imc_up_arb #(
+    .N(ARB_N)
+  ) u_arb_check (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_req(arb_req),
+    .i_advance(arb_advance),
+    .o_any(arb_any),
+    .o_idx(arb_idx),
+    .o_grant(arb_grant)
+  );
+
+  always @(posedge clk) begin
+    int expected;
+    if (!rst_n) begin
+      arb_last = -1;
+      arb_req <= '0;
+      arb_advance <= 1'b0;
+    end else begin
+      expected = -1;
+      for (int i = arb_last + 1; i < ARB_N; i++) begin
+        if (expected < 0 && arb_req[i]) expected = i;
+      end
+      for (int i = 0; i < ARB_N; i++) begin
+        if (expected < 0 && arb_req[i]) expected = i;
+      end
+      if (arb_any != (arb_req != '0)) fail("arbiter any out of step with its requests");
+      if (expected >= 0 && (int'(arb_idx) != expected || arb_grant != ARB_N'(1) << expected)) begin
+        fail($sformatf("arbiter granted %0d, expected %0d after %0d", arb_idx, expected, arb_last));
+      end
+      if (arb_advance && expected >= 0) arb_last = expected;
+      arb_checks++;
+      arb_req <= ($urandom_range(2) == 0) ? '0 : ARB_N'($urandom);
+      arb_advance <= ($urandom_range(1) == 1);
+    end
+  end
 
   // Counter pulses
   always @(posedge clk) begin
@@ -1334,6 +1428,7 @@ module tb_tracker;
     wdone_q.delete();
     comp_q.delete();
     parked.delete();
+    replays.delete();
     events.delete();
     rd_busy.delete();
     rmw_busy.delete();
@@ -1521,6 +1616,8 @@ module tb_tracker;
     max_delay = 4;
     phase_name = "start";
     hold_comp = 1'b0;
+    early_fill_errors = 1'b0;
+    lk_ready_history = '0;
     ar_pct = 60;
     aw_pct = 40;
     w_pct = 80;
@@ -1552,6 +1649,11 @@ module tb_tracker;
     run_phase("errors", 800, 10, 8, 30, 60, 5, 70, 20, 7);
     run_phase("backpressure", 600, 10, 2, 30, 70, 5, 30, 40, 15);
     run_phase("fill errors", 1000, 40, 25, 40, 60, 0, 80, 10, 3);
+
+    // Every park fails on a fill error in its own cycle or the one before
+    early_fill_errors = 1'b1;
+    run_phase("fill errors at park", 300, 20, 0, 50, 60, 0, 90, 10, 3);
+    early_fill_errors = 1'b0;
     check_memory();
     check_settled();
 
@@ -1564,6 +1666,7 @@ module tb_tracker;
 
     check_settled();
     if (same_cycle_hits == 0) fail("no read and write to one line were created in the same cycle");
+    if (arb_checks == 0) fail("arbiter check never ran");
 
     // Every burst type and size in both directions, every park reason for every kind
     for (int dir = 0; dir < 2; dir++) begin
