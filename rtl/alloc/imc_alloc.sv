@@ -151,6 +151,10 @@ module imc_alloc
   logic [31:0] acked_end;
   logic [RING_LINE_W-1:0] acked_line;
   logic [DELTA_W-1:0] failed_count;
+  logic fail_valid_r;
+  logic [31:0] fail_start_r;
+  logic [31:0] fail_end_r;
+  logic [ENTRY_CNT_W-1:0] fail_count_r;
 
   // Ring spans lost to failed writes, oldest first
   logic open_valid_r;
@@ -469,6 +473,7 @@ module imc_alloc
   assign read_count = (readable < 32'(line_limit)) ? readable[ENTRY_CNT_W-1:0] : line_limit;
   assign hole_skip = hole_valid && (head_r == hole_start) && !read_busy_r;
   assign read_issue = !read_busy_r && (stage_left_r == '0) && (readable != '0) && !hole_skip
+                      && !fail_valid_r
                       && (flush_idle ? (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES))
                                      : flush_cycle);
   assign read_done = i_r_valid && read_busy_r && !ar_valid_r;
@@ -611,7 +616,7 @@ module imc_alloc
 
   assign acked_line = acked_start[31:ENTRY_IDX_W];
   assign acked_end = ring_step(acked_start, acked_count, ring_entries_r);
-  assign failed_count = write_error ? DELTA_W'(acked_count) : '0;
+  assign failed_count = fail_valid_r ? DELTA_W'(fail_count_r) : '0;
 
   // Lost spans wait in a queue, with the newest held apart so that one more
   // failure can still be recorded when the queue is full. That failure is
@@ -621,8 +626,8 @@ module imc_alloc
   assign hole_end = hole_queue_empty ? open_end_r : queued_end;
   assign skip_open = hole_skip && hole_queue_empty;
   assign open_live = open_valid_r && !skip_open;
-  assign hole_push = write_error && open_live && !hole_queue_full;
-  assign hole_merge = write_error && open_live && hole_queue_full;
+  assign hole_push = fail_valid_r && open_live && !hole_queue_full;
+  assign hole_merge = fail_valid_r && open_live && hole_queue_full;
 
   imc_fifo #(
     .WIDTH(64),
@@ -642,6 +647,23 @@ module imc_alloc
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Take a failed write into the counts a cycle after its response, off the
+  // response path. Ring reads wait for that cycle, because the readable count
+  // still holds the failed entries.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_valid_r <= 1'b0;
+      fail_start_r <= '0;
+      fail_end_r   <= '0;
+      fail_count_r <= '0;
+    end else begin
+      fail_valid_r <= write_error;
+      fail_start_r <= acked_start;
+      fail_end_r   <= acked_end;
+      fail_count_r <= acked_count;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_valid_r <= 1'b0;
@@ -653,10 +675,10 @@ module imc_alloc
       lost_valid_r <= 1'b0;
       lost_extra_r <= '0;
     end else begin
-      if (write_error) begin
+      if (fail_valid_r) begin
         open_valid_r <= 1'b1;
-        if (!hole_merge) open_start_r <= acked_start;
-        open_end_r <= acked_end;
+        if (!hole_merge) open_start_r <= fail_start_r;
+        open_end_r <= fail_end_r;
       end else if (skip_open) begin
         open_valid_r <= 1'b0;
       end
@@ -664,7 +686,7 @@ module imc_alloc
       // Count the entries between merged spans over two cycles, off the response path
       merge_valid_r <= hole_merge;
       merge_from_r <= open_end_r;
-      merge_to_r <= acked_start;
+      merge_to_r <= fail_start_r;
       lost_valid_r <= merge_valid_r;
       lost_extra_r <= (merge_to_r >= merge_from_r) ? merge_to_r - merge_from_r
                       : merge_to_r + ring_entries_r - merge_from_r;
@@ -738,7 +760,8 @@ module imc_alloc
           end
         end
         FLUSH_ACK: begin
-          if (!w_valid_r && write_queue_empty && !merge_valid_r && !lost_valid_r) begin
+          if (!w_valid_r && write_queue_empty && !fail_valid_r && !merge_valid_r && !lost_valid_r)
+          begin
             if (hole_valid) begin
               flush_state_r <= FLUSH_MOVE;
             end else begin
