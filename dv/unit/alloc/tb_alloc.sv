@@ -128,6 +128,8 @@ module tb_alloc;
   bit traffic_on;
   bit backpressure;
   bit hold_reads;
+  int write_delay_min = 3;
+  int write_delay_max = 30;
 
   always @(posedge clk) begin
     ar_ready <= !hold_reads && (!backpressure || ($urandom_range(3) != 0));
@@ -184,7 +186,7 @@ module tb_alloc;
           if (w.strb[4*entry]) chunks.push_back(chunk_t'(w.data[32*entry+:32]));
         end
         if (fail) note_failed_write(w.addr, w.strb, chunks);
-        write_delay.push_back($urandom_range(30, 3));
+        write_delay.push_back($urandom_range(write_delay_max, write_delay_min));
         write_addr.push_back(w.addr);
         write_fail.push_back(fail);
         write_chunks.push_back(chunks);
@@ -883,6 +885,35 @@ module tb_alloc;
       $error("%0d ring errors not reported", expected_err.size());
       errors++;
     end
+
+    // A failed write is acknowledged while the prefetch buffer waits for its line
+    $display("[%0d] failed ring write while a refill waits", cycle);
+    reset_allocator();
+    begin
+      int errors_before;
+      int taken;
+      errors_before   = ring_errors;
+      write_delay_min = 100;
+      write_delay_max = 100;
+      fail_next_write = 1;
+      pool_add(chunk_t'(80000), 48, 0);
+      taken = handed;
+      while (handed - taken < 16) begin
+        fg_take = 1'b1;
+        @(negedge clk);
+      end
+      fg_take = 1'b0;
+      wait_ring_errors(errors_before + 1);
+      write_delay_min = 3;
+      write_delay_max = 30;
+      if (lost.size() != LINE_ENTRIES) begin
+        $error("%0d chunks lost to a failed write of %0d", lost.size(), LINE_ENTRIES);
+        errors++;
+      end
+    end
+    drain_and_flush();
+    allocate_all();
+    drain_and_flush();
 
     $display("[%0d] claim thresholds", cycle);
     check_claim_thresholds(8);
