@@ -142,8 +142,17 @@ module imc_comp
 
     assign element = s1_req_r.data;
 
-    for (genvar index = 0; index < ELEMENTS; index++) begin : g_element
-      assign difference[index] = element[index] - element[0];
+    assign difference[0] = '0;
+
+    for (genvar index = 1; index < ELEMENTS; index++) begin : g_element
+      imc_comp_adder #(
+        .WIDTH(ELEMENT_W)
+      ) u_subtract (
+        .i_a(element[index]),
+        .i_b(~element[0]),
+        .i_carry(1'b1),
+        .o_sum(difference[index])
+      );
     end
 
     always_ff @(posedge i_clk) begin

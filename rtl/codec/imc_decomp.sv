@@ -24,6 +24,7 @@ module imc_decomp
   localparam int unsigned GROUP_COUNT_W = 4;
   localparam int unsigned WITHIN_W = 3;
   localparam int unsigned PREFIX_LEVELS = $clog2(GROUPS);
+  localparam int unsigned CODES = 16;
 
   // Delta variants in code order from B8D1: base bytes and delta bytes
   localparam int unsigned DELTA_VARIANTS = 6;
@@ -47,6 +48,7 @@ module imc_decomp
   logic [LINE_GRANULES-1:0][GROUPS-1:0][GROUP_COUNT_W-1:0] candidate_count;
   logic [LINE_GRANULES-1:0][BASE_MASK_BITS-1:0][WITHIN_W-1:0] candidate_within;
   logic [GROUP_COUNT_W-1:0] group_sum;
+  logic [CODES-1:0] s1_code_hot_r;
 
   // Stage 2: expanded line
   logic s2_valid_r;
@@ -61,6 +63,7 @@ module imc_decomp
   data_t base_line;
   data_t expanded;
   logic expand_error;
+  logic base_code;
 
   // Sort the beat: RAW, ZERO and failed lines take the bypass
   assign code = i_r.ctx.code;
@@ -111,6 +114,7 @@ module imc_decomp
     if (i_valid) begin
       s1_id_r <= i_r.id;
       s1_ctx_r <= i_r.ctx;
+      s1_code_hot_r <= CODES'(1) << code;
       s1_slot_r <= slot;
       s1_group_count_r <= candidate_count[i_r.ctx.gran];
       s1_within_r <= candidate_within[i_r.ctx.gran];
@@ -134,12 +138,22 @@ module imc_decomp
     assign zero_base = s1_slot_r[ELEMENT_W+:ELEMENTS];
 
     for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
-      logic [DELTA_W-1:0] delta;
+      logic [  DELTA_W-1:0] delta;
+      logic [ELEMENT_W-1:0] extended;
+      logic [ELEMENT_W-1:0] addend;
 
       assign delta = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
-      assign delta_line[variant][element*ELEMENT_W+:ELEMENT_W] =
-          {{(ELEMENT_W - DELTA_W) {delta[DELTA_W-1]}}, delta}
-          + (zero_base[element] ? ELEMENT_W'(0) : base);
+      assign extended = {{(ELEMENT_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
+      assign addend = zero_base[element] ? ELEMENT_W'(0) : base;
+
+      imc_comp_adder #(
+        .WIDTH(ELEMENT_W)
+      ) u_add (
+        .i_a(extended),
+        .i_b(addend),
+        .i_carry(1'b0),
+        .o_sum(delta_line[variant][element*ELEMENT_W+:ELEMENT_W])
+      );
     end
   end
 
@@ -185,24 +199,19 @@ module imc_decomp
     end
   end
 
+  assign base_code = |s1_code_hot_r[CODE_BASE3:CODE_BASE1];
+
   // Pick the expansion of the line's code
+  // The code is decoded to one-hot in stage 1, which keeps the decode out of
+  // the expansion adders' path.
   always_comb begin
     expanded = '0;
-    expand_error = 1'b0;
-    unique case (s1_ctx_r.code)
-      CODE_REPEAT: expanded = {(LINE_BYTES / 8) {s1_slot_r[63:0]}};
-      CODE_B8D1: expanded = delta_line[0];
-      CODE_B8D2: expanded = delta_line[1];
-      CODE_B8D4: expanded = delta_line[2];
-      CODE_B4D1: expanded = delta_line[3];
-      CODE_B4D2: expanded = delta_line[4];
-      CODE_B2D1: expanded = delta_line[5];
-      CODE_BASE1, CODE_BASE2, CODE_BASE3: begin
-        if (s1_ctx_r.base_valid) expanded = base_line;
-        else expand_error = 1'b1;
-      end
-      default: expand_error = 1'b1;
-    endcase
+    if (s1_code_hot_r[CODE_REPEAT]) expanded = {(LINE_BYTES / 8) {s1_slot_r[63:0]}};
+    for (int variant = 0; variant < DELTA_VARIANTS; variant++) begin
+      if (s1_code_hot_r[int'(CODE_B8D1)+variant]) expanded = expanded | delta_line[variant];
+    end
+    if (base_code && s1_ctx_r.base_valid) expanded = expanded | base_line;
+    expand_error = !(|s1_code_hot_r[CODE_BASE3:CODE_REPEAT]) || (base_code && !s1_ctx_r.base_valid);
   end
 
   always_ff @(posedge i_clk) begin
