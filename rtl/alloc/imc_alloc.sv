@@ -247,7 +247,7 @@ module imc_alloc
   assign flush_idle = (flush_state_r == FLUSH_IDLE);
 
   // Copy the configuration into local flops, so that the counter paths start
-  // here and not at the register block. It is static while the block runs.
+  // here and not at the register block. A change takes effect within two cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_base_r <= '0;
@@ -336,6 +336,7 @@ module imc_alloc
   );
 
   // Foreground and claimed chunks
+
   // Ring losses after a claim can take the free count below zero, so its top bit
   // marks a shortfall that only frees and additions can make up
   assign avail_short = avail_r[31];
