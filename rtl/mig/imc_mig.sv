@@ -233,6 +233,12 @@ module imc_mig
   logic lock_pick;
   logic unlock_pick;
   logic free_pick;
+  logic lock_held_r;
+  logic unlock_held_r;
+  logic free_held_r;
+  logic lock_held_pick_r;
+  logic unlock_held_pick_r;
+  logic free_held_pick_r;
   logic take_pick;
   logic release_pick;
   logic ar_pick;
@@ -589,8 +595,8 @@ module imc_mig
   assign o_release_valid = slot_release_valid != '0;
   assign o_release_count = slot_release_count[release_pick];
 
-  // Lock requests
-  assign lock_pick = pick_of_two(slot_lock_req, lock_last_r);
+  // Lock requests. A stalled request keeps its slot, as do unlocks and frees.
+  assign lock_pick = lock_held_r ? lock_held_pick_r : pick_of_two(slot_lock_req, lock_last_r);
   assign o_lock_req_valid = slot_lock_req != '0;
   assign o_lock_req_slot = lock_pick;
   assign o_lock_req_page = slot_req[lock_pick].page;
@@ -607,7 +613,9 @@ module imc_mig
   end
 
   // Unlocks
-  assign unlock_pick = pick_of_two(slot_unlock_valid, unlock_last_r);
+  assign unlock_pick = unlock_held_r ? unlock_held_pick_r : pick_of_two(
+      slot_unlock_valid, unlock_last_r
+  );
   assign o_unlock_valid = slot_unlock_valid != '0;
   assign o_unlock_slot = unlock_pick;
   assign o_unlock_page = slot_req[unlock_pick].page;
@@ -615,7 +623,7 @@ module imc_mig
   assign o_unlock_entry = slot_unlock_entry[unlock_pick];
 
   // Frees of old chunks
-  assign free_pick = pick_of_two(slot_free_valid, free_last_r);
+  assign free_pick = free_held_r ? free_held_pick_r : pick_of_two(slot_free_valid, free_last_r);
   assign o_free_valid = slot_free_valid != '0;
   assign o_free_chunk = slot_free_chunk[free_pick];
 
@@ -624,9 +632,21 @@ module imc_mig
       lock_last_r <= 1'b0;
       unlock_last_r <= 1'b0;
       free_last_r <= 1'b0;
+      lock_held_r <= 1'b0;
+      unlock_held_r <= 1'b0;
+      free_held_r <= 1'b0;
+      lock_held_pick_r <= 1'b0;
+      unlock_held_pick_r <= 1'b0;
+      free_held_pick_r <= 1'b0;
       take_last_r <= 1'b0;
       release_last_r <= 1'b0;
     end else begin
+      lock_held_r <= o_lock_req_valid && !i_lock_req_ready;
+      unlock_held_r <= o_unlock_valid && !i_unlock_ready;
+      free_held_r <= o_free_valid && !i_free_ready;
+      lock_held_pick_r <= lock_pick;
+      unlock_held_pick_r <= unlock_pick;
+      free_held_pick_r <= free_pick;
       if (o_lock_req_valid && i_lock_req_ready) lock_last_r <= lock_pick;
       if (o_unlock_valid && i_unlock_ready) unlock_last_r <= unlock_pick;
       if (o_free_valid && i_free_ready) free_last_r <= free_pick;
@@ -852,12 +872,28 @@ module imc_mig
   else $error("compressor request changed while stalled");
   a_lock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid)
-  else $error("lock request dropped while stalled");
+    o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid && $stable(
+      o_lock_req_slot
+  ) && $stable(
+      o_lock_req_page
+  ))
+  else $error("lock request changed while stalled");
   a_unlock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unlock_valid && !i_unlock_ready |=> o_unlock_valid)
-  else $error("unlock dropped while stalled");
+    o_unlock_valid && !i_unlock_ready |=> o_unlock_valid && $stable(
+      o_unlock_slot
+  ) && $stable(
+      o_unlock_page
+  ) && $stable(
+      o_unlock_write
+  ))
+  else $error("unlock changed while stalled");
+  a_free_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+      o_free_chunk
+  ))
+  else $error("free changed while stalled");
   a_start_outside_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_start != '0 |-> !init_busy)
   else $error("page operation started during INIT");
