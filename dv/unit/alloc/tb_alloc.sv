@@ -579,7 +579,6 @@ module tb_alloc;
     repeat (4) @(negedge clk);
   endtask
 
-  // Allocate every chunk above the reserve, then the reserve through a full claim
   // Claim chunks for a page operation that takes them all
   task automatic claim_chunks(int count);
     @(negedge clk);
@@ -652,6 +651,7 @@ module tb_alloc;
     $display("[%0d] reserve %0d: %0d claims tried, %0d wrong", cycle, level, tried, wrong);
   endtask
 
+  // Allocate every chunk above the reserve, then the reserve through a full claim
   task automatic allocate_all();
     int start_count;
     start_count = handed;
