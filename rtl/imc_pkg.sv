@@ -283,7 +283,8 @@ package imc_pkg;
     logic [BASE_IDX_W-1:0] base_idx;
   } comp_req_t;
 
-  // Encoded bytes start at byte 0 of data; bytes past the code's length are zero
+  // Encoded bytes start at byte 0 of data; bytes past the code's length are zero.
+  // The line itself travels beside them, since an unpacked page stores it raw.
   typedef struct packed {
     logic src;
     tag_t tag;
@@ -291,6 +292,7 @@ package imc_pkg;
     line_t line;
     logic [3:0] code;
     data_t data;
+    data_t raw;
     logic base_valid;
     logic [BASE_IDX_W-1:0] base_idx;
   } comp_rsp_t;

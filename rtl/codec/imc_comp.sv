@@ -73,6 +73,7 @@ module imc_comp
   logic [BASE_IDX_W-1:0] s3_base_idx_r;
   logic [3:0] s3_code_r;
   data_t s3_other_r;
+  data_t s3_raw_r;
   logic [MASK_BITS-1:0] s3_differ_r;
   lanes_t s3_lanes_r;
   logic [GROUPS-1:0][SHIFT_W-1:0] s3_group_offset_r;
@@ -327,6 +328,7 @@ module imc_comp
       s3_base_idx_r <= s2_req_r.base_idx;
       s3_code_r <= pick;
       s3_other_r <= other_data;
+      s3_raw_r <= s2_req_r.data;
       s3_differ_r <= s2_differ_r;
       s3_lanes_r <= differ_lanes;
       s3_group_offset_r <= group_offset;
@@ -398,6 +400,7 @@ module imc_comp
       s4_rsp_r.line <= s3_line_r;
       s4_rsp_r.code <= s3_code_r;
       s4_rsp_r.data <= packed_data;
+      s4_rsp_r.raw <= s3_raw_r;
       s4_rsp_r.base_valid <= s3_base_valid_r;
       s4_rsp_r.base_idx <= s3_base_idx_r;
     end

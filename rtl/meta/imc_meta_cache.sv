@@ -157,6 +157,7 @@ module imc_meta_cache
   logic l1_base_valid_r;
   logic [BASE_IDX_W-1:0] l1_base_idx_r;
   data_t l1_data_r;
+  data_t l1_raw_r;
   logic l1_lock_slot_r;
   logic l1_hit_r;
   logic [1:0] l1_way_r;
@@ -434,6 +435,7 @@ module imc_meta_cache
       l1_base_valid_r <= i_wr.base_valid;
       l1_base_idx_r <= i_wr.base_idx;
       l1_data_r <= i_wr.data;
+      l1_raw_r <= i_wr.raw;
       l1_lock_slot_r <= lock_lookup_slot;
       // A way claimed by a miss in the cycle of the tag compare is no longer a hit
       l1_hit_r <= l0_hit && !(alloc && (victim_row == l0_row));
@@ -500,6 +502,7 @@ module imc_meta_cache
     .i_base_idx(l1_base_idx_r),
     .i_wtag(l1_tag_r[WTAG_W-1:0]),
     .i_data(l1_data_r),
+    .i_raw(l1_raw_r),
     .i_chunk_avail(i_chunk_avail),
     .i_chunk(i_chunk),
     .o_place(place),

@@ -13,6 +13,7 @@ module imc_meta_place
   input logic [BASE_IDX_W-1:0] i_base_idx,
   input logic [WTAG_W-1:0] i_wtag,
   input data_t i_data,
+  input data_t i_raw,
   input logic i_chunk_avail,
   input chunk_t i_chunk,
 
@@ -109,7 +110,7 @@ module imc_meta_place
     o_w.len  = 1'b0;
     o_w.last = 1'b1;
     if (i_hdr.state == PAGE_UNPACKED) begin
-      o_w.data = i_data;
+      o_w.data = i_raw;
       o_w.strb = '1;
     end else begin
       o_w.data = i_data << (GRANULE_BYTES * 8 * offset[1:0]);

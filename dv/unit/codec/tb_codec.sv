@@ -593,6 +593,11 @@ module tb_codec;
         void'(comp_accept_cycle_q.pop_front());
         comp_head_shown = 1'b0;
         comp_checked++;
+        expected.raw = line;
+        if (comp_out.raw !== line) begin
+          fail($sformatf("compressor passed line %h beside the encoding, expected %h",
+                         comp_out.raw, line));
+        end
         if (comp_out.code !== expected.code) begin
           fail($sformatf(
                "compressor gave code %0d, expected %0d for line %h (base valid %b, base %h)",

@@ -32,6 +32,7 @@ module tb_meta_body
     line_t line;
     logic [3:0] code;
     data_t data;
+    data_t raw;
     bit base_valid;
     logic [BASE_IDX_W-1:0] base_idx;
     bit bad_base;
@@ -517,6 +518,7 @@ module tb_meta_body
     op.line = line;
     op.code = code;
     op.data = random_payload(code);
+    op.raw = random_payload(CODE_RAW);
     op.bad_base = bad_base;
     op.base_valid = entry.header.base_valid;
     op.base_idx = entry.header.base_idx;
@@ -875,7 +877,7 @@ module tb_meta_body
     w.uid  = uid;
     w.addr = addr_t'({entry.ptr[pl.offset[7:5]], pl.offset[4:2], 6'b0});
     if (entry.header.state == PAGE_UNPACKED) begin
-      w.data = op.data;
+      w.data = op.raw;
       w.strb = '1;
     end else begin
       w.data = op.data << (128 * pl.offset[1:0]);
@@ -1413,6 +1415,7 @@ module tb_meta_body
             line: ops[uid].line,
             code: ops[uid].code,
             data: ops[uid].data,
+            raw: ops[uid].raw,
             base_valid: ops[uid].base_valid,
             base_idx: ops[uid].base_idx
         };
