@@ -354,9 +354,9 @@ The compressor chooses, among the codes that apply to a line, the one with
 the smallest slot, and among equal slots the lowest code. BASE codes apply
 only when the page holds a valid base. RAW always applies.
 
-The default build chooses only ZERO and RAW at present. The other codes are
-specified here so that their byte formats are fixed, and the decoder rejects
-none of codes 0 to 11.
+The default build chooses every code except BASE1, BASE2 and BASE3, which
+need the base-line cache, not built yet. Their byte formats are fixed here,
+and the decoder rejects none of codes 0 to 11.
 
 Slot placement
 --------------
@@ -583,8 +583,10 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
    * - 0x014
      - STATUS
      - RO
-     - 0
-     - 0 enabled, 1 pool low, 2 downstream quiet period running
+     - 0x6
+     - 0 enabled, 1 pool low, 2 downstream quiet period running. After
+       reset the pool is empty, so bit 1 is set, and bit 2 is set until the
+       quiet period ends.
    * - 0x020
      - META_BASE_LO
      - RW
@@ -872,6 +874,8 @@ CMD_DONE bit, even if it recorded errors on the way.
      - DN_DROPPED: downstream responses dropped
 
 Event counters count up from zero and wrap. Writes to counters are ignored.
+RD_LINES and WR_LINES are for monitoring, and whether a beat that ends in an
+error is counted is not specified.
 
 Bringing the block up
 ---------------------
