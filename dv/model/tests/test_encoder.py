@@ -97,8 +97,9 @@ def test_lowest_code_among_equal_slots():
 
 
 def test_built_codes():
-    assert enc.BUILT_CODES == {enc.ZERO, enc.RAW}
-    assert enc.choose(bytes(range(8)) * 8) == enc.RAW
+    assert enc.BUILT_CODES == enc.ALL_CODES - {enc.BASE1, enc.BASE2, enc.BASE3}
+    assert enc.choose(bytes(range(8)) * 8) == enc.REPEAT
+    assert enc.choose(bytes(range(8)) * 8, codes=frozenset({enc.ZERO, enc.RAW})) == enc.RAW
     assert enc.choose(bytes(64)) == enc.ZERO
 
 

@@ -160,7 +160,7 @@ def test_valid_image_with_every_code_passes():
     report = check(dram, [lines], ring, codes=enc.ALL_CODES)
     assert report.faults == []
     assert {enc.REPEAT, enc.B8D1, enc.ZERO, enc.RAW} <= set(report.code_counts)
-    wrong = check(dram, [lines], ring, codes=enc.BUILT_CODES)
+    wrong = check(dram, [lines], ring, codes=frozenset({enc.ZERO, enc.RAW}))
     assert any("encoder chose" in fault for fault in wrong.faults)
 
 
