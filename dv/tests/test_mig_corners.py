@@ -6,12 +6,13 @@ import random
 import cocotb
 from cocotb.triggers import with_timeout
 
-from model.flatmem import OKAY, SLVERR
+from model.flatmem import OKAY
 from model.image import PACKED, UNPACKED, slot_address
 from tb import regs as reg
 from test_errors import DownstreamWatch, in_pool
 from test_migration import (
     LINE_BYTES,
+    MODE_NAMES,
     PAGE_BYTES,
     PAGE_LINES,
     CommandTimer,
@@ -29,11 +30,11 @@ from test_migration import (
     started,
     state_faults,
 )
-from test_policy import drop_metadata_cache, touch
+from test_policy import drop_metadata_cache, sweep, touch
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
-LONG_WAIT_NS = 800000
+LONG_WAIT_NS = 200000
 POISON_CODE = 15
 
 
@@ -132,7 +133,7 @@ async def test_write_during_compaction(dut):
 
 @cocotb.test()
 async def test_finding2_walker_unpack_zero_lines(dut):
-    """Finding 2: the walker unpacks pages of ZERO lines into used chunks and every ZERO line still reads zero.
+    """Design review finding 2: the walker unpacks pages of ZERO lines into used chunks and every ZERO line still reads zero.
 
     A full page is zeroed and repacked first, so its chunks, which hold its
     old data, go back to the ring behind just enough fresh chunks for the
@@ -158,9 +159,6 @@ async def test_finding2_walker_unpack_zero_lines(dut):
     env.note(f"zeroed page {old}: {describe(entries[old])}, FREE_CHUNKS {await env.regs.counter(reg.FREE_CHUNKS)}")
     if entries[old].chunks != 0:
         failures.append(f"zeroed page {old} after REPACK is {describe(entries[old])}")
-    old_chunks = set()
-    for line in range(PAGE_LINES):
-        old_chunks.add(line)
 
     # Unpack the four pages through a commit
     timer = await commit(env, {0: (targets[0], len(targets), reg.MODE_UNCOMPRESSED)}, timeout=200000)
@@ -187,7 +185,7 @@ async def test_finding2_walker_unpack_zero_lines(dut):
 
 @cocotb.test()
 async def test_finding4_inflations_at_one_need(dut):
-    """Finding 4: a write's unpack and a walker unpack start together with free chunks at one operation's need, and both complete."""
+    """Design review finding 4: a write's unpack and a walker unpack start together with free chunks at one operation's need, and both complete."""
     rng = random.Random(SEED + 4)
     env = await started(dut, page_count=16, pool_count=32, reserve=8)
     failures = []
@@ -235,7 +233,7 @@ async def test_finding4_inflations_at_one_need(dut):
 
 @cocotb.test()
 async def test_finding6_page_operation_errors_under_traffic(dut):
-    """Finding 6: a failed read of an UNPACK and a failed write of a PACK leave POISON lines while traffic runs on the page."""
+    """Design review finding 6: a failed read of an UNPACK and a failed write of a PACK leave POISON lines while traffic runs on the page."""
     rng = random.Random(SEED + 6)
     env = await started(dut, page_count=16, jitter=10)
     watch = DownstreamWatch(env)
@@ -339,7 +337,7 @@ async def test_finding6_page_operation_errors_under_traffic(dut):
 
 @cocotb.test()
 async def test_finding10_commit_with_policy_queued(dut):
-    """Finding 10: hot pages queue policy UNPACKs, then a commit to COMPRESSED; after the completion bit every page stays PACKED."""
+    """Design review finding 10: hot pages queue policy UNPACKs, then a commit to COMPRESSED; after the completion bit every page stays PACKED."""
     rng = random.Random(SEED + 10)
     env = await started(dut, page_count=64, pool_count=384)
     failures = []
@@ -378,8 +376,57 @@ async def test_finding10_commit_with_policy_queued(dut):
 
 
 @cocotb.test()
+async def test_finding10_commit_with_evictions_queued(dut):
+    """Design review finding 10: evicted unpacked pages queue policy PACKs, then a commit to UNCOMPRESSED; no PACK runs after the completion bit."""
+    rng = random.Random(SEED + 11)
+    pages = 1280
+    env = await started(dut, page_count=pages, pool_count=320)
+    failures = []
+    unpacked = list(range(24))
+
+    # Unpacked pages in a compressed region, cached with one access each
+    timer = await commit(env, {0: (0, 256, reg.MODE_COMPRESSED)})
+    if not timer.done:
+        failures.append("REGION_COMMIT to COMPRESSED did not complete")
+    await fill_pages(env, rng, unpacked, range(4))
+    for page in unpacked:
+        if not await env.regs.page_op(page, reg.OP_UNPACK, allow_refusal=True):
+            failures.append(f"PAGE_OP UNPACK of page {page} refused")
+    await drop_metadata_cache(env, pages - 1)
+    for page in unpacked:
+        await touch(env, page, 1)
+    start = await operation_counts(env)
+
+    # Sweep other pages to evict them, and commit once the first PACK has run
+    sweeper = cocotb.start_soon(sweep(env, range(256, pages - 1)))
+    waited = 0
+    while (await operation_counts(env))[1] == start[1] and waited < 40000:
+        await env.cycles(50)
+        waited += 50
+    packing = await operation_counts(env)
+    timer = await commit(env, {0: (0, 256, reg.MODE_UNCOMPRESSED)})
+    at_done = await operation_counts(env)
+    await wait_all([sweeper], "eviction sweep", failures)
+    after = await settle(env)
+    env.note(f"UNPACK/PACK/REPACK at start {start}, at the commit {packing}, at its completion {at_done}, later {after}; "
+             f"commit done {timer.done} in {timer.cycles} cycles")
+    if not timer.done:
+        failures.append("REGION_COMMIT to UNCOMPRESSED did not complete")
+    if packing[1] == start[1]:
+        failures.append("no policy PACK ran before the commit, so the queue was never exercised")
+    if after[1] != at_done[1]:
+        failures.append(f"{after[1] - at_done[1]} PACKs completed after the commit's completion bit")
+    entries = await flush_entries(env, unpacked)
+    for text in state_faults(entries, reg.MODE_UNCOMPRESSED):
+        failures.append(text)
+    await env.check_image()
+    env.finish()
+    check(failures)
+
+
+@cocotb.test()
 async def test_finding13_base_retire_in_each_mode(dut):
-    """Finding 13: a base still referenced by pages, among them an all-zero page, retires in every region mode.
+    """Design review finding 13: a base still referenced by pages, among them an all-zero page, retires in every region mode.
 
     Base lines are not built yet, so BASE_LOAD is refused and the test fails
     with that reason.
@@ -392,7 +439,7 @@ async def test_finding13_base_retire_in_each_mode(dut):
     pages = list(range(8))
 
     for mode in (reg.MODE_COMPRESSED, reg.MODE_UNCOMPRESSED, reg.MODE_ADAPTIVE):
-        name = {0: "UNCOMPRESSED", 1: "COMPRESSED", 2: "ADAPTIVE"}[mode]
+        name = MODE_NAMES[mode]
         loaded = await env.base_load(index, base, allow_refusal=True)
         if not loaded:
             failures.append(f"BASE_LOAD of entry {index} refused: base lines are not built, so finding 13 is not exercised")
@@ -437,7 +484,7 @@ async def test_finding13_base_retire_in_each_mode(dut):
 
 @cocotb.test()
 async def test_finding14_commit_shrinks_and_moves(dut):
-    """Finding 14: a commit that shrinks and moves a compressed region under traffic settles both the old and the new range."""
+    """Design review finding 14: a commit that shrinks and moves a compressed region under traffic settles both the old and the new range."""
     rng = random.Random(SEED + 14)
     pages = 64
     env = await started(dut, page_count=pages, pool_count=640, jitter=8, dn_accept_rate=0.9)
@@ -463,7 +510,7 @@ async def test_finding14_commit_shrinks_and_moves(dut):
     traffic.start(24)
     await env.cycles(300)
     timer = await commit(env, {0: (40, 8, reg.MODE_COMPRESSED), 1: (0, pages, reg.MODE_UNCOMPRESSED)})
-    await traffic.stop()
+    await traffic.stop(failures)
     await settle(env)
     env.note(f"second commit done {timer.done} in {timer.cycles} cycles, traffic {traffic.issued}")
     if not timer.done:
@@ -504,7 +551,7 @@ async def test_many_page_operations(dut):
         outcomes[(kinds[kind], done)] = outcomes.get((kinds[kind], done), 0) + 1
         if not done:
             failures.append(f"PAGE_OP {kinds[kind]} of page {page} was refused")
-    await traffic.stop()
+    await traffic.stop(failures)
     after = await settle(env)
     env.note(f"page operations {outcomes}, UNPACK/PACK/REPACK {before} -> {after}, traffic {traffic.issued}")
 

@@ -4,7 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
 
 from model.flatmem import POISONED, _Version
 from model.image import PACKED, UNPACKED, parse_entry
@@ -81,7 +81,10 @@ async def operation_counts(env):
 
 async def settle(env, quiet=2000, limit=200000):
     """Wait until the upstream master is idle and no page operation has completed for a while."""
-    await env.up.wait_idle()
+    try:
+        await with_timeout(env.up.wait_idle(), limit * env.config.period_ns, "ns")
+    except SimTimeoutError:
+        raise AssertionError(f"upstream bursts still open after {limit} cycles, the block hangs") from None
     waited = 0
     last = await operation_counts(env)
     while True:
@@ -272,10 +275,19 @@ class Traffic:
         self.stopped = False
         self.tasks = [cocotb.start_soon(self.worker()) for _ in range(workers)]
 
-    async def stop(self):
+    async def stop(self, failures=(), limit=50000):
+        """Stop issuing and wait for the bursts in flight; a block that does not drain ends the test."""
         self.stopped = True
-        for task in self.tasks:
-            await task
+
+        async def drain():
+            for task in self.tasks:
+                await task
+
+        try:
+            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
+        except SimTimeoutError:
+            raise AssertionError("; ".join(list(failures) + [f"upstream bursts still open {limit} cycles after "
+                                                             f"traffic stopped, the block hangs"])) from None
         self.tasks = []
 
 
@@ -344,7 +356,7 @@ async def test_mode_switch_pairs(dut):
         await env.cycles(300)
         before = await operation_counts(env)
         timer = await commit(env, {0: (0, pages, mode)}, timeout=60000)
-        await traffic.stop()
+        await traffic.stop(failures)
         after = await settle(env)
         env.note(f"{step}: REGION_COMMIT done {timer.done} after {timer.cycles} cycles, "
                  f"UNPACK/PACK/REPACK {before} -> {after}, traffic {traffic.issued}")
@@ -377,7 +389,7 @@ async def test_mode_switch_pairs(dut):
 
 @cocotb.test()
 async def test_switch_target(dut):
-    """Switch 64 compressed pages to uncompressed under foreground traffic and hold the migration target (finding 11).
+    """Switch 64 compressed pages to uncompressed under foreground traffic and hold the migration target (design review finding 11).
 
     Downstream latency is 80 cycles with random backpressure. The switch must
     finish within 40,000 cycles, with foreground traffic at 0.6 lines per cycle
@@ -423,7 +435,7 @@ async def test_switch_target(dut):
     progress.cancel()
     foreground = meter.lines - lines
     counted = await env.regs.counter(reg.RD_LINES) + await env.regs.counter(reg.WR_LINES) - sum(counters)
-    await traffic.stop()
+    await traffic.stop(failures)
     unpacked = await env.regs.counter(reg.UNPACK) - unpacks
     rate = foreground / max(timer.cycles, 1)
     env.note(f"switch of {pages} pages: done {timer.done} after {timer.cycles} cycles (target {SWITCH_CYCLE_LIMIT}), "

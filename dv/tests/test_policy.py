@@ -17,7 +17,6 @@ from test_migration import (
     flush_entries,
     line_address,
     operation_counts,
-    random_line,
     settle,
     started,
 )
