@@ -6,7 +6,7 @@ module imc_tracker_rd
   parameter int unsigned READ_TRACKERS = 96,
   parameter int unsigned WRITE_TRACKERS = 48,
   parameter int unsigned PAGE_BITS = 24,
-  localparam int unsigned LA_W = PAGE_BITS + LINE_W,
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W,
   localparam int unsigned RIDX_W = $clog2(READ_TRACKERS),
   localparam int unsigned WIDX_W = $clog2(WRITE_TRACKERS)
 ) (
@@ -18,7 +18,7 @@ module imc_tracker_rd
   output logic [RIDX_W-1:0] o_free_tag,
   input logic i_alloc,
   input logic [ID_W-1:0] i_alloc_id,
-  input logic [LA_W-1:0] i_alloc_laddr,
+  input logic [LINE_ADDR_W-1:0] i_alloc_line_addr,
   input logic i_alloc_last,
   input logic [1:0] i_alloc_err,
 
@@ -35,18 +35,18 @@ module imc_tracker_rd
 
   // Table for the hazard compare
   output logic [READ_TRACKERS-1:0] o_live,
-  output logic [LA_W-1:0] o_laddr[READ_TRACKERS],
+  output logic [  LINE_ADDR_W-1:0] o_line_addr[READ_TRACKERS],
   output logic [READ_TRACKERS-1:0] o_pending,
 
   // Lookup requests
   output logic o_lk_any,
   output logic o_lk_replay,
   output logic [RIDX_W-1:0] o_lk_tag,
-  output logic [LA_W-1:0] o_lk_laddr,
+  output logic [LINE_ADDR_W-1:0] o_lk_line_addr,
   input logic i_lk_grant,
   output logic o_direct_valid,
   output logic [RIDX_W-1:0] o_direct_tag,
-  output logic [LA_W-1:0] o_direct_laddr,
+  output logic [LINE_ADDR_W-1:0] o_direct_line_addr,
   input logic i_direct_taken,
 
   // Metadata answers and wake events
@@ -104,8 +104,8 @@ module imc_tracker_rd
   rd_state_e state_nxt[READ_TRACKERS];
   logic [ID_W-1:0] id_r[READ_TRACKERS];
   logic [ID_W-1:0] id_nxt[READ_TRACKERS];
-  logic [LA_W-1:0] laddr_r[READ_TRACKERS];
-  logic [LA_W-1:0] laddr_nxt[READ_TRACKERS];
+  logic [LINE_ADDR_W-1:0] line_addr_r[READ_TRACKERS];
+  logic [LINE_ADDR_W-1:0] line_addr_nxt[READ_TRACKERS];
   logic [READ_TRACKERS-1:0] last_r;
   logic [READ_TRACKERS-1:0] last_nxt;
   logic [READ_TRACKERS-1:0] err_r;
@@ -221,7 +221,7 @@ module imc_tracker_rd
   // Present a settled read to the lookup port at once
   assign o_direct_valid = settle_valid_r && !src_any;
   assign o_direct_tag = settle_tag_r;
-  assign o_direct_laddr = laddr_r[settle_tag_r];
+  assign o_direct_line_addr = line_addr_r[settle_tag_r];
 
   // Ignore the code and slot size of an answer
   logic [5:0] unused_mrsp_code;
@@ -231,7 +231,7 @@ module imc_tracker_rd
   // Match the unlocked page against every entry, and keep last cycle's match
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      unlock_now[r] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(laddr_r[r][LA_W-1:LINE_W]));
+      unlock_now[r] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(line_addr_r[r][LINE_ADDR_W-1:LINE_W]));
     end
   end
 
@@ -356,9 +356,9 @@ module imc_tracker_rd
     .o_grant(lk_grant)
   );
 
-  assign o_lk_any   = lk_any;
-  assign o_lk_tag   = lk_idx;
-  assign o_lk_laddr = laddr_r[lk_idx];
+  assign o_lk_any = lk_any;
+  assign o_lk_tag = lk_idx;
+  assign o_lk_line_addr = line_addr_r[lk_idx];
 
   // Register which sources are merged, to keep the source lookup off the pick path. An entry
   // counts only from its second cycle in RD_FWD, when its source tag is settled.
@@ -427,7 +427,7 @@ module imc_tracker_rd
   // Export the table
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      o_laddr[r] = laddr_r[r];
+      o_line_addr[r] = line_addr_r[r];
       o_live[r] = valid_r[r] && !err_r[r];
       o_pending[r] = valid_r[r] && (state_r[r] != RD_READY);
     end
@@ -439,7 +439,7 @@ module imc_tracker_rd
       valid_nxt[r] = valid_r[r];
       state_nxt[r] = state_r[r];
       id_nxt[r] = id_r[r];
-      laddr_nxt[r] = laddr_r[r];
+      line_addr_nxt[r] = line_addr_r[r];
       last_nxt[r] = last_r[r];
       err_nxt[r] = err_r[r];
       resp_nxt[r] = resp_r[r];
@@ -558,7 +558,7 @@ module imc_tracker_rd
         valid_nxt[r] = 1'b1;
         state_nxt[r] = (i_alloc_err != RESP_OKAY) ? RD_READY : RD_SETTLE;
         id_nxt[r] = i_alloc_id;
-        laddr_nxt[r] = i_alloc_laddr;
+        line_addr_nxt[r] = i_alloc_line_addr;
         last_nxt[r] = i_alloc_last;
         err_nxt[r] = (i_alloc_err != RESP_OKAY);
         resp_nxt[r] = i_alloc_err;
@@ -600,7 +600,7 @@ module imc_tracker_rd
     bank_r <= bank_nxt;
     for (int r = 0; r < READ_TRACKERS; r++) begin
       id_r[r] <= id_nxt[r];
-      laddr_r[r] <= laddr_nxt[r];
+      line_addr_r[r] <= line_addr_nxt[r];
       resp_r[r] <= resp_nxt[r];
       pred_tag_r[r] <= pred_tag_nxt[r];
       fwd_wtag_r[r] <= fwd_wtag_nxt[r];

@@ -6,7 +6,7 @@ module imc_tracker_wr
   parameter int unsigned READ_TRACKERS = 96,
   parameter int unsigned WRITE_TRACKERS = 48,
   parameter int unsigned PAGE_BITS = 24,
-  localparam int unsigned LA_W = PAGE_BITS + LINE_W,
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W,
   localparam int unsigned WIDX_W = $clog2(WRITE_TRACKERS),
   localparam int unsigned REF_W = $clog2(READ_TRACKERS + 1)
 ) (
@@ -18,7 +18,7 @@ module imc_tracker_wr
   output logic [WIDX_W-1:0] o_free_tag,
   input logic i_alloc,
   input logic [ID_W-1:0] i_alloc_id,
-  input logic [LA_W-1:0] i_alloc_laddr,
+  input logic [LINE_ADDR_W-1:0] i_alloc_line_addr,
   input logic i_alloc_last,
   input logic [1:0] i_alloc_err,
   input logic i_alloc_partial,
@@ -38,13 +38,13 @@ module imc_tracker_wr
 
   // Table for the hazard compare
   output logic [WRITE_TRACKERS-1:0] o_live,
-  output logic [LA_W-1:0] o_laddr[WRITE_TRACKERS],
+  output logic [LINE_ADDR_W-1:0] o_line_addr[WRITE_TRACKERS],
 
   // Lookups of partial writes
   output logic o_lk_any,
   output logic o_lk_replay,
   output logic [WIDX_W-1:0] o_lk_tag,
-  output logic [LA_W-1:0] o_lk_laddr,
+  output logic [LINE_ADDR_W-1:0] o_lk_line_addr,
   input logic i_lk_grant,
 
   // Metadata answers and wake events
@@ -63,7 +63,7 @@ module imc_tracker_wr
   // Compressor requests
   output logic o_comp_any,
   output logic [WIDX_W-1:0] o_comp_tag,
-  output logic [LA_W-1:0] o_comp_laddr,
+  output logic [LINE_ADDR_W-1:0] o_comp_line_addr,
   input logic i_comp_grant,
   output logic [WRITE_TRACKERS-1:0] o_old_zero,
   output logic [WRITE_TRACKERS-1:0] o_old_bank,
@@ -100,8 +100,8 @@ module imc_tracker_wr
   wr_state_e state_nxt[WRITE_TRACKERS];
   logic [ID_W-1:0] id_r[WRITE_TRACKERS];
   logic [ID_W-1:0] id_nxt[WRITE_TRACKERS];
-  logic [LA_W-1:0] laddr_r[WRITE_TRACKERS];
-  logic [LA_W-1:0] laddr_nxt[WRITE_TRACKERS];
+  logic [LINE_ADDR_W-1:0] line_addr_r[WRITE_TRACKERS];
+  logic [LINE_ADDR_W-1:0] line_addr_nxt[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] last_r;
   logic [WRITE_TRACKERS-1:0] last_nxt;
   logic [WRITE_TRACKERS-1:0] err_r;
@@ -128,10 +128,10 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] tail_nxt;
   logic [WRITE_TRACKERS-1:0] ltail_r;
   logic [WRITE_TRACKERS-1:0] ltail_nxt;
-  logic [WRITE_TRACKERS-1:0] wpred_valid_r;
-  logic [WRITE_TRACKERS-1:0] wpred_valid_nxt;
-  logic [WIDX_W-1:0] wpred_tag_r[WRITE_TRACKERS];
-  logic [WIDX_W-1:0] wpred_tag_nxt[WRITE_TRACKERS];
+  logic [WRITE_TRACKERS-1:0] prior_write_valid_r;
+  logic [WRITE_TRACKERS-1:0] prior_write_valid_nxt;
+  logic [WIDX_W-1:0] prior_write_tag_r[WRITE_TRACKERS];
+  logic [WIDX_W-1:0] prior_write_tag_nxt[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] replay_r;
   logic [WRITE_TRACKERS-1:0] replay_nxt;
   logic [WRITE_TRACKERS-1:0] park_comp_r;
@@ -144,8 +144,8 @@ module imc_tracker_wr
   logic [REF_W-1:0] refs_nxt[WRITE_TRACKERS];
 
   // Reads each write waits for, one row per read tracker
-  logic [WRITE_TRACKERS-1:0] rblk_r[READ_TRACKERS];
-  logic [WRITE_TRACKERS-1:0] rblk_nxt[READ_TRACKERS];
+  logic [WRITE_TRACKERS-1:0] read_wait_r[READ_TRACKERS];
+  logic [WRITE_TRACKERS-1:0] read_wait_nxt[READ_TRACKERS];
   logic [WRITE_TRACKERS-1:0] blocked;
 
   // Settle stage
@@ -164,7 +164,7 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] unlock_prev_r;
   logic [WRITE_TRACKERS-1:0] wake_fail;
   logic [WRITE_TRACKERS-1:0] tail_hit;
-  logic [WRITE_TRACKERS-1:0] wpred_vec;
+  logic [WRITE_TRACKERS-1:0] prior_write_vec;
   logic [WRITE_TRACKERS-1:0] lk_req;
   logic [WRITE_TRACKERS-1:0] lk_replay_req;
   logic [WRITE_TRACKERS-1:0] comp_req;
@@ -176,7 +176,7 @@ module imc_tracker_wr
   logic comp_load;
   logic comp_pick_valid_r;
   logic [WIDX_W-1:0] comp_pick_tag_r;
-  logic [LA_W-1:0] comp_pick_laddr_r;
+  logic [LINE_ADDR_W-1:0] comp_pick_line_addr_r;
   logic [WIDX_W-1:0] pred_hit_tag;
   logic pred_hit;
   logic mrsp_rmw;
@@ -229,7 +229,7 @@ module imc_tracker_wr
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       done[w] = valid_r[w] && (state_r[w] == WR_DONE);
-      o_laddr[w] = laddr_r[w];
+      o_line_addr[w] = line_addr_r[w];
       o_live[w] = valid_r[w] && !err_r[w];
     end
   end
@@ -242,13 +242,13 @@ module imc_tracker_wr
   assign o_old_bank = old_bank_r;
 
   // Find the youngest older write to the line
-  assign wpred_vec = i_match_w & ltail_r & valid_r & ~done;
+  assign prior_write_vec = i_match_w & ltail_r & valid_r & ~done;
 
   // Collect the reads each write still waits for
   always_comb begin
     blocked = '0;
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      if (i_r_pending[r]) blocked = blocked | rblk_r[r];
+      if (i_r_pending[r]) blocked = blocked | read_wait_r[r];
     end
   end
 
@@ -260,7 +260,7 @@ module imc_tracker_wr
   // Match the unlocked page against every entry, and keep last cycle's match
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      unlock_now[w] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(laddr_r[w][LA_W-1:LINE_W]));
+      unlock_now[w] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(line_addr_r[w][LINE_ADDR_W-1:LINE_W]));
     end
   end
 
@@ -343,7 +343,7 @@ module imc_tracker_wr
     .o_grant(lk_grant)
   );
 
-  assign o_lk_laddr  = laddr_r[o_lk_tag];
+  assign o_lk_line_addr = line_addr_r[o_lk_tag];
 
   // Arbitrate compressor requests, replays first
   assign comp_replay = |comp_replay_req;
@@ -375,14 +375,14 @@ module imc_tracker_wr
 
   always_ff @(posedge i_clk) begin
     if (comp_load) begin
-      comp_pick_tag_r   <= comp_idx;
-      comp_pick_laddr_r <= laddr_r[comp_idx];
+      comp_pick_tag_r <= comp_idx;
+      comp_pick_line_addr_r <= line_addr_r[comp_idx];
     end
   end
 
-  assign o_comp_any   = comp_pick_valid_r;
-  assign o_comp_tag   = comp_pick_tag_r;
-  assign o_comp_laddr = comp_pick_laddr_r;
+  assign o_comp_any = comp_pick_valid_r;
+  assign o_comp_tag = comp_pick_tag_r;
+  assign o_comp_line_addr = comp_pick_line_addr_r;
 
   // Retire finished writes in ID order; a beat other than the last waits for the next beat,
   // which inherits the burst's response
@@ -445,15 +445,15 @@ module imc_tracker_wr
   // Update the entries
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      rblk_nxt[r] = i_r_pending[r] ? rblk_r[r] : '0;
-      if (settle_valid_r) rblk_nxt[r][settle_tag_r] = i_match_r[r] && i_r_pending[r];
+      read_wait_nxt[r] = i_r_pending[r] ? read_wait_r[r] : '0;
+      if (settle_valid_r) read_wait_nxt[r][settle_tag_r] = i_match_r[r] && i_r_pending[r];
     end
 
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       valid_nxt[w] = valid_r[w];
       state_nxt[w] = state_r[w];
       id_nxt[w] = id_r[w];
-      laddr_nxt[w] = laddr_r[w];
+      line_addr_nxt[w] = line_addr_r[w];
       last_nxt[w] = last_r[w];
       err_nxt[w] = err_r[w];
       partial_nxt[w] = partial_r[w];
@@ -467,8 +467,8 @@ module imc_tracker_wr
       pred_tag_nxt[w] = pred_tag_r[w];
       tail_nxt[w] = tail_r[w];
       ltail_nxt[w] = ltail_r[w];
-      wpred_valid_nxt[w] = wpred_valid_r[w];
-      wpred_tag_nxt[w] = wpred_tag_r[w];
+      prior_write_valid_nxt[w] = prior_write_valid_r[w];
+      prior_write_tag_nxt[w] = prior_write_tag_r[w];
       replay_nxt[w] = replay_r[w];
       park_comp_nxt[w] = park_comp_r[w];
       reason_nxt[w] = reason_r[w];
@@ -486,7 +486,7 @@ module imc_tracker_wr
       end
 
       // Drop the wait on an older write that finished
-      if (wpred_valid_r[w] && done[wpred_tag_r[w]]) wpred_valid_nxt[w] = 1'b0;
+      if (prior_write_valid_r[w] && done[prior_write_tag_r[w]]) prior_write_valid_nxt[w] = 1'b0;
 
       // Hand the line tail to a newer write
       if (settle_valid_r && i_match_w[w]) ltail_nxt[w] = 1'b0;
@@ -494,13 +494,13 @@ module imc_tracker_wr
       // Settle behind older operations
       if (settle_valid_r && (settle_tag_r == WIDX_W'(w))) begin
         state_nxt[w] = WR_DEPS;
-        wpred_valid_nxt[w] = |wpred_vec;
-        wpred_tag_nxt[w] = write_index(wpred_vec);
+        prior_write_valid_nxt[w] = |prior_write_vec;
+        prior_write_tag_nxt[w] = write_index(prior_write_vec);
       end
 
       // Start once older reads have data and older writes finished
       if (valid_r[w] && (state_r[w] == WR_DEPS) && !blocked[w]
-          && !(wpred_valid_r[w] && !done[wpred_tag_r[w]])) begin
+          && !(prior_write_valid_r[w] && !done[prior_write_tag_r[w]])) begin
         state_nxt[w] = partial_r[w] ? WR_LOOKUP : WR_COMP;
       end
 
@@ -624,7 +624,7 @@ module imc_tracker_wr
         valid_nxt[w] = 1'b1;
         state_nxt[w] = (i_alloc_err != RESP_OKAY) ? WR_DONE : WR_SETTLE;
         id_nxt[w] = i_alloc_id;
-        laddr_nxt[w] = i_alloc_laddr;
+        line_addr_nxt[w] = i_alloc_line_addr;
         last_nxt[w] = i_alloc_last;
         err_nxt[w] = (i_alloc_err != RESP_OKAY);
         partial_nxt[w] = i_alloc_partial;
@@ -638,7 +638,7 @@ module imc_tracker_wr
         pred_tag_nxt[w] = pred_hit_tag;
         tail_nxt[w] = 1'b1;
         ltail_nxt[w] = (i_alloc_err == RESP_OKAY);
-        wpred_valid_nxt[w] = 1'b0;
+        prior_write_valid_nxt[w] = 1'b0;
         replay_nxt[w] = 1'b0;
         refs_nxt[w] = '0;
       end
@@ -652,7 +652,7 @@ module imc_tracker_wr
       pred_valid_r <= '0;
       tail_r <= '0;
       ltail_r <= '0;
-      wpred_valid_r <= '0;
+      prior_write_valid_r <= '0;
       replay_r <= '0;
       merged_r <= '0;
       fail_r <= '0;
@@ -661,13 +661,13 @@ module imc_tracker_wr
         state_r[w] <= WR_DONE;
         refs_r[w]  <= '0;
       end
-      for (int r = 0; r < READ_TRACKERS; r++) rblk_r[r] <= '0;
+      for (int r = 0; r < READ_TRACKERS; r++) read_wait_r[r] <= '0;
     end else begin
       valid_r <= valid_nxt;
       pred_valid_r <= pred_valid_nxt;
       tail_r <= tail_nxt;
       ltail_r <= ltail_nxt;
-      wpred_valid_r <= wpred_valid_nxt;
+      prior_write_valid_r <= prior_write_valid_nxt;
       replay_r <= replay_nxt;
       merged_r <= merged_nxt;
       fail_r <= fail_nxt;
@@ -676,7 +676,7 @@ module imc_tracker_wr
         state_r[w] <= state_nxt[w];
         refs_r[w]  <= refs_nxt[w];
       end
-      for (int r = 0; r < READ_TRACKERS; r++) rblk_r[r] <= rblk_nxt[r];
+      for (int r = 0; r < READ_TRACKERS; r++) read_wait_r[r] <= read_wait_nxt[r];
     end
   end
 
@@ -691,11 +691,11 @@ module imc_tracker_wr
     park_comp_r <= park_comp_nxt;
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       id_r[w] <= id_nxt[w];
-      laddr_r[w] <= laddr_nxt[w];
+      line_addr_r[w] <= line_addr_nxt[w];
       resp_r[w] <= resp_nxt[w];
       acc_r[w] <= acc_nxt[w];
       pred_tag_r[w] <= pred_tag_nxt[w];
-      wpred_tag_r[w] <= wpred_tag_nxt[w];
+      prior_write_tag_r[w] <= prior_write_tag_nxt[w];
       reason_r[w] <= reason_nxt[w];
       mshr_r[w] <= mshr_nxt[w];
     end
@@ -733,12 +733,12 @@ module imc_tracker_wr
   else $error("forward reference released twice");
   a_one_ltail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_valid_r |-> $countones(
-      wpred_vec
+      prior_write_vec
   ) <= 1)
   else $error("two youngest writes for one line");
   a_comp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    comp_load |-> !wpred_valid_r[comp_idx] || done[wpred_tag_r[comp_idx]])
+    comp_load |-> !prior_write_valid_r[comp_idx] || done[prior_write_tag_r[comp_idx]])
   else $error("write entered the compressor ahead of an older write to its line");
   a_retire_hands_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -78,7 +78,7 @@ module imc_up_axi
   output logic o_wr_line
 );
 
-  localparam int unsigned LA_W = PAGE_BITS + LINE_W;
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W;
   localparam int unsigned RIDX_W = $clog2(READ_TRACKERS);
   localparam int unsigned WIDX_W = $clog2(WRITE_TRACKERS);
   localparam int unsigned SPACE_BITS = 12 + PAGE_BITS;
@@ -104,10 +104,10 @@ module imc_up_axi
   logic [WIDX_W-1:0] wr_free_tag;
   logic [WIDX_W-1:0] new_wtag_r;
   logic [READ_TRACKERS-1:0] rd_live;
-  logic [LA_W-1:0] rd_laddr[READ_TRACKERS];
+  logic [LINE_ADDR_W-1:0] rd_line_addr[READ_TRACKERS];
   logic [READ_TRACKERS-1:0] rd_pending;
   logic [WRITE_TRACKERS-1:0] wr_live;
-  logic [LA_W-1:0] wr_laddr[WRITE_TRACKERS];
+  logic [LINE_ADDR_W-1:0] wr_line_addr[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] rd_match_w;
   logic rd_match_new;
   logic [WRITE_TRACKERS-1:0] wr_match_w;
@@ -126,16 +126,16 @@ module imc_up_axi
   logic rd_lk_any;
   logic rd_lk_replay;
   logic [RIDX_W-1:0] rd_lk_tag;
-  logic [LA_W-1:0] rd_lk_laddr;
+  logic [LINE_ADDR_W-1:0] rd_lk_line_addr;
   logic rd_lk_grant;
   logic wr_lk_any;
   logic wr_lk_replay;
   logic [WIDX_W-1:0] wr_lk_tag;
-  logic [LA_W-1:0] wr_lk_laddr;
+  logic [LINE_ADDR_W-1:0] wr_lk_line_addr;
   logic wr_lk_grant;
   logic direct_valid;
   logic [RIDX_W-1:0] direct_tag;
-  logic [LA_W-1:0] direct_laddr;
+  logic [LINE_ADDR_W-1:0] direct_line_addr;
   logic direct_ok;
   logic direct_taken;
   logic lk_load;
@@ -147,7 +147,7 @@ module imc_up_axi
   // Write buffer and forwarding
   logic comp_any;
   logic [WIDX_W-1:0] comp_wtag;
-  logic [LA_W-1:0] comp_laddr;
+  logic [LINE_ADDR_W-1:0] comp_line_addr;
   logic comp_grant;
   logic fwd_any;
   logic [RIDX_W-1:0] fwd_rtag;
@@ -251,13 +251,13 @@ module imc_up_axi
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_rd_new(rd_alloc && (rd_beat_resp == RESP_OKAY)),
-    .i_rd_laddr(rd_beat_addr[LINE_W+:LA_W]),
+    .i_rd_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
     .i_wr_new(wr_alloc && (wr_beat_resp == RESP_OKAY)),
-    .i_wr_laddr(wr_beat_addr[LINE_W+:LA_W]),
+    .i_wr_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
     .i_rd_live(rd_live),
-    .i_rd_table(rd_laddr),
+    .i_rd_table(rd_line_addr),
     .i_wr_live(wr_live),
-    .i_wr_table(wr_laddr),
+    .i_wr_table(wr_line_addr),
     .o_rd_match_w(rd_match_w),
     .o_rd_match_new(rd_match_new),
     .o_wr_match_w(wr_match_w),
@@ -276,7 +276,7 @@ module imc_up_axi
     .o_free_tag(unused_rd_free_tag),
     .i_alloc(rd_alloc),
     .i_alloc_id(rd_beat_id),
-    .i_alloc_laddr(rd_beat_addr[LINE_W+:LA_W]),
+    .i_alloc_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
     .i_alloc_last(rd_beat_last),
     .i_alloc_err(rd_beat_resp),
     .i_match_w(rd_match_w),
@@ -289,16 +289,16 @@ module imc_up_axi
     .o_attach(attach),
     .o_attach_wtag(attach_wtag),
     .o_live(rd_live),
-    .o_laddr(rd_laddr),
+    .o_line_addr(rd_line_addr),
     .o_pending(rd_pending),
     .o_lk_any(rd_lk_any),
     .o_lk_replay(rd_lk_replay),
     .o_lk_tag(rd_lk_tag),
-    .o_lk_laddr(rd_lk_laddr),
+    .o_lk_line_addr(rd_lk_line_addr),
     .i_lk_grant(rd_lk_grant),
     .o_direct_valid(direct_valid),
     .o_direct_tag(direct_tag),
-    .o_direct_laddr(direct_laddr),
+    .o_direct_line_addr(direct_line_addr),
     .i_direct_taken(direct_taken),
     .i_mrsp_valid(i_mrsp_valid),
     .i_mrsp(i_mrsp),
@@ -340,7 +340,7 @@ module imc_up_axi
     .o_free_tag(wr_free_tag),
     .i_alloc(wr_alloc),
     .i_alloc_id(wr_beat_id),
-    .i_alloc_laddr(wr_beat_addr[LINE_W+:LA_W]),
+    .i_alloc_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
     .i_alloc_last(wr_beat_last),
     .i_alloc_err(wr_beat_resp),
     .i_alloc_partial(!(&i_wstrb)),
@@ -354,11 +354,11 @@ module imc_up_axi
     .i_attach(attach),
     .i_attach_wtag(attach_wtag),
     .o_live(wr_live),
-    .o_laddr(wr_laddr),
+    .o_line_addr(wr_line_addr),
     .o_lk_any(wr_lk_any),
     .o_lk_replay(wr_lk_replay),
     .o_lk_tag(wr_lk_tag),
-    .o_lk_laddr(wr_lk_laddr),
+    .o_lk_line_addr(wr_lk_line_addr),
     .i_lk_grant(wr_lk_grant),
     .i_mrsp_valid(i_mrsp_valid),
     .i_mrsp(i_mrsp),
@@ -371,7 +371,7 @@ module imc_up_axi
     .i_rmw_error(i_rmw_error),
     .o_comp_any(comp_any),
     .o_comp_tag(comp_wtag),
-    .o_comp_laddr(comp_laddr),
+    .o_comp_line_addr(comp_line_addr),
     .i_comp_grant(comp_grant),
     .o_old_zero(w_old_zero),
     .o_old_bank(w_old_bank),
@@ -406,17 +406,17 @@ module imc_up_axi
     if (lk_load) begin
       lk_out_r.kind <= pick_wr ? LK_RMW : LK_READ;
       lk_out_r.tag <= pick_wr ? tag_t'(wr_lk_tag) : tag_t'(rd_lk_tag);
-      lk_out_r.page <= pick_wr ? page_t'(wr_lk_laddr[LA_W-1:LINE_W])
-                               : page_t'(rd_lk_laddr[LA_W-1:LINE_W]);
-      lk_out_r.line <= pick_wr ? wr_lk_laddr[LINE_W-1:0] : rd_lk_laddr[LINE_W-1:0];
+      lk_out_r.page <= pick_wr ? page_t'(wr_lk_line_addr[LINE_ADDR_W-1:LINE_W])
+                               : page_t'(rd_lk_line_addr[LINE_ADDR_W-1:LINE_W]);
+      lk_out_r.line <= pick_wr ? wr_lk_line_addr[LINE_W-1:0] : rd_lk_line_addr[LINE_W-1:0];
     end
   end
 
   always_comb begin
     direct_req.kind = LK_READ;
     direct_req.tag  = tag_t'(direct_tag);
-    direct_req.page = page_t'(direct_laddr[LA_W-1:LINE_W]);
-    direct_req.line = direct_laddr[LINE_W-1:0];
+    direct_req.page = page_t'(direct_line_addr[LINE_ADDR_W-1:LINE_W]);
+    direct_req.line = direct_line_addr[LINE_W-1:0];
   end
 
   assign o_lk_valid = i_rst_n && (lk_out_valid_r || (direct_valid && direct_ok));
@@ -440,7 +440,7 @@ module imc_up_axi
     .i_rmw_error(i_rmw_error),
     .i_comp_any(comp_any),
     .i_comp_wtag(comp_wtag),
-    .i_comp_laddr(comp_laddr),
+    .i_comp_line_addr(comp_line_addr),
     .o_comp_grant(comp_grant),
     .i_fwd_any(fwd_any),
     .i_fwd_rtag(fwd_rtag),

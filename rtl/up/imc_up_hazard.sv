@@ -6,18 +6,18 @@ module imc_up_hazard
   parameter int unsigned READ_TRACKERS = 96,
   parameter int unsigned WRITE_TRACKERS = 48,
   parameter int unsigned PAGE_BITS = 24,
-  localparam int unsigned LA_W = PAGE_BITS + LINE_W
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_rd_new,
-  input logic [LA_W-1:0] i_rd_laddr,
+  input logic [LINE_ADDR_W-1:0] i_rd_line_addr,
   input logic i_wr_new,
-  input logic [LA_W-1:0] i_wr_laddr,
+  input logic [LINE_ADDR_W-1:0] i_wr_line_addr,
   input logic [READ_TRACKERS-1:0] i_rd_live,
-  input logic [LA_W-1:0] i_rd_table[READ_TRACKERS],
+  input logic [LINE_ADDR_W-1:0] i_rd_table[READ_TRACKERS],
   input logic [WRITE_TRACKERS-1:0] i_wr_live,
-  input logic [LA_W-1:0] i_wr_table[WRITE_TRACKERS],
+  input logic [LINE_ADDR_W-1:0] i_wr_table[WRITE_TRACKERS],
   output logic [WRITE_TRACKERS-1:0] o_rd_match_w,
   output logic o_rd_match_new,
   output logic [WRITE_TRACKERS-1:0] o_wr_match_w,
@@ -31,11 +31,11 @@ module imc_up_hazard
   // Compare against the registered table; the trackers settle the result next cycle
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      rd_match_w[w] = i_rd_new && i_wr_live[w] && (i_wr_table[w] == i_rd_laddr);
-      wr_match_w[w] = i_wr_new && i_wr_live[w] && (i_wr_table[w] == i_wr_laddr);
+      rd_match_w[w] = i_rd_new && i_wr_live[w] && (i_wr_table[w] == i_rd_line_addr);
+      wr_match_w[w] = i_wr_new && i_wr_live[w] && (i_wr_table[w] == i_wr_line_addr);
     end
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      wr_match_r[r] = i_wr_new && i_rd_live[r] && (i_rd_table[r] == i_wr_laddr);
+      wr_match_r[r] = i_wr_new && i_rd_live[r] && (i_rd_table[r] == i_wr_line_addr);
     end
   end
 
@@ -47,7 +47,7 @@ module imc_up_hazard
       o_wr_match_r   <= '0;
     end else begin
       o_rd_match_w   <= rd_match_w;
-      o_rd_match_new <= i_rd_new && i_wr_new && (i_rd_laddr == i_wr_laddr);
+      o_rd_match_new <= i_rd_new && i_wr_new && (i_rd_line_addr == i_wr_line_addr);
       o_wr_match_w   <= wr_match_w;
       o_wr_match_r   <= wr_match_r;
     end

@@ -6,7 +6,7 @@ module imc_up_wbuf
   parameter int unsigned READ_TRACKERS = 96,
   parameter int unsigned WRITE_TRACKERS = 48,
   parameter int unsigned PAGE_BITS = 24,
-  localparam int unsigned LA_W = PAGE_BITS + LINE_W,
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W,
   localparam int unsigned RIDX_W = $clog2(READ_TRACKERS),
   localparam int unsigned WIDX_W = $clog2(WRITE_TRACKERS)
 ) (
@@ -28,7 +28,7 @@ module imc_up_wbuf
   // Requests
   input logic i_comp_any,
   input logic [WIDX_W-1:0] i_comp_wtag,
-  input logic [LA_W-1:0] i_comp_laddr,
+  input logic [LINE_ADDR_W-1:0] i_comp_line_addr,
   output logic o_comp_grant,
   input logic i_fwd_any,
   input logic [RIDX_W-1:0] i_fwd_rtag,
@@ -59,13 +59,13 @@ module imc_up_wbuf
   logic s1_fwd_r;
   logic [WIDX_W-1:0] s1_wtag_r;
   logic [RIDX_W-1:0] s1_rtag_r;
-  logic [LA_W-1:0] s1_laddr_r;
+  logic [LINE_ADDR_W-1:0] s1_line_addr_r;
   logic s1_old_zero_r;
   logic s1_old_bank_r;
   logic s1_advance;
   logic s2_valid_r;
   logic [WIDX_W-1:0] s2_wtag_r;
-  logic [LA_W-1:0] s2_laddr_r;
+  logic [LINE_ADDR_W-1:0] s2_line_addr_r;
   logic [DATA_W-1:0] s2_data_r;
   logic s2_load;
   logic issue;
@@ -141,7 +141,7 @@ module imc_up_wbuf
       s1_fwd_r <= i_fwd_any;
       s1_wtag_r <= issue_wtag;
       s1_rtag_r <= i_fwd_rtag;
-      s1_laddr_r <= i_comp_laddr;
+      s1_line_addr_r <= i_comp_line_addr;
       s1_old_zero_r <= i_old_zero[issue_wtag];
       s1_old_bank_r <= i_old_bank[issue_wtag];
     end
@@ -173,14 +173,14 @@ module imc_up_wbuf
 
   always_ff @(posedge i_clk) begin
     if (s2_load) begin
-      s2_wtag_r  <= s1_wtag_r;
-      s2_laddr_r <= s1_laddr_r;
-      s2_data_r  <= merged;
+      s2_wtag_r <= s1_wtag_r;
+      s2_line_addr_r <= s1_line_addr_r;
+      s2_data_r <= merged;
     end
   end
 
   // Send the compressor request with the page's base from the header probe
-  assign o_probe_page = page_t'(s2_laddr_r[LA_W-1:LINE_W]);
+  assign o_probe_page = page_t'(s2_line_addr_r[LINE_ADDR_W-1:LINE_W]);
   assign o_comp_valid = i_rst_n && s2_valid_r;
 
   always_comb begin
@@ -188,7 +188,7 @@ module imc_up_wbuf
     o_comp.src = SRC_FG;
     o_comp.tag = tag_t'(s2_wtag_r);
     o_comp.page = o_probe_page;
-    o_comp.line = s2_laddr_r[LINE_W-1:0];
+    o_comp.line = s2_line_addr_r[LINE_W-1:0];
     o_comp.data = s2_data_r;
     o_comp.base_valid = i_probe_base_valid;
     o_comp.base_idx = i_probe_base_idx;
