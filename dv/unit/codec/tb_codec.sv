@@ -595,8 +595,8 @@ module tb_codec;
         comp_checked++;
         expected.raw = line;
         if (comp_out.raw !== line) begin
-          fail($sformatf("compressor passed line %h beside the encoding, expected %h",
-                         comp_out.raw, line));
+          fail($sformatf(
+               "compressor passed line %h beside the encoding, expected %h", comp_out.raw, line));
         end
         if (comp_out.code !== expected.code) begin
           fail($sformatf(
@@ -956,6 +956,9 @@ module tb_codec;
 
     $display("codec: %0d lines compressed, %0d at latency %0d, %0d bypassed, %0d expanded",
              comp_checked, comp_exact_latency, COMP_LATENCY, dec_bypassed, dec_expanded);
+    for (int code = 0; code <= RAW; code++) begin
+      $display("codec: code %0d chosen for %0d lines", code, code_count[code]);
+    end
     if (comp_exact_latency < LATENCY_LINES) fail("too few lines at the bare latency");
     check_coverage();
     if (errors != 0) $fatal(1, "%0d errors", errors);
