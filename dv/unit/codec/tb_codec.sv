@@ -357,6 +357,7 @@ module tb_codec;
     rsp.base_idx = req.base_idx;
     rsp.code = RAW;
     rsp.data = req.data;
+    rsp.raw = req.data;
     for (int granules = 0; granules <= LINE_GRANULES && !found; granules++) begin
       for (int code = 0; code <= RAW && !found; code++) begin
         if (SPEC_GRANULES[code] == granules && encode_model(
@@ -808,6 +809,7 @@ module tb_codec;
       rsp.line = req.line;
       rsp.base_valid = req.base_valid;
       rsp.base_idx = req.base_idx;
+      rsp.raw = req.data;
 
       // A disagreement here is between the two reference encoders, not the design
       model = comp_model(req);
