@@ -555,6 +555,17 @@ async def test_many_page_operations(dut):
     after = await settle(env)
     env.note(f"page operations {outcomes}, UNPACK/PACK/REPACK {before} -> {after}, traffic {traffic.issued}")
 
+    # Operations that the page state makes meaningless complete without a change
+    entries = await flush_entries(env, range(pages))
+    for page, entry in sorted(entries.items())[:6]:
+        kind = reg.OP_UNPACK if entry.state == UNPACKED else reg.OP_PACK
+        before = await operation_counts(env)
+        done = await env.regs.page_op(page, kind, allow_refusal=True)
+        after = await operation_counts(env)
+        if not done or after != before:
+            failures.append(f"PAGE_OP {kinds[kind]} of a page already {describe(entry)}: done {done}, "
+                            f"counters {before} -> {after}")
+
     # Requests the specification refuses
     refused = [
         ("page at PAGE_COUNT", pages, reg.OP_PACK),
@@ -631,6 +642,24 @@ async def test_commit_and_walk_refusals(dut):
     entries = await flush_entries(env, range(48, pages))
     for text in state_faults(entries, reg.MODE_UNCOMPRESSED):
         failures.append(f"after a WALK with an uncommitted shadow change: {text}")
+
+    # WALK brings a page packed by PAGE_OP back to its uncompressed region's target
+    page = 50
+    if not await env.regs.page_op(page, reg.OP_PACK, allow_refusal=True):
+        failures.append(f"PAGE_OP PACK of page {page} was refused")
+    entry = (await flush_entries(env, [page]))[page]
+    env.note(f"page {page} after PAGE_OP PACK: {describe(entry)}")
+    if entry.state != PACKED:
+        failures.append(f"page {page} after PAGE_OP PACK in an uncompressed region is {describe(entry)}")
+    await env.regs.write(reg.WALK_FIRST, 48)
+    await env.regs.write(reg.WALK_COUNT, 16)
+    if not await env.regs.command(reg.WALK, allow_refusal=True):
+        failures.append("WALK was refused")
+    await settle(env)
+    entry = (await flush_entries(env, [page]))[page]
+    env.note(f"page {page} after the WALK: {describe(entry)}")
+    if entry.state != UNPACKED:
+        failures.append(f"page {page} after a WALK of its uncompressed region is {describe(entry)}")
     await env.check_image()
     env.finish()
     check(failures)
