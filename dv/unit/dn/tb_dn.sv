@@ -575,9 +575,8 @@ module tb_dn;
       end else begin
         expected.kind = read_route(expected.id);
         expected.ctx  = rd_record[expected.id].ctx;
-        if (expected.kind == EXP_DEC && dn_rd_class(
-                expected.id
-            ) == DNC_FG_READ && expected.resp[1]) begin
+        if (expected.kind == EXP_DEC && expected.resp[1]
+            && dn_rd_class(expected.id) inside {DNC_FG_READ, DNC_RMW_READ}) begin
           fg_err_expect.push_back(rd_record[expected.id].addr);
         end
       end
