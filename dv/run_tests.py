@@ -2,6 +2,7 @@
 """Run the top-level cocotb tests in the simulator and check every result file."""
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import shlex
@@ -132,12 +133,26 @@ def run_model_tests(build):
     return outcomes, log
 
 
+def load_known_failures():
+    """Tests that fail on purpose until their known issue is fixed, with the reason."""
+    known = {}
+    path = DV / "known_failures.txt"
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        test_id, _, reason = line.partition(" ")
+        known[test_id] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", action="append", help="run only this cocotb module (may be repeated); skips the model unit tests")
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
     parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations run at once")
     parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
     arguments = parser.parse_args()
 
@@ -171,17 +186,32 @@ def main():
                 failed += 1
                 print(f"  FAIL model.{name}: {reason}, log in {log}")
         print(f"model unit tests: {sum(ok for _, ok, _ in outcomes)} of {len(outcomes)} passed", flush=True)
-    for module, seed, variant in modules:
-        outcomes, log = run_module(module, seed, variant, build, arguments.time_limit, simulator, seed_arguments,
-                                   pathlib.Path(arguments.filelist).resolve())
-        suffix = "" if variant == "default" else f" {variant} build"
-        for name, ok, reason in outcomes:
-            if ok:
-                passed += 1
-                print(f"  PASS {module}.{name} seed {seed}{suffix}")
-            else:
-                failed += 1
-                print(f"  FAIL {module}.{name} seed {seed}{suffix}: {reason}, log in {log}")
+    known = load_known_failures()
+    known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [
+            pool.submit(run_module, module, seed, variant, build, arguments.time_limit, simulator,
+                        seed_arguments, pathlib.Path(arguments.filelist).resolve())
+            for module, seed, variant in modules
+        ]
+        for (module, seed, variant), future in zip(modules, futures):
+            outcomes, log = future.result()
+            suffix = "" if variant == "default" else f" {variant} build"
+            for name, ok, reason in outcomes:
+                test_id = f"{module}.{name}"
+                if ok:
+                    passed += 1
+                    print(f"  PASS {test_id} seed {seed}{suffix}")
+                    if test_id in known:
+                        print(f"  note: {test_id} is listed as a known failure but passed")
+                elif test_id in known:
+                    known_failed += 1
+                    print(f"  KNOWN {test_id} seed {seed}{suffix}: {reason}, log in {log} ({known[test_id]})")
+                else:
+                    failed += 1
+                    print(f"  FAIL {test_id} seed {seed}{suffix}: {reason}, log in {log}")
+    if known_failed:
+        print(f"{known_failed} failures of tests listed in the known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
