@@ -6,12 +6,13 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
 
+from model import encoder
 from model.flatmem import POISONED, _Version
 from model.image import PACKED, UNPACKED, parse_entry
 from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.env import build_parameters
-from tb.upstream import INCR
+from tb.upstream import FIXED, INCR, WRAP
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -40,6 +41,25 @@ def line_address(page, line):
 
 def random_line(rng):
     return bytes(rng.randrange(1, 256) for _ in range(LINE_BYTES))
+
+
+def delta_line(rng):
+    """A line of eight 8-byte values near a random base, which packs into a 2-granule slot."""
+    while True:
+        base = rng.getrandbits(64)
+        values = [base] + [(base + rng.randrange(-100, 101)) % (1 << 64) for _ in range(7)]
+        line = b"".join(value.to_bytes(8, "little") for value in values)
+        if encoder.slot_granules(encoder.choose(line)) == 2:
+            return line
+
+
+def class_line(rng, kind):
+    """New data of a line's class: None for zero, "delta" or "raw"."""
+    if kind is None:
+        return bytes(LINE_BYTES)
+    if kind == "delta":
+        return delta_line(rng)
+    return random_line(rng)
 
 
 def check(failures):
@@ -185,11 +205,11 @@ class Traffic:
     """Full-line random bursts on a set of pages, two reads to every write, until stopped.
 
     Writes go to write_lines only. zero_share of the written lines are zero,
-    and classes, when given, fix each line's data class instead (True for data).
+    and classes, when given, fix each line's data class instead (see class_line).
     """
 
     def __init__(self, env, rng, pages, write_lines=range(PAGE_LINES), zero_share=0.25, partial_share=0.0,
-                 max_beats=8, classes=None, ids=16):
+                 max_beats=8, classes=None, ids=16, narrow_share=0.0):
         self.env = env
         self.rng = rng
         self.pages = list(pages)
@@ -199,16 +219,17 @@ class Traffic:
         self.max_beats = max_beats
         self.classes = classes
         self.ids = ids
+        self.narrow_share = narrow_share
         self.stopped = False
         self.tasks = []
         self.issued = {"read": 0, "write": 0}
         self.growing = {}
-        self.last_zero = {}
+        self.maybe_small = {}
         self.data_in_flight = {}
 
     def line_data(self, page, line):
         if self.classes is not None:
-            return random_line(self.rng) if self.classes[page][line] else bytes(LINE_BYTES)
+            return class_line(self.rng, self.classes[page][line])
         if self.rng.random() < self.zero_share:
             return bytes(LINE_BYTES)
         return random_line(self.rng)
@@ -217,40 +238,48 @@ class Traffic:
         self.growing = {}
 
     def mark_data(self, pages, lines):
-        """Note lines known to hold data, so their first write is not counted as growing."""
+        """Note lines known to hold RAW data, so their first RAW write is not counted as growing."""
         for page in pages:
             for line in lines:
-                self.last_zero[(page, line)] = False
+                self.maybe_small[(page, line)] = False
 
-    def record_write(self, page, lines, data):
-        """Count writes that may grow a line of a packed page: data over a line that may be zero.
+    def record_write(self, page, lines, data, full=True):
+        """Count writes that may grow a line of a packed page.
 
-        A zero write also counts the data writes still in flight on its line,
-        since the block may order them after it.
+        A full write of random data is RAW. It grows the line when the line
+        may hold a smaller slot, which any zero, partial or narrow write can
+        leave. Such a write also counts the RAW writes still in flight on its
+        line, since the block may order them after it.
         """
         for index, line in enumerate(lines):
             key = (page, line)
             beat = data[LINE_BYTES * index:LINE_BYTES * (index + 1)]
-            if any(beat):
-                if self.last_zero.get(key, True):
+            if full and encoder.choose(beat) == encoder.RAW:
+                if self.maybe_small.get(key, True):
                     self.growing[page] = self.growing.get(page, 0) + 1
-                self.last_zero[key] = False
+                self.maybe_small[key] = False
                 self.data_in_flight[key] = self.data_in_flight.get(key, 0) + 1
             else:
-                self.growing[page] = self.growing.get(page, 0) + self.data_in_flight.get(key, 0)
-                self.last_zero[key] = True
+                grows = 0 if full and not any(beat) else 1
+                self.growing[page] = self.growing.get(page, 0) + self.data_in_flight.get(key, 0) + grows
+                self.maybe_small[key] = True
 
-    def retire_write(self, page, lines, data):
+    def retire_write(self, page, lines, data, full=True):
         for index, line in enumerate(lines):
-            if any(data[LINE_BYTES * index:LINE_BYTES * (index + 1)]):
-                self.data_in_flight[(page, line)] -= 1
+            key = (page, line)
+            if full and encoder.choose(data[LINE_BYTES * index:LINE_BYTES * (index + 1)]) == encoder.RAW:
+                self.data_in_flight[key] -= 1
 
     async def one(self):
         rng = self.rng
         page = rng.choice(self.pages)
         ident = rng.randrange(self.ids)
         beats = rng.randrange(1, self.max_beats + 1)
-        if rng.random() < 1 / 3:
+        write = rng.random() < 1 / 3
+        narrow = rng.random() < self.narrow_share
+        if write and narrow:
+            await self.narrow_write(page, ident)
+        elif write:
             first = rng.choice(self.write_lines)
             lines = [line for line in range(first, first + beats) if line in self.write_lines]
             lines = lines[:next((i for i in range(1, len(lines)) if lines[i] != lines[i - 1] + 1), len(lines))]
@@ -259,13 +288,42 @@ class Traffic:
             if rng.random() < self.partial_share:
                 strobes = [rng.getrandbits(64) | 1 for _ in lines]
             self.issued["write"] += 1
-            self.record_write(page, lines, data)
+            self.record_write(page, lines, data, full=strobes is None)
             await self.env.up.write(line_address(page, lines[0]), data, awid=ident, burst=INCR, strobes=strobes)
-            self.retire_write(page, lines, data)
+            self.retire_write(page, lines, data, full=strobes is None)
+        elif narrow:
+            await self.narrow_read(page, ident)
         else:
             first = rng.randrange(PAGE_LINES - beats + 1)
             self.issued["read"] += 1
             await self.env.up.read(line_address(page, first), beats * LINE_BYTES, arid=ident, burst=INCR)
+
+    async def narrow_write(self, page, ident):
+        """Write a few bytes of one line with a narrow INCR burst."""
+        rng = self.rng
+        line = rng.choice(self.write_lines)
+        size = rng.randrange(6)
+        width = 1 << size
+        beats = rng.randrange(1, min(4, LINE_BYTES // width) + 1)
+        offset = rng.randrange(LINE_BYTES // width - beats + 1) * width
+        data = bytes(rng.randrange(1, 256) for _ in range(beats * width))
+        self.issued["write"] += 1
+        self.record_write(page, [line], bytes(LINE_BYTES), full=False)
+        await self.env.up.write(line_address(page, line) + offset, data, awid=ident, burst=INCR, size=size)
+
+    async def narrow_read(self, page, ident):
+        """Read with a WRAP, FIXED or narrow INCR burst inside the page."""
+        rng = self.rng
+        size = rng.randrange(7)
+        width = 1 << size
+        kind = rng.choice((INCR, WRAP, FIXED))
+        beats = rng.choice((2, 4, 8, 16)) if kind == WRAP else rng.randrange(1, 9)
+        length = beats * width
+        offset = rng.randrange((PAGE_BYTES - length) // width + 1) * width
+        if kind == WRAP:
+            offset = offset // length * length + rng.randrange(beats) * width
+        self.issued["read"] += 1
+        await self.env.up.read(line_address(page, 0) + offset, length, arid=ident, burst=kind, size=size)
 
     async def worker(self):
         while not self.stopped:
@@ -317,12 +375,12 @@ async def fill_pages(env, rng, pages, lines, classes=None, batch=16):
     jobs = []
     for page in pages:
         for line in lines:
-            if classes is not None and not classes[page][line]:
-                continue
-            jobs.append((page, line))
+            kind = "raw" if classes is None else classes[page][line]
+            if kind is not None:
+                jobs.append((page, line, kind))
     for first in range(0, len(jobs), batch):
-        tasks = [cocotb.start_soon(env.up.write(line_address(page, line), random_line(rng), awid=index % 16))
-                 for index, (page, line) in enumerate(jobs[first:first + batch])]
+        tasks = [cocotb.start_soon(env.up.write(line_address(page, line), class_line(rng, kind), awid=index % 16))
+                 for index, (page, line, kind) in enumerate(jobs[first:first + batch])]
         for task in tasks:
             await task
 
@@ -345,7 +403,8 @@ async def test_mode_switch_pairs(dut):
     # Visit every ordered pair of modes
     sequence = [reg.MODE_UNCOMPRESSED, reg.MODE_COMPRESSED, reg.MODE_ADAPTIVE, reg.MODE_UNCOMPRESSED,
                 reg.MODE_ADAPTIVE, reg.MODE_COMPRESSED, reg.MODE_UNCOMPRESSED]
-    traffic = Traffic(env, rng, range(pages), write_lines=write_lines, zero_share=0.2, partial_share=0.1)
+    traffic = Traffic(env, rng, range(pages), write_lines=write_lines, zero_share=0.2, partial_share=0.1,
+                      narrow_share=0.1)
     traffic.mark_data(range(pages), write_lines)
     previous = None
     for mode in sequence:
@@ -362,6 +421,10 @@ async def test_mode_switch_pairs(dut):
                  f"UNPACK/PACK/REPACK {before} -> {after}, traffic {traffic.issued}")
         if not timer.done:
             failures.append(f"{step}: REGION_COMMIT {'refused' if timer.done is False else 'timed out'}")
+
+        # Packed pages hold no base, which no region enables, so nothing is repacked
+        if after[2] != before[2]:
+            failures.append(f"{step}: {after[2] - before[2]} REPACKs of pages without a base")
         active = await env.regs.read_region(0)
         if active[:3] != (0, pages, mode):
             failures.append(f"{step}: active region 0 reads {active}")
@@ -402,8 +465,9 @@ async def test_switch_target(dut):
     meter = UpstreamMeter(env)
     failures = []
 
-    # Compressible pages: half the lines of each page hold data, the rest stay zero
-    classes = {page: [rng.random() < 0.5 for _ in range(PAGE_LINES)] for page in range(pages)}
+    # Compressible pages: a quarter of the lines zero, half near a base and a quarter raw, each keeping its class
+    kinds = [None, "delta", "delta", "raw"]
+    classes = {page: [rng.choice(kinds) for _ in range(PAGE_LINES)] for page in range(pages)}
     timer = await commit(env, {0: (0, pages, reg.MODE_COMPRESSED)})
     if not timer.done:
         failures.append("REGION_COMMIT to COMPRESSED did not complete")
@@ -447,6 +511,8 @@ async def test_switch_target(dut):
         failures.append(f"switch took {timer.cycles} cycles, target {SWITCH_CYCLE_LIMIT}")
     if rate < SWITCH_FOREGROUND_RATE:
         failures.append(f"foreground {rate:.3f} lines per cycle during the switch, target {SWITCH_FOREGROUND_RATE}")
+    if unpacked != pages:
+        failures.append(f"{unpacked} unpacks counted for {pages} packed pages")
 
     # Every page now holds eight chunks
     await settle(env)
