@@ -685,3 +685,64 @@ async def test_region_past_page_count(dut):
     await env.check_image()
     env.finish()
     check(failures)
+
+
+@cocotb.test()
+async def test_random_errors_during_commits(dut):
+    """Random downstream errors on chunk reads and writes while commits pack and unpack pages under traffic.
+
+    Every commit must complete. Afterwards every line either reads its data
+    or reads SLVERR with zero data, which marks it POISON for the image check.
+    """
+    rng = random.Random(SEED + 50)
+    pages = 24
+    env = await started(dut, page_count=pages, pool_count=400, jitter=8)
+    watch = DownstreamWatch(env)
+    failures = []
+
+    write_lines = range(24)
+    await fill_pages(env, rng, range(pages), list(write_lines) + [63])
+    traffic = Traffic(env, rng, range(pages), write_lines=write_lines, zero_share=0.2, partial_share=0.1)
+    traffic.mark_data(range(pages), write_lines)
+
+    # Fail about one chunk access in three hundred
+    errors = random.Random(SEED + 51)
+    env.memory.tolerate_errors = True
+    for kind in ("read", "write"):
+        watch.arm(kind, lambda ident, address: in_pool(env, address) and errors.random() < 0.003,
+                  count=1 << 30, label="random")
+    traffic.start(16)
+    for mode in (reg.MODE_UNCOMPRESSED, reg.MODE_COMPRESSED, reg.MODE_UNCOMPRESSED):
+        timer = await commit(env, {0: (0, pages, mode)}, timeout=60000)
+        env.note(f"commit to {MODE_NAMES[mode]} with errors: done {timer.done} in {timer.cycles} cycles")
+        if not timer.done:
+            failures.append(f"commit to {MODE_NAMES[mode]} with downstream errors did not complete")
+    await traffic.stop(failures)
+    watch.disarm()
+    await settle(env)
+    status, recorded = await env.regs.error_status()
+    hits = {}
+    for kind, _, _, _ in watch.hits:
+        hits[kind] = hits.get(kind, 0) + 1
+    env.note(f"errors injected {hits}, ERR_STATUS {status:#x}, traffic {traffic.issued}, responses {env.up.responses}")
+
+    # Find the POISON lines by reading every line
+    poisoned = []
+    for page in range(pages):
+        for line in range(PAGE_LINES):
+            response, data = await env.up.read(line_address(page, line), LINE_BYTES, arid=line % 16)
+            if response != OKAY:
+                poisoned.append((page, line))
+                mark_poison(env, line_address(page, line))
+    env.memory.tolerate_errors = False
+    env.note(f"{len(poisoned)} POISON lines: {poisoned[:12]}")
+    for page, line in poisoned:
+        await env.up.read(line_address(page, line), LINE_BYTES)
+    await env.regs.clear_errors()
+    await env.flush()
+    await env.check_image()
+    for page, line in poisoned[:8]:
+        await env.up.write(line_address(page, line), random_line(rng))
+        await env.up.read(line_address(page, line), LINE_BYTES)
+    env.finish()
+    check(failures)
