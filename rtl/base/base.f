@@ -1,0 +1,1 @@
+rtl/base/imc_base_cache.sv
