@@ -73,10 +73,10 @@ model-tests:
 # Record one result file for each top-level test, and a failure if the runner fails
 top:
 	@mkdir -p $(TEST_DIR)
-	@python3 dv/run_tests.py --build $(BUILD_DIR)/top 2>&1 | tee $(TEST_DIR)/top.log; status=$${PIPESTATUS[0]}; \
+	@python3 dv/run_tests.py --skip-model-tests --build $(BUILD_DIR)/top 2>&1 | tee $(TEST_DIR)/top.log; status=$${PIPESTATUS[0]}; \
 	awk -v dir=$(TEST_DIR) '($$1 == "PASS" || $$1 == "FAIL") && $$3 == "seed" { \
-	  seed = $$4; sub(/:$$/, "", seed); \
-	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/top." $$2 ".s" seed ".result") }' \
+	  seed = $$4; sub(/:$$/, "", seed); build = ($$6 ~ /^build/) ? "." $$5 : ""; \
+	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/top." $$2 ".s" seed build ".result") }' \
 	  $(TEST_DIR)/top.log; \
 	if [ $$status -ne 0 ] && ! grep -q '^ *FAIL ' $(TEST_DIR)/top.log; then \
 	  echo fail > $(TEST_DIR)/top.run.result; fi; \
@@ -95,6 +95,8 @@ summary:
 	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "failed: $$result"; fi; \
 	done; \
+	known=$$(grep -c '^ *KNOWN ' $(TEST_DIR)/top.log 2>/dev/null); \
+	[ "$${known:-0}" -eq 0 ] || echo "test: $$known known failures, listed in dv/known_failures.txt"; \
 	echo "$$passed passed, $$failed failed" > $(TEST_DIR)/summary; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

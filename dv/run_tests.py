@@ -152,6 +152,7 @@ def main():
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
     parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
+    parser.add_argument("--skip-model-tests", action="store_true", help="leave the model's own tests to the caller")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations run at once")
     parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
     arguments = parser.parse_args()
@@ -177,7 +178,7 @@ def main():
     build = pathlib.Path(arguments.build).resolve()
     passed = 0
     failed = 0
-    if not arguments.only:
+    if not arguments.only and not arguments.skip_model_tests:
         outcomes, log = run_model_tests(build)
         for name, ok, reason in outcomes:
             if ok:
