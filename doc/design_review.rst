@@ -30,9 +30,8 @@ First review
      - Page headers sit in flops beside the tags. Each chunk pointer has its
        own RAM, written only on fill, page operation and chunk addition.
        Field read-modify-writes give way to lookups.
-     - ``test_review.py::test_finding_01`` (RAW latency under concurrent
-       packed writes). The throughput target test needs the other encodings
-       and is not yet covered.
+     - ``test_review.test_finding1_raw_latency_under_packed_writes``. The
+       throughput target test is not built yet.
    * - 2
      - An UNPACK of a zero page into recycled chunks writes only non-ZERO
        lines but marks every line RAW, so zero lines read the previous
@@ -40,7 +39,8 @@ First review
      - data corruption
      - UNPACK writes every line, ZERO lines as zero beats. An assertion
        checks every field of an unpacked entry is RAW or POISON at 4L.
-     - ``test_review.py::test_finding_02``
+     - ``test_review.test_finding2_unpack_zero_lines_into_used_chunks``,
+       ``test_mig_corners.test_finding2_walker_unpack_zero_lines``
    * - 3
      - With the prefetch buffer full and the ring empty, frees gather in a
        line that is written only when full. The free count is above the
@@ -49,15 +49,15 @@ First review
      - The prefetch buffer refills straight from the gather line. Free count,
        RESERVE and POOL_LOW count allocatable chunks only. Every refill wakes
        chunk waiters.
-     - ``test_review.py::test_finding_03``. The formal no-leak proof is not
-       yet run.
+     - ``test_review.test_finding3_drained_ring_then_inflation``. The formal
+       no-leak proof is not run yet.
    * - 4
      - Two page operations each claim part of their chunks and wait for the
        rest, which the other holds.
      - hang
      - Claims are atomic and made one operation at a time, before the lock.
-     - ``test_review.py::test_finding_04`` (two concurrent inflations with the
-       pool at one operation's need)
+     - ``test_review.test_finding4_two_inflations_pool_at_one_need``,
+       ``test_mig_corners.test_finding4_inflations_at_one_need``
    * - 5
      - A ninth miss finds every MSHR busy and parks with no wake event. A
        read that parks in the cycle of the broadcast it waits for misses it.
@@ -65,7 +65,8 @@ First review
      - hang
      - Wake events for MSHR freed and victim way freed. A parking operation
        also checks the events of that cycle and the one before.
-     - Message model in ``model/``, ``test_review.py::test_finding_05``
+     - Message model in ``model/``,
+       ``test_review.test_finding5_missing_pages_and_unlocks``
    * - 6
      - An UNPACK whose line read fails aborts and frees its new chunks while
        its writes are still queued, and a persistent error makes the parked
@@ -73,28 +74,29 @@ First review
      - data corruption, hang
      - Page operations never abort. A failed line is stored as POISON.
        Unused chunks are freed only after every write has its B.
-     - ``test_review.py::test_finding_06``
+     - ``test_review.test_finding6_page_operation_errors``,
+       ``test_mig_corners.test_finding6_page_operation_errors_under_traffic``
    * - 7
      - A partial write whose internal read fails merges into garbage, stores
        it under a valid code and forwards it with OKAY.
      - data corruption
      - The write ends with SLVERR, writes nothing, changes no metadata and
        does not forward.
-     - ``test_review.py::test_finding_07``
+     - ``test_review.test_finding7_partial_write_over_failed_read``
    * - 8
      - FLUSH, reset and a restore of the ring pointers lose the base lines
        and reference counts, so packed pages decode against a missing base.
      - data corruption
      - No warm restore. Reset loses the flat space and firmware starts again
        with INIT.
-     - ``test_review.py::test_finding_08``
+     - ``test_review.test_finding8_reset_then_init``
    * - 9
      - After a reset with a fill outstanding, the first fill reuses the ID
        and takes the stale response as its own.
      - data corruption
      - For DN_QUIET_CYCLES after reset the downstream master issues nothing
        and drops every response.
-     - ``test_review.py::test_finding_09``
+     - ``test_review.test_finding9_stale_fills_after_reset``
    * - 10
      - A policy PACK queued before a commit to UNCOMPRESSED runs after the
        walk and packs a page of the now uncompressed region.
@@ -102,15 +104,15 @@ First review
      - Every operation re-checks its page against the active region under
        the lock. A commit discards queued policy requests for the regions it
        changed.
-     - Not built yet (region table and policy)
+     - ``test_mig_corners.test_finding10_commit_with_policy_queued``,
+       ``test_mig_corners.test_finding10_commit_with_evictions_queued``
    * - 11
      - Growing writes to packed pages of an uncompressed region park until
        the walker unpacks the page, and foreground traffic collapses during a
        switch.
      - missed target
      - Only a full page unpacks. Other growing writes use the bump.
-     - The placement rule is built. The migration target test is not built
-       yet.
+     - ``test_migration.test_switch_target``
    * - 12
      - Random data that changes size on most writes fills the test pages
        quickly, and compaction then saturates the read channel.
@@ -125,13 +127,14 @@ First review
      - hang
      - A page with no chunks holds no base. The walker repacks any page whose
        base is retiring, in every mode.
-     - Not built yet (base-line cache and walker)
+     - ``test_mig_corners.test_finding13_base_retire_in_each_mode``, which
+       fails until the base-line cache is built (a known issue)
    * - 14
      - A commit walks only the new range of a changed region, so shrinking a
        region completes with pages still in the old state.
      - wrong outcome after a completion bit
      - The commit walks the old and the new range of every changed region.
-     - Not built yet (region commit)
+     - ``test_mig_corners.test_finding14_commit_shrinks_and_moves``
 
 Second review
 -------------
@@ -164,7 +167,8 @@ Second review
      - Open. The fix needs downstream write state that survives a block
        reset, which the single reset port cannot give. The specification
        requires the controller to be reset with the block meanwhile.
-     - ``test_review.py::test_second_02`` (listed as a known issue)
+     - ``test_review.test_second_review2_reset_between_aw_and_w``, a known
+       failure
    * - 17
      - Optional unpacks use up the reserve, so a full page that a write waits
        on can never claim its eight chunks.
@@ -172,15 +176,15 @@ Second review
      - An operation other than a full page's unpack is admitted only when the
        free count minus its need plus the page's present chunks stays at or
        above RESERVE. A waiting claim blocks no other claim.
-     - Allocator claim rule. Optional operations other than PAGE_OP UNPACK
-       are not built yet.
+     - The engine's unit testbench (admission above the reserve, and a
+       write's unpack taking the claim turn)
    * - 18
      - A foreground write whose downstream B fails still updates the field,
        so the old bytes decode under the new code and read back as good data.
      - data corruption
      - On an error B the field becomes POISON before the pin is released,
        and in a packed page the slot counts as dead.
-     - ``test_review.py::test_second_04``
+     - ``test_review.test_second_review4_failed_write_reads_slverr``
    * - 19
      - POOL_ADD checks only the present free count, so the pool can later
        hold more free chunks than the ring, and ordinary frees then overflow
@@ -188,4 +192,4 @@ Second review
      - data corruption, hang
      - POOL_ADD is refused when the chunks added since reset plus the new
        count would exceed RING_ENTRIES.
-     - ``test_review.py::test_second_05``
+     - ``test_review.test_second_review5_pool_add_past_ring``
