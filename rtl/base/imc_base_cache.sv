@@ -28,6 +28,7 @@ module imc_base_cache
   input logic [1:0] i_ref_dec_valid,
   input logic [1:0][BASE_IDX_W-1:0] i_ref_dec_idx,
   output logic [BASE_ENTRIES-1:0] o_usable,
+  output logic [BASE_ENTRIES-1:0] o_retiring,
   output logic o_any_loaded,
   input logic [3:0] i_epoch_gen
 );
@@ -136,6 +137,7 @@ module imc_base_cache
   end
 
   assign o_usable = valid_r & ~retiring_r;
+  assign o_retiring = retiring_r;
   assign o_any_loaded = |(valid_r | retiring_r);
 
   // Count references, one take and two releases a cycle
