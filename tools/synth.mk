@@ -19,11 +19,12 @@ SYNTH_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
 SYNTH_FIGURES ?= pin_trees 4
 
 # Units synthesized alone: name, top module and file list
-SYNTH_UNITS := up meta comp decomp alloc mig dn regs
+SYNTH_UNITS := up meta comp decomp base alloc mig dn regs
 SYNTH_TOP_up := imc_up_axi
 SYNTH_TOP_meta := imc_meta_cache
 SYNTH_TOP_comp := imc_comp
 SYNTH_TOP_decomp := imc_decomp
+SYNTH_TOP_base := imc_base_cache
 SYNTH_TOP_alloc := imc_alloc
 SYNTH_TOP_mig := imc_mig
 SYNTH_TOP_dn := imc_dn_axi
@@ -32,6 +33,7 @@ SYNTH_LIST_up := rtl/up/up.f
 SYNTH_LIST_meta := rtl/meta/meta.f
 SYNTH_LIST_comp := rtl/codec/codec.f
 SYNTH_LIST_decomp := rtl/codec/codec.f
+SYNTH_LIST_base := rtl/base/base.f
 SYNTH_LIST_alloc := rtl/alloc/alloc.f
 SYNTH_LIST_mig := rtl/mig/mig.f
 SYNTH_LIST_dn := rtl/dn/dn.f
@@ -39,12 +41,16 @@ SYNTH_LIST_regs := rtl/regs/regs.f
 SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
 
 # Largest array built from flops, in bits. The metadata cache keeps its tags
-# and its 512 page headers of 32 bits in flops by design, so runs that hold it
-# take that size; every other array past 4,096 bits must go to a macro.
+# and its 512 page headers of 32 bits in flops by design, and the base-line
+# cache keeps its 64 lines in flops so both read ports answer in the same
+# cycle; runs that hold them take their size. Every other array past 4,096
+# bits must go to a macro.
 SYNTH_MEMORY_MAX_BITS ?= 4096
 SYNTH_FLOP_ARRAY_BITS := 16384
-SYNTH_MEMORY_top := $(SYNTH_FLOP_ARRAY_BITS)
+SYNTH_BASE_ARRAY_BITS := 32768
+SYNTH_MEMORY_top := $(SYNTH_BASE_ARRAY_BITS)
 SYNTH_MEMORY_meta := $(SYNTH_FLOP_ARRAY_BITS)
+SYNTH_MEMORY_base := $(SYNTH_BASE_ARRAY_BITS)
 
 SYNTH_RUNS := top $(SYNTH_UNITS)
 
