@@ -103,7 +103,16 @@ module imc_mig
   output err_report_t o_err,
   output logic o_unpack,
   output logic o_pack,
-  output logic o_repack
+  output logic o_repack,
+
+  // Base lines
+  input logic [63:0] i_base_usable,
+  input logic [63:0] i_base_retiring,
+  input logic i_base_loaded,
+  output logic o_ref_inc_valid,
+  output logic [BASE_IDX_W-1:0] o_ref_inc_idx,
+  output logic [1:0] o_ref_dec_valid,
+  output logic [1:0][BASE_IDX_W-1:0] o_ref_dec_idx
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
@@ -175,9 +184,11 @@ module imc_mig
   region_t [REGIONS-1:0] previous_r;
   region_span_t [REGIONS-1:0] span_r;
 
-  // The base-line cache is not built, so no base is loaded or retiring
-  logic [BASE_SLOTS-1:0] base_loaded;
-  logic [BASE_SLOTS-1:0] base_retiring;
+  // Base references of each slot
+  logic [SLOTS-1:0] slot_ref_inc;
+  logic [SLOTS-1:0][BASE_IDX_W-1:0] slot_ref_inc_idx;
+  logic [SLOTS-1:0][1:0] slot_ref_dec;
+  logic [SLOTS-1:0][1:0][BASE_IDX_W-1:0] slot_ref_dec_idx;
 
   // Request queue
   logic queue_empty;
@@ -276,9 +287,6 @@ module imc_mig
   function automatic logic pick_of_two(logic [1:0] request, logic last);
     pick_of_two = request[1] && (!request[0] || !last);
   endfunction
-
-  assign base_loaded   = '0;
-  assign base_retiring = '0;
 
   // Keep the previous active table for commits, and the end page of every region
   // a cycle ahead of the range compares
@@ -428,7 +436,7 @@ module imc_mig
           op_done_r <= 1'b1;
         end
       end
-      if (i_init_start && (i_cfg.enable || !engine_idle)) init_error_r <= 1'b1;
+      if (i_init_start && (i_cfg.enable || i_base_loaded || !engine_idle)) init_error_r <= 1'b1;
     end
   end
 
@@ -436,8 +444,9 @@ module imc_mig
   assign o_page_op_done = op_done_r;
   assign o_page_op_error = op_error_r;
 
-  // INIT runs alone, while the block is disabled, and drops queued policy requests
-  assign init_start = i_init_start && !i_cfg.enable && engine_idle;
+  // INIT runs alone, while the block is disabled and holds no base line, and drops queued
+  // policy requests
+  assign init_start = i_init_start && !i_cfg.enable && !i_base_loaded && engine_idle;
 
   imc_mig_init u_init (
     .i_clk(i_clk),
@@ -503,8 +512,12 @@ module imc_mig
       .o_repacked(slot_repacked[slot]),
       .i_region_valid(slot_region_valid[slot]),
       .i_region(slot_region[slot]),
-      .i_base_loaded(base_loaded),
-      .i_base_retiring(base_retiring),
+      .i_base_usable(i_base_usable),
+      .i_base_retiring(i_base_retiring),
+      .o_ref_inc_valid(slot_ref_inc[slot]),
+      .o_ref_inc_idx(slot_ref_inc_idx[slot]),
+      .o_ref_dec_valid(slot_ref_dec[slot]),
+      .o_ref_dec_idx(slot_ref_dec_idx[slot]),
       .o_claim_req(slot_claim_req[slot]),
       .i_claim_turn(slot_claim_turn[slot]),
       .o_claim_valid(slot_claim_valid[slot]),
@@ -559,6 +572,14 @@ module imc_mig
       .i_free_ready(slot_free_ready[slot])
     );
   end
+
+  // Base references: a take from the deciding slot, releases from the unlocking one. Lock
+  // grants come one a cycle and a slot decides in the cycle after its grant, so the two
+  // slots never take a reference in the same cycle.
+  assign o_ref_inc_valid = slot_ref_inc != '0;
+  assign o_ref_inc_idx   = slot_ref_inc[1] ? slot_ref_inc_idx[1] : slot_ref_inc_idx[0];
+  assign o_ref_dec_valid = slot_ref_dec[unlock_pick];
+  assign o_ref_dec_idx   = slot_ref_dec_idx[unlock_pick];
 
   // One slot at a time claims its chunks. A write's unpack takes the turn from a claim
   // that waits above the reserve, since only the unpack may use the reserve; the
@@ -894,6 +915,19 @@ module imc_mig
       o_free_chunk
   ))
   else $error("free changed while stalled");
+  a_one_ref_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_ref_inc))
+  else $error("both slots take a base reference at once");
+  a_ref_release_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_dec_valid != '0 |-> o_unlock_valid && i_unlock_ready)
+  else $error("base reference released outside an unlock");
+  a_ref_releases_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_ref_dec[!unlock_pick] == '0)
+  else $error("base reference released by a slot that is not unlocking");
+  a_init_unloaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_start |-> !i_base_loaded)
+  else $error("INIT started with a base line loaded");
   a_start_outside_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_start != '0 |-> !init_busy)
   else $error("page operation started during INIT");

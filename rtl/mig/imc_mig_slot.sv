@@ -29,8 +29,14 @@ module imc_mig_slot
   /* verilator lint_off UNUSEDSIGNAL */
   input region_info_t i_region,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic [BASE_SLOTS-1:0] i_base_loaded,
+  input logic [BASE_SLOTS-1:0] i_base_usable,
   input logic [BASE_SLOTS-1:0] i_base_retiring,
+
+  // Base references
+  output logic o_ref_inc_valid,
+  output logic [BASE_IDX_W-1:0] o_ref_inc_idx,
+  output logic [1:0] o_ref_dec_valid,
+  output logic [1:0][BASE_IDX_W-1:0] o_ref_dec_idx,
 
   // Claim, takes and release
   output logic o_claim_req,
@@ -157,6 +163,10 @@ module imc_mig_slot
   logic [2:0] decide_op;
   logic decide_run;
   logic unpack_target;
+  logic decide;
+  logic select_base;
+  logic unlock_fire;
+  logic keep_base;
 
   field_t field;
   line_t line;
@@ -225,8 +235,7 @@ module imc_mig_slot
   assign packed_page = (entry_r.header.state == PAGE_PACKED);
   assign has_chunks = (entry_r.header.chunks != '0);
   assign base_retiring = entry_r.header.base_valid && i_base_retiring[entry_r.header.base_idx];
-  assign usable_base = i_region.hit && i_region.base_enable && i_base_loaded[i_region.base_idx]
-                       && !i_base_retiring[i_region.base_idx];
+  assign usable_base = i_region.hit && i_region.base_enable && i_base_usable[i_region.base_idx];
   assign target_base = usable_base && has_chunks;
   assign base_differs = (entry_r.header.base_valid != target_base)
                         || (target_base && (entry_r.header.base_idx != i_region.base_idx));
@@ -263,6 +272,23 @@ module imc_mig_slot
       end
     endcase
   end
+
+  assign decide = (state_r == S_DECIDE) && i_region_valid;
+
+  // Take the region's base in the cycle that checks it is usable. The reference then
+  // keeps a retirement from completing while the lines are compressed against it.
+  assign select_base = decide && decide_run && usable_base
+                       && ((decide_op == OP_PACK) || (decide_op == OP_REPACK));
+  assign o_ref_inc_valid = select_base;
+  assign o_ref_inc_idx = i_region.base_idx;
+
+  // Release the old entry's base and an unused selection as the new entry is written
+  assign unlock_fire = o_unlock_valid && i_unlock_ready;
+  assign keep_base = !skip_r && !is_unpack && pack_entry.header.base_valid;
+  assign o_ref_dec_valid[0] = unlock_fire && !skip_r && entry_r.header.base_valid;
+  assign o_ref_dec_idx[0] = entry_r.header.base_idx;
+  assign o_ref_dec_valid[1] = unlock_fire && base_valid_r && !keep_base;
+  assign o_ref_dec_idx[1] = base_idx_r;
 
   // Field of the line under scan
   assign line = line_r[LINE_W-1:0];
@@ -458,6 +484,7 @@ module imc_mig_slot
       flight_r <= '0;
       comp_count_r <= '0;
       free_index_r <= '0;
+      base_valid_r <= 1'b0;
       o_done <= 1'b0;
       o_unpacked <= 1'b0;
       o_packed <= 1'b0;
@@ -505,8 +532,9 @@ module imc_mig_slot
           if (i_lock_gnt_valid) state_r <= S_DECIDE;
         end
         S_DECIDE: begin
-          if (i_region_valid) begin
+          if (decide) begin
             op_r <= decide_op;
+            base_valid_r <= select_base;
             if (!decide_run) begin
               skip_r  <= 1'b1;
               state_r <= S_UNLOCK;
@@ -537,7 +565,10 @@ module imc_mig_slot
           if ((flight_r == '0) && write_queue_empty) state_r <= S_UNLOCK;
         end
         S_UNLOCK: begin
-          if (i_unlock_ready) state_r <= S_RELEASE;
+          if (i_unlock_ready) begin
+            state_r <= S_RELEASE;
+            base_valid_r <= 1'b0;
+          end
         end
         S_RELEASE: begin
           if (!o_release_valid || i_release_gnt) state_r <= S_FREE;
@@ -563,9 +594,8 @@ module imc_mig_slot
     if (take_fire) unpack_ptr_r[take_count_r[2:0]] <= i_take_chunk;
     if (state_r == S_LOCK_WAIT && i_lock_gnt_valid) entry_r <= i_lock_gnt_entry;
     if (ar_fire) rd_line_r[issue_id_r] <= line;
+    if (decide) base_idx_r <= i_region.base_idx;
     if (state_r == S_DECIDE) begin
-      base_valid_r <= usable_base;
-      base_idx_r   <= i_region.base_idx;
       for (int index = 0; index < PAGE_LINES; index++) begin
         field_r[index].code <= (entry_r.field[index].code == CODE_POISON) ? CODE_POISON : CODE_ZERO;
         field_r[index].offset <= '0;
@@ -643,6 +673,20 @@ module imc_mig_slot
       o_unlock_entry
   ))
   else $error("slot %0d writes a PACKED entry whose slots and dead count disagree", SLOT);
+
+  a_base_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    base_valid_r |-> (state_r inside {S_SCAN, S_FLUSH, S_DRAIN, S_UNLOCK}))
+  else $error("slot %0d holds a base reference outside a pack", SLOT);
+  a_entry_base_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unlock_valid && o_unlock_write && o_unlock_entry.header.base_valid
+    |-> base_valid_r && (o_unlock_entry.header.base_idx == base_idx_r))
+  else $error("slot %0d writes an entry with a base it did not take", SLOT);
+  a_select_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_inc_valid |-> i_base_usable[o_ref_inc_idx] && !i_base_retiring[o_ref_inc_idx])
+  else $error("slot %0d took base %0d, which is not usable", SLOT, o_ref_inc_idx);
 
   function automatic logic taken_before(chunk_t chunk, chunk_t [PAGE_CHUNKS-1:0] taken,
                                         logic [COUNT_W-1:0] count);

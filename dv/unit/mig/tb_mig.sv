@@ -13,6 +13,8 @@ module tb_mig;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned FRESH_FIRST = 5000;
   localparam int unsigned GRACE_CYCLES = 20;
+  localparam int unsigned BASES = 64;
+  localparam int unsigned BASE_GRACE_CYCLES = 6;
 
   logic clk;
   logic rst_n;
@@ -94,6 +96,13 @@ module tb_mig;
   logic unpack_pulse;
   logic pack_pulse;
   logic repack_pulse;
+  logic [63:0] base_usable;
+  logic [63:0] base_retiring;
+  logic base_loaded;
+  logic ref_inc_valid;
+  logic [BASE_IDX_W-1:0] ref_inc_idx;
+  logic [1:0] ref_dec_valid;
+  logic [1:0][BASE_IDX_W-1:0] ref_dec_idx;
 
   imc_mig u_dut (
     .i_clk(clk),
@@ -175,7 +184,14 @@ module tb_mig;
     .o_err(err),
     .o_unpack(unpack_pulse),
     .o_pack(pack_pulse),
-    .o_repack(repack_pulse)
+    .o_repack(repack_pulse),
+    .i_base_usable(base_usable),
+    .i_base_retiring(base_retiring),
+    .i_base_loaded(base_loaded),
+    .o_ref_inc_valid(ref_inc_valid),
+    .o_ref_inc_idx(ref_inc_idx),
+    .o_ref_dec_valid(ref_dec_valid),
+    .o_ref_dec_idx(ref_dec_idx)
   );
 
   initial clk = 1'b0;
@@ -198,6 +214,25 @@ module tb_mig;
   bit expect_free[chunk_t];
   bit init_written[addr_t];
   bit taken[chunk_t];
+
+  // Base-line cache model: entry state set by the test, and reference counts that follow
+  // the engine's takes and releases
+  logic [63:0] base_valid_m;
+  logic [63:0] base_retiring_m;
+  int ref_count[BASES];
+  int ref_takes[BASES];
+  int ref_releases[BASES];
+  int retire_drain[BASES];
+  int double_releases;
+  bit selected[PAGES];
+  logic [BASE_IDX_W-1:0] selected_idx[PAGES];
+  int selected_cycle[PAGES];
+  bit expect_base[PAGES];
+  logic [BASE_IDX_W-1:0] expect_base_idx[PAGES];
+  bit granted[PAGES];
+  bit comp_seen[PAGES];
+  int unlock_cycle[PAGES];
+  bit base_race;
   int errors;
   int read_faults;
   int write_faults;
@@ -296,11 +331,12 @@ module tb_mig;
     int granule;
     int dead;
     entry_t entry;
-    // Chunks of a page built again leave the accounting
+    // Chunks and the base of a page built again leave the accounting
     if (built[page]) begin
       for (int index = 0; index < PAGE_CHUNKS; index++) begin
         if (index < meta[page].header.chunks) taken.delete(meta[page].ptr[index]);
       end
+      if (meta[page].header.base_valid) ref_count[meta[page].header.base_idx]--;
     end
     built[page] = 1'b1;
     entry = '0;
@@ -395,9 +431,13 @@ module tb_mig;
       expected.field[line].offset = OFFSET_W'(bump);
       bump += size;
     end
-    expected.header.state = PAGE_PACKED;
-    expected.header.bump = BUMP_W'(bump);
+    expected.header.state  = PAGE_PACKED;
+    expected.header.bump   = BUMP_W'(bump);
     expected.header.chunks = COUNT_W'((bump + 31) / 32);
+    if (expect_base[page] && expected.header.chunks != 0) begin
+      expected.header.base_valid = 1'b1;
+      expected.header.base_idx   = expect_base_idx[page];
+    end
     expected.ptr = now.ptr;
     placed = expected;
     // Lines of a block whose write failed become POISON
@@ -575,6 +615,158 @@ module tb_mig;
                        && (u_dut.slot_req[unlock_slot].kind == OP_UNPACK);
   assign unlock_ready = unlock_ready_random && !unlock_held;
 
+  // Base state seen by the engine
+  assign base_usable = base_valid_m & ~base_retiring_m;
+  assign base_retiring = base_retiring_m;
+  assign base_loaded = base_valid_m != '0;
+
+  // Region of a page in the active table, the lowest index winning
+  function automatic bit page_region(int page, output region_t found);
+    found = '0;
+    for (int index = 0; index < 8; index++) begin
+      if (page >= int'(regions[index].first)
+          && page < int'(regions[index].first) + int'(regions[index].count)) begin
+        found = regions[index];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A retiring base leaves the cache once no reference has been held for a grace period
+  int retirements;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      base_valid_m <= '0;
+      base_retiring_m <= '0;
+      for (int index = 0; index < BASES; index++) retire_drain[index] = 0;
+    end else begin
+      for (int index = 0; index < BASES; index++) begin
+        if (base_retiring_m[index] && ref_count[index] == 0) retire_drain[index]++;
+        else retire_drain[index] = 0;
+        if (retire_drain[index] >= BASE_GRACE_CYCLES) begin
+          base_valid_m[index] <= 1'b0;
+          base_retiring_m[index] <= 1'b0;
+          retire_drain[index] = 0;
+          retirements++;
+        end
+      end
+    end
+  end
+
+  // No page and no operation ever uses a base that has left the cache
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int page = 0; page < PAGES; page++) begin
+        if (meta[page].header.base_valid && !base_valid_m[meta[page].header.base_idx]) begin
+          fail($sformatf(
+               "page %0d holds base %0d, which is not loaded", page, meta[page].header.base_idx));
+        end
+        if (selected[page] && !base_valid_m[selected_idx[page]]) begin
+          fail($sformatf(
+               "operation on page %0d uses base %0d, which is not loaded", page, selected_idx[page]
+               ));
+        end
+      end
+    end
+  end
+
+  // Reference counts equal the entries that hold each base plus the selections in flight
+  task automatic check_refs();
+    int expected[BASES];
+    for (int index = 0; index < BASES; index++) expected[index] = 0;
+    for (int page = 0; page < PAGES; page++) begin
+      if (meta[page].header.base_valid) expected[meta[page].header.base_idx]++;
+      if (selected[page]) expected[selected_idx[page]]++;
+    end
+    for (int index = 0; index < BASES; index++) begin
+      if (ref_count[index] != expected[index]) begin
+        fail($sformatf(
+             "base %0d has %0d references from takes and releases, pages hold %0d",
+             index,
+             ref_count[index],
+             expected[index]
+             ));
+      end
+    end
+  endtask
+
+  // Take a reference for the slot that decides, check it against the model
+  task automatic take_ref();
+    int slot;
+    int page;
+    slot = u_dut.slot_ref_inc[1] ? 1 : 0;
+    page = int'(u_dut.slot_req[slot].page);
+    if (u_dut.slot_ref_inc == 2'b11) fail("both slots took a base reference");
+    if (!locked[page] || !granted[page]) begin
+      fail($sformatf("base taken for page %0d outside its lock", page));
+    end
+    if (comp_seen[page]) fail($sformatf("base taken for page %0d after its first line", page));
+    if (selected[page]) fail($sformatf("second base taken for page %0d", page));
+    if (!base_usable[ref_inc_idx]) begin
+      fail($sformatf("base %0d taken while it is not usable", ref_inc_idx));
+    end
+    selected[page] = 1'b1;
+    selected_idx[page] = ref_inc_idx;
+    selected_cycle[page] = cycle;
+    ref_count[ref_inc_idx]++;
+    ref_takes[ref_inc_idx]++;
+  endtask
+
+  // Releases happen only with an unlock: the old base of a written entry, and a selection
+  // that the entry does not keep
+  task automatic release_refs(bit unlocking, int page, entry_t old, entry_t now, bit write);
+    int expected[$];
+    int seen[$];
+    if (unlocking) begin
+      if (write && old.header.base_valid) expected.push_back(int'(old.header.base_idx));
+      if (selected[page] && !(write && now.header.base_valid)) begin
+        expected.push_back(int'(selected_idx[page]));
+      end
+      if (write && now.header.base_valid
+          && (!selected[page] || now.header.base_idx != selected_idx[page])) begin
+        fail($sformatf(
+             "page %0d written with base %0d that it did not take", page, now.header.base_idx));
+      end
+      if (write && now.header.state == PAGE_PACKED) begin
+        // A retirement timed against the decision leaves either outcome open
+        if (base_race) begin
+          expect_base[page] = selected[page];
+          expect_base_idx[page] = selected_idx[page];
+        end
+        if (selected[page] != expect_base[page]
+            || (selected[page] && selected_idx[page] != expect_base_idx[page])) begin
+          fail($sformatf(
+               "page %0d packed with base %0d/%0d, expected %0d/%0d",
+               page,
+               selected[page],
+               selected_idx[page],
+               expect_base[page],
+               expect_base_idx[page]
+               ));
+        end
+      end
+      if (write && now.header.state == PAGE_UNPACKED && selected[page]) begin
+        fail($sformatf("unpack of page %0d took a base", page));
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (ref_dec_valid[port]) seen.push_back(int'(ref_dec_idx[port]));
+    end
+    expected.sort();
+    seen.sort();
+    if (expected != seen) begin
+      fail($sformatf("page %0d released bases %p, expected %p", page, seen, expected));
+    end
+    if (seen.size() == 2) double_releases++;
+    foreach (seen[index]) begin
+      ref_count[seen[index]]--;
+      ref_releases[seen[index]]++;
+      if (ref_count[seen[index]] < 0) fail($sformatf("base %0d released below zero", seen[index]));
+    end
+    if (unlocking) selected[page] = 1'b0;
+  endtask
+
   // Metadata cache model: a lock slot per operation slot, and the entry table
   int gnt_delay[2];
   page_t gnt_page[2];
@@ -584,14 +776,25 @@ module tb_mig;
     lock_gnt_valid <= 1'b0;
     if (!rst_n) begin
       gnt_delay = '{-1, -1};
-      for (int page = 0; page < PAGES; page++) locked[page] = 1'b0;
+      for (int page = 0; page < PAGES; page++) begin
+        locked[page]   = 1'b0;
+        selected[page] = 1'b0;
+      end
+      for (int index = 0; index < BASES; index++) ref_count[index] = 0;
     end else begin
+      bit unlocking;
+      if (ref_inc_valid) take_ref();
+      else if (u_dut.slot_ref_inc != '0) fail("slot base take does not reach the port");
+      unlocking = unlock_valid && unlock_ready;
+      release_refs(unlocking, int'(unlock_page), meta[unlock_page], unlock_entry,
+                   unlocking && unlock_write);
       for (int slot = 0; slot < 2; slot++) begin
         if (gnt_delay[slot] > 0) gnt_delay[slot]--;
       end
       for (int slot = 0; slot < 2; slot++) begin
         if (gnt_delay[slot] == 0) begin
           gnt_delay[slot] = -1;
+          granted[gnt_page[slot]] = 1'b1;
           lock_gnt_valid <= 1'b1;
           lock_gnt_slot  <= 1'(slot);
           lock_gnt_entry <= meta[gnt_page[slot]];
@@ -604,6 +807,16 @@ module tb_mig;
         if (lock_req_page >= PAGES) fail($sformatf("lock of page %0d", lock_req_page));
         locked[lock_req_page] = 1'b1;
         visits[lock_req_page]++;
+        granted[lock_req_page]   = 1'b0;
+        comp_seen[lock_req_page] = 1'b0;
+        // The region's base is expected when it is usable as the lock is taken
+        begin
+          region_t found;
+          bit hit;
+          hit = page_region(int'(lock_req_page), found);
+          expect_base[lock_req_page] = hit && found.base_enable && base_usable[found.base_idx];
+          expect_base_idx[lock_req_page] = found.base_idx;
+        end
         gnt_delay[lock_req_slot] = $urandom_range(6, 1);
         gnt_page[lock_req_slot]  = lock_req_page;
       end
@@ -611,6 +824,7 @@ module tb_mig;
         if (!locked[unlock_page])
           fail($sformatf("unlock of page %0d that is not locked", unlock_page));
         locked[unlock_page] = 1'b0;
+        unlock_cycle[unlock_page] = cycle;
         if (unlock_write) begin
           entry_t old;
           old = meta[unlock_page];
@@ -651,9 +865,20 @@ module tb_mig;
         comp_rsp_t rsp;
         int slot;
         slot = comp.tag[TAG_W-1];
-        if (comp.src != SRC_MIG || comp.line != comp.tag[LINE_W-1:0] || comp.base_valid) begin
-          fail("compressor request with wrong source, tag or base");
+        if (comp.src != SRC_MIG || comp.line != comp.tag[LINE_W-1:0]) begin
+          fail("compressor request with wrong source or tag");
         end
+        if (comp.base_valid != selected[comp.page]
+            || (comp.base_valid && comp.base_idx != selected_idx[comp.page])) begin
+          fail($sformatf(
+               "page %0d line %0d reached the compressor with base %0d/%0d",
+               comp.page,
+               comp.line,
+               comp.base_valid,
+               comp.base_idx
+               ));
+        end
+        comp_seen[comp.page] = 1'b1;
         if (comp.data != golden[comp.page][comp.line]) begin
           fail($sformatf(
                "page %0d line %0d reached the compressor with wrong data", comp.page, comp.line));
@@ -740,6 +965,11 @@ module tb_mig;
           rsp.port = (ar.ctx.code == CODE_RAW || rsp.error) ? 0 : 1;
           if (ar.ctx.code != meta[owner/PAGE_LINES].field[owner%PAGE_LINES].code) begin
             fail("read context carries the wrong code");
+          end
+          if (ar.ctx.base_valid != meta[owner/PAGE_LINES].header.base_valid
+              || (ar.ctx.base_valid && ar.ctx.base_idx != meta[owner/PAGE_LINES].header.base_idx))
+          begin
+            fail("read context carries the wrong base");
           end
         end
         reads.push_back(rsp);
@@ -898,6 +1128,103 @@ module tb_mig;
     region.mode = mode;
   endfunction
 
+  function automatic region_t base_region(int first, int count, region_mode_e mode, int index);
+    base_region = region(first, count, mode);
+    base_region.base_enable = 1'b1;
+    base_region.base_idx = BASE_IDX_W'(index);
+  endfunction
+
+  // Load, retire and wait for a base as firmware would, one retirement at a time
+  task automatic load_base(int index);
+    @(negedge clk);
+    if (base_valid_m[index]) fail($sformatf("test loads base %0d twice", index));
+    base_valid_m[index] = 1'b1;
+  endtask
+
+  task automatic retire_base(int index);
+    if (base_retiring_m != '0) fail("test retires two bases at once");
+    base_retiring_m[index] = 1'b1;
+  endtask
+
+  task automatic wait_retired(int index);
+    int start;
+    start = cycle;
+    while (base_valid_m[index] && cycle < start + 2000) @(negedge clk);
+    if (base_valid_m[index]) begin
+      fail($sformatf("base %0d did not retire, %0d references", index, ref_count[index]));
+    end
+  endtask
+
+  // Give a built page a base, as if an earlier pack had written it
+  task automatic give_base(int page, int index);
+    if (!base_valid_m[index])
+      fail($sformatf("test gives page %0d base %0d, not loaded", page, index));
+    meta[page].header.base_valid = 1'b1;
+    meta[page].header.base_idx   = BASE_IDX_W'(index);
+    ref_count[index]++;
+  endtask
+
+  // Make every line of a page read back as zero
+  task automatic zero_lines(int page);
+    for (int line = 0; line < PAGE_LINES; line++) golden[page][line] = '0;
+  endtask
+
+  // Note the takes and releases so far, and check those since
+  int takes_mark[BASES];
+  int releases_mark[BASES];
+  task automatic mark_refs();
+    for (int index = 0; index < BASES; index++) begin
+      takes_mark[index] = ref_takes[index];
+      releases_mark[index] = ref_releases[index];
+    end
+  endtask
+
+  task automatic expect_refs(int index, int takes, int releases, string name);
+    if (ref_takes[index] - takes_mark[index] != takes
+        || ref_releases[index] - releases_mark[index] != releases) begin
+      fail($sformatf(
+           "%s: base %0d taken %0d and released %0d times, expected %0d and %0d",
+           name,
+           index,
+           ref_takes[index] - takes_mark[index],
+           ref_releases[index] - releases_mark[index],
+           takes,
+           releases
+           ));
+    end
+  endtask
+
+  // Check a page's state, base and entry writes
+  task automatic check_page_base(int page, logic state, bit has_base, int index, int writes);
+    if (meta[page].header.state != state || meta[page].header.base_valid != has_base
+        || (has_base && meta[page].header.base_idx != BASE_IDX_W'(index))
+        || entry_writes[page] != writes) begin
+      fail($sformatf(
+           "page %0d is %0s with base %0d/%0d after %0d writes, expected %0s %0d/%0d %0d",
+           page,
+           meta[page].header.state ? "UNPACKED" : "PACKED",
+           meta[page].header.base_valid,
+           meta[page].header.base_idx,
+           entry_writes[page],
+           state ? "UNPACKED" : "PACKED",
+           has_base,
+           index,
+           writes
+           ));
+    end
+  endtask
+
+  // Run a WALK to its completion bit
+  task automatic walk(int first, int count);
+    int dones_seen;
+    cmd_args.walk_first = page_t'(first);
+    cmd_args.walk_count = count;
+    dones_seen = walk_dones;
+    pulse(walk_start);
+    while (walk_dones == dones_seen) @(negedge clk);
+    wait_idle();
+  endtask
+
   // The register block copies the table in the cycle it starts the commit
   task automatic commit(region_t [7:0] table_next, bit expect_error);
     int earlier;
@@ -915,6 +1242,7 @@ module tb_mig;
     earlier = commit_dones;
     while (commit_dones == earlier) @(negedge clk);
     if (commit_busy) fail("commit busy after its completion");
+    check_refs();
   endtask
 
   task automatic wait_idle();
@@ -924,6 +1252,7 @@ module tb_mig;
       @(negedge clk);
     end
     repeat (10) @(negedge clk);
+    check_refs();
   endtask
 
   task automatic clear_visits();
@@ -945,6 +1274,14 @@ module tb_mig;
   endtask
 
   region_t [7:0] table_next;
+  int base_a;
+  int base_b;
+  int base_c;
+  int base_d;
+  int retire_cycle;
+  int with_base;
+  int without_base;
+  int start_cycle;
   int earlier;
   int grants_before;
   entry_t saved;
@@ -1316,7 +1653,245 @@ module tb_mig;
     while (walk_busy) @(negedge clk);
     wait_idle();
 
+    $display("[%0d] base lines: commit packs against region bases", cycle);
+    base_a = 5;
+    base_b = 17;
+    base_c = 40;
+    base_d = 63;
+    load_base(base_a);
+    load_base(base_b);
+    load_base(base_c);
+    for (int page = 0; page < 30; page++) begin
+      make_page(page,
+                (page < 4 || page == 5 || page == 23 || page == 28) ? 3 : (page == 16) ? 2 : 0);
+    end
+    zero_lines(5);
+    for (int page = 6; page < 11; page++) give_base(page, base_a);
+    give_base(11, base_c);
+    for (int page = 12; page < 17; page++) give_base(page, base_a);
+    give_base(17, base_c);
+    for (int page = 18; page < 22; page++) give_base(page, base_a);
+    give_base(22, base_b);
+    for (int page = 24; page < 27; page++) give_base(page, base_a);
+    give_base(27, base_b);
+    give_base(29, base_a);
+    check_refs();
+    clear_visits();
+    mark_refs();
+    table_next = '0;
+    table_next[0] = base_region(0, 6, MODE_COMPRESSED, base_a);
+    table_next[1] = base_region(6, 6, MODE_COMPRESSED, base_c);
+    table_next[2] = region(12, 6, MODE_UNCOMPRESSED);
+    table_next[3] = base_region(18, 6, MODE_ADAPTIVE, base_b);
+    // Base D is not loaded yet, so region 4 has no usable base
+    table_next[4] = base_region(28, 2, MODE_COMPRESSED, base_d);
+    commit(table_next, 0);
+    wait_commit();
+    wait_idle();
+    for (int page = 0; page < 5; page++) check_page_base(page, PAGE_PACKED, 1, base_a, 1);
+    check_page_base(5, PAGE_PACKED, 0, 0, 1);
+    if (meta[5].header.chunks != 0) fail("page of zero lines packed into chunks");
+    for (int page = 6; page < 11; page++) check_page_base(page, PAGE_PACKED, 1, base_c, 1);
+    check_page_base(11, PAGE_PACKED, 1, base_c, 0);
+    for (int page = 12; page < 16; page++) check_page_base(page, PAGE_UNPACKED, 0, 0, 1);
+    check_page_base(16, PAGE_PACKED, 1, base_a, 0);
+    check_page_base(17, PAGE_UNPACKED, 0, 0, 1);
+    for (int page = 18; page < 22; page++) check_page_base(page, PAGE_PACKED, 1, base_a, 0);
+    check_page_base(22, PAGE_PACKED, 1, base_b, 0);
+    check_page_base(23, PAGE_UNPACKED, 0, 0, 0);
+    for (int page = 24; page < 27; page++) check_page_base(page, PAGE_PACKED, 1, base_a, 0);
+    check_page_base(27, PAGE_PACKED, 1, base_b, 0);
+    check_page_base(28, PAGE_PACKED, 0, 0, 1);
+    check_page_base(29, PAGE_PACKED, 0, 0, 1);
+    for (int page = 24; page < 28; page++) begin
+      if (visits[page] != 0) fail($sformatf("commit visited page %0d outside every region", page));
+    end
+    for (int page = 30; page < PAGES; page++) begin
+      if (entry_writes[page] != 0) fail($sformatf("commit rewrote page %0d of no region", page));
+    end
+    // Pages 0 to 5 take A and page 5 gives it back, 6 to 10 release A for C, 12 to 15 and
+    // 29 release A, and 17 releases C
+    expect_refs(base_a, 6, 11, "commit");
+    expect_refs(base_c, 5, 1, "commit");
+    expect_refs(base_b, 0, 0, "commit");
+
+    $display("[%0d] base lines: UNPACK releases the old base", cycle);
+    mark_refs();
+    page_op_wait(0, OP_UNPACK);
+    wait_idle();
+    check_page_base(0, PAGE_UNPACKED, 0, 0, 2);
+    expect_refs(base_a, 0, 1, "UNPACK");
+
+    $display("[%0d] base lines: PACK takes the usable base of its region", cycle);
+    mark_refs();
+    page_op_wait(0, OP_PACK);
+    wait_idle();
+    check_page_base(0, PAGE_PACKED, 1, base_a, 3);
+    expect_refs(base_a, 1, 0, "PACK");
+
+    $display("[%0d] base lines: REPACK drops or changes a base", cycle);
+    mark_refs();
+    page_op_wait(24, OP_REPACK);
+    wait_idle();
+    check_page_base(24, PAGE_PACKED, 0, 0, 1);
+    expect_refs(base_a, 0, 1, "REPACK outside every region");
+    mark_refs();
+    page_op_wait(18, OP_REPACK);
+    wait_idle();
+    check_page_base(18, PAGE_PACKED, 1, base_b, 1);
+    expect_refs(base_a, 0, 1, "REPACK to the region's base");
+    expect_refs(base_b, 1, 0, "REPACK to the region's base");
+
+    $display("[%0d] base lines: a page that ends with no chunks holds no base", cycle);
+    zero_lines(1);
+    mark_refs();
+    earlier = double_releases;
+    page_op_wait(1, OP_REPACK);
+    wait_idle();
+    check_page_base(1, PAGE_PACKED, 0, 0, 2);
+    if (meta[1].header.chunks != 0) fail("page of zero lines repacked into chunks");
+    expect_refs(base_a, 1, 2, "REPACK to no chunks");
+    if (double_releases != earlier + 1) fail("old base and unused selection not released together");
+
+    $display("[%0d] base lines: an operation with nothing to do takes no base", cycle);
+    mark_refs();
+    page_op_wait(2, OP_PACK);
+    wait_idle();
+    check_page_base(2, PAGE_PACKED, 1, base_a, 1);
+    expect_refs(base_a, 0, 0, "PACK of a packed page");
+
+    $display("[%0d] base lines: base retired between selection and entry write", cycle);
+    load_base(base_d);
+    page_op_wait(28, OP_UNPACK);
+    wait_idle();
+    check_page_base(28, PAGE_UNPACKED, 0, 0, 2);
+    mark_refs();
+    retire_cycle = 0;
+    fork
+      page_op_wait(28, OP_PACK);
+      begin
+        start_cycle = cycle;
+        while (!selected[28] && cycle < start_cycle + 3000) @(negedge clk);
+        retire_base(base_d);
+        retire_cycle = cycle;
+      end
+    join
+    wait_idle();
+    check_page_base(28, PAGE_PACKED, 1, base_d, 3);
+    if (!(selected_cycle[28] < retire_cycle && retire_cycle < unlock_cycle[28])) begin
+      fail($sformatf(
+           "base taken at %0d, retired at %0d, entry written at %0d",
+           selected_cycle[28],
+           retire_cycle,
+           unlock_cycle[28]
+           ));
+    end
+    expect_refs(base_d, 1, 0, "PACK with its base retiring");
+    repeat (100) @(negedge clk);
+    if (!base_valid_m[base_d]) fail("base retired while a page holds it");
+
+    $display("[%0d] base lines: INIT refused while a base is loaded", cycle);
+    cfg.enable = 1'b0;
+    cmd_args.init_first = page_t'(40);
+    cmd_args.init_count = 1;
+    earlier = init_errors;
+    pulse(init_start);
+    if (init_busy) fail("INIT started with a base loaded");
+    check_refusal(init_errors, earlier, 1, "INIT with a base loaded");
+    cfg.enable = 1'b1;
+
+    $display("[%0d] base lines: walks repack pages with a retiring base in every mode", cycle);
+    clear_visits();
+    walk(28, 2);
+    check_page_base(28, PAGE_PACKED, 0, 0, 1);
+    check_page_base(29, PAGE_PACKED, 0, 0, 0);
+    wait_retired(base_d);
+    make_page(13, 0);
+    give_base(13, base_a);
+    clear_visits();
+    mark_refs();
+    retire_base(base_a);
+    walk(0, 30);
+    for (int page = 0; page < 30; page++) begin
+      if (visits[page] != 1) fail($sformatf("WALK visited page %0d %0d times", page, visits[page]));
+    end
+    // COMPRESSED with the region's own base retiring
+    for (int page = 0; page < 5; page++) check_page_base(page, PAGE_PACKED, 0, 0, page != 1);
+    check_page_base(5, PAGE_PACKED, 0, 0, 0);
+    for (int page = 6; page < 12; page++) check_page_base(page, PAGE_PACKED, 1, base_c, 0);
+    // UNCOMPRESSED: a page with chunks is unpacked, one without is repacked
+    check_page_base(13, PAGE_UNPACKED, 0, 0, 1);
+    check_page_base(16, PAGE_PACKED, 0, 0, 1);
+    // ADAPTIVE with another usable base
+    check_page_base(18, PAGE_PACKED, 1, base_b, 0);
+    for (int page = 19; page < 22; page++) check_page_base(page, PAGE_PACKED, 1, base_b, 1);
+    check_page_base(22, PAGE_PACKED, 1, base_b, 0);
+    // Outside every region
+    check_page_base(24, PAGE_PACKED, 0, 0, 0);
+    for (int page = 25; page < 27; page++) check_page_base(page, PAGE_PACKED, 0, 0, 1);
+    check_page_base(27, PAGE_PACKED, 1, base_b, 0);
+    // Pages 0, 2 to 4, 13, 16, 19 to 21, 25 and 26 held A
+    expect_refs(base_a, 0, 11, "WALK with A retiring");
+    expect_refs(base_b, 3, 0, "WALK with A retiring");
+    wait_retired(base_a);
+    clear_visits();
+    retire_base(base_b);
+    walk(18, 10);
+    for (int page = 18; page < 23; page++) check_page_base(page, PAGE_PACKED, 0, 0, 1);
+    check_page_base(27, PAGE_PACKED, 0, 0, 1);
+    wait_retired(base_b);
+    clear_visits();
+    retire_base(base_c);
+    walk(6, 6);
+    for (int page = 6; page < 12; page++) check_page_base(page, PAGE_PACKED, 0, 0, 1);
+    wait_retired(base_c);
+
+    $display("[%0d] base lines: retirement meets the decision", cycle);
+    with_base = 0;
+    without_base = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      load_base(base_d);
+      page_op_wait(28, OP_UNPACK);
+      wait_idle();
+      base_race = 1'b1;
+      fork
+        page_op_wait(28, OP_PACK);
+        begin
+          start_cycle = cycle;
+          while (!(locked[28] && granted[28]) && cycle < start_cycle + 3000) @(negedge clk);
+          repeat (offset) @(negedge clk);
+          retire_base(base_d);
+        end
+      join
+      wait_idle();
+      base_race = 1'b0;
+      if (meta[28].header.state != PAGE_PACKED) fail("page 28 not packed");
+      if (meta[28].header.base_valid) begin
+        with_base++;
+        page_op_wait(28, OP_REPACK);
+        wait_idle();
+        if (meta[28].header.base_valid) fail("REPACK kept a retiring base");
+      end else begin
+        without_base++;
+      end
+      wait_retired(base_d);
+    end
+    $display("packs that kept the base %0d, that lost it %0d", with_base, without_base);
+    if (with_base == 0 || without_base == 0) fail("retirements did not fall on both sides");
+
+    $display("[%0d] base lines: INIT allowed once every base has retired", cycle);
+    cfg.enable = 1'b0;
+    earlier = init_errors;
+    pulse(init_start);
+    check_refusal(init_errors, earlier, 0, "INIT with no base loaded");
+    while (init_busy) @(negedge clk);
+    cfg.enable = 1'b1;
+    if (retirements != 12) fail($sformatf("%0d bases retired, expected 12", retirements));
+    $display("base takes %0d, releases %0d, double releases %0d", ref_takes.sum(),
+             ref_releases.sum(), double_releases);
+
     $display("[%0d] checks", cycle);
+    check_refs();
     if (u_dut.u_walker.state_r != 0 || claimed != 0) fail("claims or walks left open");
     foreach (taken[chunk]) begin
       bit in_use;
