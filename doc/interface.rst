@@ -428,9 +428,20 @@ PACK and REPACK write each 64-byte block of the new chunks once, as one
 beat that holds every slot in the block. The strobes cover the occupied
 granules only, and a block that holds no slot is not written. Each slot
 holds the encoded bytes from its first byte, followed by zeros up to the end
-of the slot. The base is the one of the page's region when that region
-enables its base and the base is loaded and not retiring. The default build
-has no base-line cache, so packed pages hold no base.
+of the slot.
+
+PACK and REPACK use the base of the page's region when the region enables
+its base and that base is loaded and not retiring in the cycle the operation
+decides under the lock. The operation takes a reference on the base in that
+cycle and compresses every line against it. When the new entry is written,
+the reference of the old entry's base is released, and the new reference
+passes to the entry if the page ends with chunks or is released otherwise.
+UNPACK releases the old base in the same way, and an operation that does
+nothing takes no reference. A base therefore holds one reference for each
+entry that names it and one for each pack that has selected it and not yet
+written its entry. A base that starts retiring after a pack has selected it
+is still written into that page, and its BASE_RETIRE completes only once a
+later operation has rewritten the page.
 
 A failed line read leaves the line POISON. A failed block write leaves every
 line of the block POISON, and the granules of those lines count as dead.
@@ -514,6 +525,10 @@ page to its region's target.
    * - any, or no region
      - PACKED, with a retiring base
      - REPACK
+
+In an UNCOMPRESSED region a page with a retiring base and chunks is unpacked
+instead, which also releases its base. To retire a base, start BASE_RETIRE
+and then a WALK over every page that may hold it.
 
 Every operation claims eight chunks, the worst case of PACK and REPACK.
 It is admitted only when the free count minus 8 stays at or above RESERVE,
