@@ -35,6 +35,7 @@ MODULES = [
     ("test_migration", 1, "default"),
     ("test_policy", 1, "default"),
     ("test_mig_corners", 1, "default"),
+    ("test_encodings", 1, "default"),
     ("test_smoke", 1, "small"),
     ("test_image", 1, "small"),
     ("test_random", 3, "small"),

@@ -65,7 +65,7 @@ BASE_LINE_LIMIT = {BASE1: 8, BASE2: 24, BASE3: 40}
 ALL_CODES = frozenset(range(RAW + 1))
 
 # Codes the current build produces
-BUILT_CODES = frozenset({ZERO, REPEAT, B8D1, B8D2, B8D4, B4D1, B4D2, B2D1, RAW})
+BUILT_CODES = frozenset({ZERO, REPEAT, B8D1, B8D2, B8D4, B4D1, B4D2, B2D1, BASE1, BASE2, BASE3, RAW})
 
 
 def name(code):

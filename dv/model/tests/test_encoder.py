@@ -97,7 +97,10 @@ def test_lowest_code_among_equal_slots():
 
 
 def test_built_codes():
-    assert enc.BUILT_CODES == enc.ALL_CODES - {enc.BASE1, enc.BASE2, enc.BASE3}
+    assert enc.BUILT_CODES == enc.ALL_CODES
+    base = bytes(range(64))
+    assert enc.choose(base, base) == enc.BASE1
+    assert enc.choose(base) == enc.RAW
     assert enc.choose(bytes(range(8)) * 8) == enc.REPEAT
     assert enc.choose(bytes(range(8)) * 8, codes=frozenset({enc.ZERO, enc.RAW})) == enc.RAW
     assert enc.choose(bytes(64)) == enc.ZERO
