@@ -131,8 +131,9 @@ module imc_dn_axi
 
   assign o_quiet = quiet_r;
 
-  // Nothing is granted or routed in reset or in the quiet period
-  assign hold = quiet_r || !i_rst_n;
+  // Nothing is granted or routed in the quiet period. The reset pin stays off this flag and
+  // the grant logic behind it, because every register they feed clears in reset anyway.
+  assign hold = quiet_r;
 
   // Responses are taken from the first cycle after reset, so ready follows the reset pin
   assign o_rready = i_rst_n;
