@@ -154,6 +154,7 @@ module imc_regs
   logic [IRQ_POOL_LOW-1:0] irq_status_nxt;
   logic irq_r;
   logic [CNT_COUNT-1:0][31:0] counter_r;
+  logic [CNT_COUNT-1:0] cnt_pulse_r;
   region_t [REGIONS-1:0] shadow_r;
   region_t [REGIONS-1:0] active_r;
 
@@ -444,13 +445,19 @@ module imc_regs
 
   assign o_irq = irq_r;
 
+  // Register the event pulses, so the counters count a cycle late but start from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cnt_pulse_r <= '0;
+    else cnt_pulse_r <= i_cnt_pulse & CNT_EVENT_MASK;
+  end
+
   // Event counters wrap at 32 bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       counter_r <= '0;
     end else begin
       for (int index = 0; index < CNT_COUNT; index++) begin
-        if (CNT_EVENT_MASK[index] && i_cnt_pulse[index])
+        if (cnt_pulse_r[index])
           counter_r[index] <= counter_r[index] + 1'b1;
       end
     end
