@@ -90,9 +90,11 @@ module imc_regs
   localparam logic [31:0] PARAMS1 = {8'd0, 8'(PAGE_BITS), 8'(REGIONS), 8'(BASE_ENTRIES)};
 
   // APB access decode
+  logic setup;
   logic access;
   logic write;
   logic [11:0] addr;
+  logic [11:0] addr_r;
   logic [WORD_W-1:0] write_mask;
   logic [ERR_KINDS-1:0] write_bits;
   logic mapped;
@@ -103,6 +105,11 @@ module imc_regs
   logic in_active;
   logic [$clog2(BASE_WORDS)-1:0] base_word;
   logic [3:0] counter_index;
+  logic [3:0] counter_index_r;
+  logic in_base_data_r;
+  logic in_counters_r;
+  logic in_shadow_r;
+  logic in_active_r;
   logic [3:0] region_index;
   logic [WORD_W-1:0] counter_value;
   region_t shadow_region;
@@ -163,10 +170,31 @@ module imc_regs
     merge = (old_value & ~write_mask) | (i_apb_pwdata & write_mask);
   endfunction
 
+  // Decode the address in the setup phase
+  assign setup = i_apb_psel && !i_apb_penable;
+  assign addr = i_apb_paddr;
+  assign in_base_data = (addr >= REG_BASE_DATA) && (addr < REG_BASE_DATA_END);
+  assign in_counters = (addr >= REG_CNT_BASE) && (addr < REG_CNT_END);
+  assign in_shadow = (addr >= REG_SHADOW_BASE) && (addr < REG_SHADOW_END);
+  assign in_active = (addr >= REG_ACTIVE_BASE) && (addr < REG_ACTIVE_END);
+  assign counter_index = 4'((addr - REG_CNT_BASE) >> 2);
+
+  // Hold the decode for the access phase, which then only muxes. The setup phase of the
+  // first transfer can fall in the last cycle of reset, so these registers take no reset.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      addr_r <= addr;
+      in_base_data_r <= in_base_data;
+      in_counters_r <= in_counters;
+      in_shadow_r <= in_shadow;
+      in_active_r <= in_active;
+      counter_index_r <= counter_index;
+    end
+  end
+
   // Decode the access phase
   assign access = i_apb_psel && i_apb_penable && i_rst_n;
   assign write = access && i_apb_pwrite && mapped;
-  assign addr = i_apb_paddr;
   assign o_apb_pready = i_rst_n;
   always_comb begin
     for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
@@ -175,21 +203,16 @@ module imc_regs
   end
   assign write_bits = ERR_KINDS'(i_apb_pwdata & write_mask);
 
-  // Decode the address ranges
-  assign in_base_data = (addr >= REG_BASE_DATA) && (addr < REG_BASE_DATA_END);
-  assign in_counters = (addr >= REG_CNT_BASE) && (addr < REG_CNT_END);
-  assign in_shadow = (addr >= REG_SHADOW_BASE) && (addr < REG_SHADOW_END);
-  assign in_active = (addr >= REG_ACTIVE_BASE) && (addr < REG_ACTIVE_END);
-  assign base_word = addr[2+:$clog2(BASE_WORDS)];
-  assign counter_index = 4'((addr - REG_CNT_BASE) >> 2);
-  assign region_index = addr[7:4];
-  assign region_word = addr[3:2];
+  // Split the held address into fields
+  assign base_word = addr_r[2+:$clog2(BASE_WORDS)];
+  assign region_index = addr_r[7:4];
+  assign region_word = addr_r[3:2];
 
   // Select the addressed counter and regions without reading past the arrays
   always_comb begin
     counter_value = '0;
     for (int index = 0; index < CNT_COUNT; index++) begin
-      if (counter_index == 4'(index)) counter_value = counter_r[index];
+      if (counter_index_r == 4'(index)) counter_value = counter_r[index];
     end
     shadow_region = '0;
     active_region = '0;
@@ -205,22 +228,22 @@ module imc_regs
   always_comb begin
     read_data = '0;
     mapped = 1'b1;
-    if (addr[1:0] != 2'b00) begin
+    if (addr_r[1:0] != 2'b00) begin
       mapped = 1'b0;
-    end else if (in_base_data) begin
+    end else if (in_base_data_r) begin
       read_data = base_data_r[base_word];
-    end else if (in_counters) begin
-      case (int'(counter_index))
+    end else if (in_counters_r) begin
+      case (int'(counter_index_r))
         CNT_FREE_CHUNKS: read_data = i_free_chunks;
         CNT_POOL_CHUNKS: read_data = i_pool_chunks;
         CNT_RING_HEAD: read_data = i_ring_head;
         CNT_RING_TAIL: read_data = i_ring_tail;
         default: read_data = counter_value;
       endcase
-    end else if (in_shadow || in_active) begin
-      read_data = region_word_value(in_shadow ? shadow_region : active_region, region_word);
+    end else if (in_shadow_r || in_active_r) begin
+      read_data = region_word_value(in_shadow_r ? shadow_region : active_region, region_word);
     end else begin
-      case (addr)
+      case (addr_r)
         REG_ID: read_data = IMC_ID;
         REG_VERSION: read_data = IMC_VERSION;
         REG_PARAMS0: read_data = PARAMS0;
@@ -301,8 +324,8 @@ module imc_regs
       base_index_r <= '0;
       base_data_r <= '0;
     end else if (write) begin
-      if (in_base_data) base_data_r[base_word] <= merge(base_data_r[base_word]);
-      case (addr)
+      if (in_base_data_r) base_data_r[base_word] <= merge(base_data_r[base_word]);
+      case (addr_r)
         REG_CTRL: begin
           value = merge(32'(enable_r));
           enable_r <= value[0];
@@ -348,7 +371,7 @@ module imc_regs
   end
 
   // Start a command unless it is busy
-  assign cmd_request = (write && addr == REG_CMD) ? CMD_COUNT'(write_bits) : '0;
+  assign cmd_request = (write && addr_r == REG_CMD) ? CMD_COUNT'(write_bits) : '0;
   assign cmd_refuse  = cmd_request & i_cmd_busy;
   assign cmd_accept  = cmd_request & ~cmd_refuse;
 
@@ -359,9 +382,9 @@ module imc_regs
       cmd_error_r <= '0;
     end else begin
       cmd_start_r <= cmd_accept;
-      cmd_done_r <= (cmd_done_r & ~((write && addr == REG_CMD_DONE) ? CMD_COUNT'(write_bits) : '0))
+      cmd_done_r <= (cmd_done_r & ~((write && addr_r == REG_CMD_DONE) ? CMD_COUNT'(write_bits) : '0))
                     | i_cmd_done;
-      cmd_error_r <= (cmd_error_r & ~((write && addr == REG_CMD_ERROR) ? CMD_COUNT'(write_bits) : '0))
+      cmd_error_r <= (cmd_error_r & ~((write && addr_r == REG_CMD_ERROR) ? CMD_COUNT'(write_bits) : '0))
                      | i_cmd_error | cmd_refuse;
     end
   end
@@ -375,7 +398,7 @@ module imc_regs
       active_r <= '0;
     end else begin
       for (int region = 0; region < REGIONS; region++) begin
-        if (write && in_shadow && region_index == 4'(region)) begin
+        if (write && in_shadow_r && region_index == 4'(region)) begin
           case (region_word)
             2'd0: shadow_r[region].first <= PAGE_W'(merge(32'(shadow_r[region].first)));
             2'd1: shadow_r[region].count <= PAGE_W'(merge(32'(shadow_r[region].count)));
@@ -405,7 +428,7 @@ module imc_regs
     end
   end
 
-  assign err_status_nxt = (err_status_r & ~((write && addr == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0))
+  assign err_status_nxt = (err_status_r & ~((write && addr_r == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0))
                           | err_seen;
 
   // Sticky error status and the address of the first error
@@ -422,9 +445,9 @@ module imc_regs
   // Interrupt status and the registered interrupt line
   always_comb begin
     irq_enable_nxt = irq_enable_r;
-    if (write && addr == REG_IRQ_ENABLE) irq_enable_nxt = IRQ_BITS'(merge(32'(irq_enable_r)));
+    if (write && addr_r == REG_IRQ_ENABLE) irq_enable_nxt = IRQ_BITS'(merge(32'(irq_enable_r)));
     irq_status_nxt = irq_status_r;
-    if (write && addr == REG_IRQ_STATUS)
+    if (write && addr_r == REG_IRQ_STATUS)
       irq_status_nxt = irq_status_nxt & ~IRQ_POOL_LOW'(write_bits);
     if (i_cmd_done != '0) irq_status_nxt[IRQ_DONE] = 1'b1;
     if (i_cmd_error != '0 || cmd_refuse != '0) irq_status_nxt[IRQ_CMD_ERROR] = 1'b1;
