@@ -1,6 +1,7 @@
 rtl/imc_pkg.sv
 -f rtl/common/common.f
 -f rtl/codec/codec.f
+-f rtl/base/base.f
 -f rtl/up/up.f
 -f rtl/meta/meta.f
 -f rtl/alloc/alloc.f

@@ -160,6 +160,15 @@ module imc_top
   logic [BASE_IDX_W-1:0] comp_base_idx;
   data_t comp_base_data;
 
+  // Base-line cache
+  logic [63:0] base_usable;
+  logic [63:0] base_retiring;
+  logic base_loaded;
+  logic ref_inc_valid;
+  logic [BASE_IDX_W-1:0] ref_inc_idx;
+  logic [1:0] ref_dec_valid;
+  logic [1:0][BASE_IDX_W-1:0] ref_dec_idx;
+
   // Decompressor
   logic dec_in_valid;
   dn_r_t dec_in;
@@ -487,9 +496,42 @@ module imc_top
   assign mig_comp_rsp_valid = comp_out_valid && (comp_out.src == SRC_MIG);
   assign comp_out_ready = (comp_out.src == SRC_FG) ? meta_wr_ready : mig_comp_rsp_ready;
 
-  // Base-line cache is not built yet, so no page holds a valid base
-  assign comp_base_data = '0;
-  assign dec_base_data = '0;
+  // Base-line cache
+  imc_base_cache #(
+    .BASE_ENTRIES(BASE_ENTRIES)
+  ) u_base (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_load_start(cmd_start[CMD_BASE_LOAD]),
+    .i_load_idx(cmd_args.base_index),
+    .i_load_data(cmd_args.base_data),
+    .o_load_busy(cmd_busy[CMD_BASE_LOAD]),
+    .o_load_done(cmd_done[CMD_BASE_LOAD]),
+    .o_load_error(cmd_error[CMD_BASE_LOAD]),
+    .i_retire_start(cmd_start[CMD_BASE_RETIRE]),
+    .i_retire_idx(cmd_args.base_index),
+    .o_retire_busy(cmd_busy[CMD_BASE_RETIRE]),
+    .o_retire_done(cmd_done[CMD_BASE_RETIRE]),
+    .o_retire_error(cmd_error[CMD_BASE_RETIRE]),
+    .i_comp_idx(comp_base_idx),
+    .o_comp_data(comp_base_data),
+    .i_decomp_idx(dec_base_idx),
+    .o_decomp_data(dec_base_data),
+    .i_ref_inc_valid(ref_inc_valid),
+    .i_ref_inc_idx(ref_inc_idx),
+    .i_ref_dec_valid(ref_dec_valid),
+    .i_ref_dec_idx(ref_dec_idx),
+    .o_usable(base_usable[BASE_ENTRIES-1:0]),
+    .o_retiring(base_retiring[BASE_ENTRIES-1:0]),
+    .o_any_loaded(base_loaded),
+    .i_epoch_gen(epoch_gen)
+  );
+
+  // Entries past BASE_ENTRIES are never usable
+  if (BASE_ENTRIES < 64) begin : g_base_pad
+    assign base_usable[63:BASE_ENTRIES] = '0;
+    assign base_retiring[63:BASE_ENTRIES] = '0;
+  end
 
   // Decompressor
   imc_decomp u_decomp (
@@ -662,7 +704,14 @@ module imc_top
     .o_err(err_report[2]),
     .o_unpack(cnt_pulse[CNT_UNPACK]),
     .o_pack(cnt_pulse[CNT_PACK]),
-    .o_repack(cnt_pulse[CNT_REPACK])
+    .o_repack(cnt_pulse[CNT_REPACK]),
+    .i_base_usable(base_usable),
+    .i_base_retiring(base_retiring),
+    .i_base_loaded(base_loaded),
+    .o_ref_inc_valid(ref_inc_valid),
+    .o_ref_inc_idx(ref_inc_idx),
+    .o_ref_dec_valid(ref_dec_valid),
+    .o_ref_dec_idx(ref_dec_idx)
   );
 
   // Downstream master
@@ -773,14 +822,6 @@ module imc_top
     .o_done(cmd_done[CMD_FLUSH])
   );
   assign cmd_error[CMD_FLUSH] = 1'b0;
-
-  // Base-line commands are refused until the base-line cache is built
-  assign cmd_busy[CMD_BASE_LOAD] = 1'b0;
-  assign cmd_done[CMD_BASE_LOAD] = 1'b0;
-  assign cmd_error[CMD_BASE_LOAD] = cmd_start[CMD_BASE_LOAD];
-  assign cmd_busy[CMD_BASE_RETIRE] = 1'b0;
-  assign cmd_done[CMD_BASE_RETIRE] = 1'b0;
-  assign cmd_error[CMD_BASE_RETIRE] = cmd_start[CMD_BASE_RETIRE];
 
   // Counters driven elsewhere
   assign cnt_pulse[CNT_FREE_CHUNKS] = 1'b0;
