@@ -354,9 +354,9 @@ The compressor chooses, among the codes that apply to a line, the one with
 the smallest slot, and among equal slots the lowest code. BASE codes apply
 only when the page holds a valid base. RAW always applies.
 
-The default build chooses every code except BASE1, BASE2 and BASE3, which
-need the base-line cache, not built yet. Their byte formats are fixed here,
-and the decoder rejects none of codes 0 to 11.
+The decoder rejects none of codes 0 to 11. A page holds a base only after a
+PACK or REPACK has given it one from its region (see Page operations), so
+foreground writes to other pages never choose BASE1, BASE2 or BASE3.
 
 Slot placement
 --------------
@@ -812,10 +812,19 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
        kinds, and pages at or above PAGE_COUNT, are refused.
    * - 6
      - BASE_LOAD
-     - Load BASE_DATA into base entry BASE_INDEX. Not built yet: refused.
+     - Load BASE_DATA into base entry BASE_INDEX. It completes in the cycle
+       it starts. It is refused when the entry is valid, retiring, or still
+       in the grace period of its last retirement, or when BASE_INDEX is at
+       or above BASE_ENTRIES.
    * - 7
      - BASE_RETIRE
-     - Retire base entry BASE_INDEX. Not built yet: refused.
+     - Retire base entry BASE_INDEX. From the start no new PACK or REPACK
+       selects the entry. The command completes, and the entry becomes free,
+       once no page and no running page operation holds a reference to it
+       and every read that could still decode with it has finished. Pages
+       that use it keep reading correctly until a WALK or REPACK moves them
+       off it. It is refused when the entry is not valid or already retiring,
+       and while another retirement runs.
 
 A command started while it is busy is refused. A refused command sets its
 CMD_ERROR bit and does nothing else. A command that completes sets its
