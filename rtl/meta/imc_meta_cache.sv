@@ -292,6 +292,17 @@ module imc_meta_cache
   logic upd_urgent;
   logic commit_hdr_we;
   header_t commit_hdr;
+  header_t commit_hdr_old;
+
+  // Header writes of placements and failed commits, taken a cycle late
+  logic hdr_place_we_r;
+  logic [ROW_W-1:0] hdr_place_row_r;
+  header_t hdr_place_r;
+  logic hdr_commit_we_r;
+  logic [ROW_W-1:0] hdr_commit_row_r;
+  header_t hdr_commit_r;
+  header_t whole_read_hdr;
+  header_t victim_hdr;
   logic b_fg;
   logic unused_bits;
 
@@ -356,8 +367,19 @@ module imc_meta_cache
 
   assign l1_hit = l1_hit_r;
 
-  // Headers are read in stage 1, where the placement of the previous cycle is already written
-  assign l1_hdr = hdr_r[l1_row];
+  // Read a header through the late writes of the previous cycle
+  function automatic header_t header_at(logic [ROW_W-1:0] row, header_t stored, logic place_we,
+                                        logic [ROW_W-1:0] place_row, header_t place_value,
+                                        logic commit_we, logic [ROW_W-1:0] commit_row_held,
+                                        header_t commit_value);
+    header_at = stored;
+    if (place_we && (place_row == row)) header_at = place_value;
+    if (commit_we && (commit_row_held == row)) header_at = commit_value;
+  endfunction
+
+  // Headers are read in stage 1, where the placement of the previous cycle shows through the bypass
+  assign l1_hdr = header_at(l1_row, hdr_r[l1_row], hdr_place_we_r, hdr_place_row_r, hdr_place_r,
+                            hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
@@ -653,11 +675,15 @@ module imc_meta_cache
     else rd_pending_r <= whole_read;
   end
 
+  assign whole_read_hdr = header_at(whole_read_row, hdr_r[whole_read_row], hdr_place_we_r,
+                                   hdr_place_row_r, hdr_place_r, hdr_commit_we_r,
+                                   hdr_commit_row_r, hdr_commit_r);
+
   always_ff @(posedge i_clk) begin
     if (whole_read) begin
       rd_to_lock_r <= whole_lock;
       rd_lock_slot_r <= whole_lock_slot;
-      rd_hdr_r <= hdr_r[whole_read_row];
+      rd_hdr_r <= whole_read_hdr;
     end
   end
 
@@ -762,9 +788,12 @@ module imc_meta_cache
   );
 
   // Add the slot of a failed write to the dead count
+  assign commit_hdr_old = header_at(commit_row, hdr_r[commit_row], hdr_place_we_r, hdr_place_row_r,
+                                    hdr_place_r, hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
+
   always_comb begin
-    commit_hdr = hdr_r[commit_row];
-    commit_hdr.dead = commit_hdr.dead + DEAD_W'(commit_granules);
+    commit_hdr = commit_hdr_old;
+    commit_hdr.dead = commit_hdr_old.dead + DEAD_W'(commit_granules);
     commit_hdr_we = commit && commit_error && (commit_granules != '0);
   end
 
@@ -881,10 +910,29 @@ module imc_meta_cache
     end
   end
 
-  // Tags, headers and access counts
+  // Hold the header writes of placements and commits for a cycle. Their enables settle late,
+  // and fanning them out to every header at once missed the clock.
   always_ff @(posedge i_clk) begin
-    if (place_fire) hdr_r[l1_row] <= place_hdr;
-    if (commit_hdr_we) hdr_r[commit_row] <= commit_hdr;
+    if (!i_rst_n) begin
+      hdr_place_we_r  <= 1'b0;
+      hdr_commit_we_r <= 1'b0;
+    end else begin
+      hdr_place_we_r  <= place_fire;
+      hdr_commit_we_r <= commit_hdr_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hdr_place_row_r  <= l1_row;
+    hdr_place_r      <= place_hdr;
+    hdr_commit_row_r <= commit_row;
+    hdr_commit_r     <= commit_hdr;
+  end
+
+  // Tags, headers and access counts; a fill or an unlock overrides a held write to its row
+  always_ff @(posedge i_clk) begin
+    if (hdr_place_we_r) hdr_r[hdr_place_row_r] <= hdr_place_r;
+    if (hdr_commit_we_r) hdr_r[hdr_commit_row_r] <= hdr_commit_r;
     if (l1_served) access_r[l1_row] <= count_up(access_r[l1_row]);
     if (install && !inst_error) begin
       tag_r[inst_row] <= inst_page[PAGE_BITS-1:SET_W];
@@ -1078,6 +1126,9 @@ module imc_meta_cache
     end
   end
 
+  assign victim_hdr = header_at(victim_row, hdr_r[victim_row], hdr_place_we_r, hdr_place_row_r,
+                               hdr_place_r, hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
+
   // Event and report contents
   always_ff @(posedge i_clk) begin
     wdone_r <= '{wtag: commit_wtag, error: commit_error};
@@ -1086,7 +1137,7 @@ module imc_meta_cache
     wake_r.chunk_refill <= 1'b0;
     if (alloc) begin
       evict_page_r   <= victim_page;
-      evict_header_r <= hdr_r[victim_row];
+      evict_header_r <= victim_hdr;
       evict_access_r <= access_r[victim_row];
     end
     hot_page_r <= l1_page_r;
@@ -1219,6 +1270,10 @@ module imc_meta_cache
   a_pin_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> pinned_r[commit_row])
   else $error("pin released twice");
+  a_late_rows_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_place_we_r && hdr_commit_we_r |-> hdr_place_row_r != hdr_commit_row_r)
+  else $error("two late header writes to one entry");
   a_one_row_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && commit |-> l1_row != commit_row)
