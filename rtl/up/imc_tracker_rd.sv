@@ -158,7 +158,17 @@ module imc_tracker_rd
   logic fwd_pick_valid_r;
   logic [RIDX_W-1:0] fwd_pick_rtag_r;
   logic [WIDX_W-1:0] fwd_pick_wtag_r;
+  logic fwd_cand_load;
+  logic fwd_cand_valid_r;
+  logic [READ_TRACKERS-1:0] fwd_cand_grant_r;
+  logic [RIDX_W-1:0] fwd_cand_idx_r;
+  logic fwd_cand_live;
+  logic [WIDX_W-1:0] fwd_cand_wtag;
   logic [READ_TRACKERS-1:0] sel_req;
+  logic sel_load;
+  logic pick_valid_r;
+  logic [READ_TRACKERS-1:0] pick_grant_r;
+  logic [RIDX_W-1:0] pick_idx_r;
   logic [WRITE_TRACKERS-1:0] src_vec;
   logic src_any;
   logic [WIDX_W-1:0] src_tag;
@@ -303,10 +313,12 @@ module imc_tracker_rd
     o_bypass_last = i_rd_valid[0] ? port_last[0] : port_last[1];
   end
 
-  // Pick a buffered line that is next in its ID's order
+  // Pick a buffered line that is next in its ID's order. The pick is registered and sent a
+  // cycle later, so the line after it in the same ID may be picked while it waits.
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      sel_req[r] = valid_r[r] && (state_r[r] == RD_READY) && !pred_valid_r[r];
+      sel_req[r] = valid_r[r] && (state_r[r] == RD_READY) && !(pick_valid_r && pick_grant_r[r])
+                   && (!pred_valid_r[r] || (pick_valid_r && (pred_tag_r[r] == pick_idx_r)));
     end
   end
 
@@ -319,20 +331,41 @@ module imc_tracker_rd
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(sel_req),
-    .i_advance(sel_room),
+    .i_advance(sel_load),
     .o_any(sel_any),
     .o_idx(sel_idx),
     .o_grant(sel_grant)
   );
 
-  assign o_sel = i_rst_n && sel_any && sel_room;
-  assign o_sel_tag = sel_idx;
-  assign o_sel_id = id_r[sel_idx];
-  assign o_sel_last = last_r[sel_idx];
-  assign o_sel_resp = resp_r[sel_idx];
-  assign o_sel_zero = zero_r[sel_idx];
-  assign o_sel_bank = bank_r[sel_idx];
-  assign o_sel_count = !err_r[sel_idx];
+  // Send the held pick, and load the next one as it leaves
+  assign o_sel = i_rst_n && pick_valid_r && sel_room;
+  assign sel_load = sel_any && (!pick_valid_r || o_sel);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (sel_load) begin
+      pick_valid_r <= 1'b1;
+    end else if (o_sel) begin
+      pick_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_load) begin
+      pick_grant_r <= sel_grant;
+      pick_idx_r <= sel_idx;
+    end
+  end
+
+  // A picked entry stays ready with the same fields until it is sent
+  assign o_sel_tag = pick_idx_r;
+  assign o_sel_id = id_r[pick_idx_r];
+  assign o_sel_last = last_r[pick_idx_r];
+  assign o_sel_resp = resp_r[pick_idx_r];
+  assign o_sel_zero = zero_r[pick_idx_r];
+  assign o_sel_bank = bank_r[pick_idx_r];
+  assign o_sel_count = !err_r[pick_idx_r];
 
   // Arbitrate lookup requests, replays first
   always_comb begin
@@ -367,12 +400,13 @@ module imc_tracker_rd
     else fwd_ready_r <= fwd_ready_nxt;
   end
 
-  // Arbitrate forwards whose source line is merged
+  // Arbitrate forwards whose source line is merged, leaving out the held candidate
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       fwd_ready_nxt[r] = (state_r[r] == RD_FWD) && i_w_merged[fwd_wtag_r[r]]
                          && !i_w_fail[fwd_wtag_r[r]];
-      fwd_req[r] = valid_r[r] && (state_r[r] == RD_FWD) && fwd_ready_r[r];
+      fwd_req[r] = valid_r[r] && (state_r[r] == RD_FWD) && fwd_ready_r[r]
+                   && !(fwd_cand_valid_r && fwd_cand_grant_r[r]);
     end
   end
 
@@ -382,14 +416,45 @@ module imc_tracker_rd
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(fwd_req),
-    .i_advance(fwd_load),
+    .i_advance(fwd_cand_load),
     .o_any(fwd_any),
     .o_idx(fwd_idx),
     .o_grant(fwd_grant)
   );
 
+  // Register the arbiter's winner as a candidate, and check next cycle that it still forwards
+  always_comb begin
+    fwd_cand_live = 1'b0;
+    fwd_cand_wtag = '0;
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      if (fwd_cand_grant_r[r]) begin
+        fwd_cand_live = fwd_cand_live | (valid_r[r] && (state_r[r] == RD_FWD) && fwd_ready_r[r]);
+        fwd_cand_wtag = fwd_cand_wtag | fwd_wtag_r[r];
+      end
+    end
+    fwd_cand_live = fwd_cand_live && fwd_cand_valid_r;
+  end
+
   // Hold the picked forward, so the write buffer read starts from flops
-  assign fwd_load = fwd_any && (!fwd_pick_valid_r || i_fwd_grant);
+  assign fwd_load = fwd_cand_live && (!fwd_pick_valid_r || i_fwd_grant);
+  assign fwd_cand_load = fwd_any && (!fwd_cand_valid_r || fwd_load || !fwd_cand_live);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_cand_valid_r <= 1'b0;
+    end else if (fwd_cand_load) begin
+      fwd_cand_valid_r <= 1'b1;
+    end else if (fwd_load || !fwd_cand_live) begin
+      fwd_cand_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_cand_load) begin
+      fwd_cand_grant_r <= fwd_grant;
+      fwd_cand_idx_r <= fwd_idx;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,8 +468,8 @@ module imc_tracker_rd
 
   always_ff @(posedge i_clk) begin
     if (fwd_load) begin
-      fwd_pick_rtag_r <= fwd_idx;
-      fwd_pick_wtag_r <= fwd_wtag_r[fwd_idx];
+      fwd_pick_rtag_r <= fwd_cand_idx_r;
+      fwd_pick_wtag_r <= fwd_cand_wtag;
     end
   end
 
@@ -413,7 +478,7 @@ module imc_tracker_rd
   assign o_fwd_wtag = fwd_pick_wtag_r;
 
   // Mark the entries that move to the R output this cycle
-  assign leaving = (o_sel ? sel_grant : '0) | bypass_vec;
+  assign leaving = (o_sel ? pick_grant_r : '0) | bypass_vec;
 
   // Find the tail of the new operation's ID
   always_comb begin
@@ -534,7 +599,7 @@ module imc_tracker_rd
       if (valid_r[r] && (state_r[r] == RD_FWD) && i_w_fail[fwd_wtag_r[r]]) begin
         state_nxt[r] = RD_LOOKUP;
       end
-      if (fwd_load && fwd_grant[r]) begin
+      if (fwd_load && fwd_cand_grant_r[r]) begin
         state_nxt[r] = RD_FWD_BUSY;
       end
       if (i_fwd_done && (i_fwd_done_rtag == RIDX_W'(r))) begin
