@@ -215,8 +215,8 @@ module tb_mig;
   bit init_written[addr_t];
   bit taken[chunk_t];
 
-  // Base-line cache model: entry state set by the test, and reference counts that follow
-  // the engine's takes and releases
+  // Base-line cache model, with entry state set by the test and reference counts that
+  // follow the engine's takes and releases
   logic [63:0] base_valid_m;
   logic [63:0] base_retiring_m;
   int ref_count[BASES];
@@ -691,7 +691,7 @@ module tb_mig;
     end
   endtask
 
-  // Take a reference for the slot that decides, check it against the model
+  // Take a reference for the deciding slot and check it against the model
   task automatic take_ref();
     int slot;
     int page;
@@ -713,8 +713,7 @@ module tb_mig;
     ref_takes[ref_inc_idx]++;
   endtask
 
-  // Releases happen only with an unlock: the old base of a written entry, and a selection
-  // that the entry does not keep
+  // Check the releases of an unlock against the old entry's base and an unused selection
   task automatic release_refs(bit unlocking, int page, entry_t old, entry_t now, bit write);
     int expected[$];
     int seen[$];
@@ -1819,7 +1818,7 @@ module tb_mig;
     for (int page = 0; page < 5; page++) check_page_base(page, PAGE_PACKED, 0, 0, page != 1);
     check_page_base(5, PAGE_PACKED, 0, 0, 0);
     for (int page = 6; page < 12; page++) check_page_base(page, PAGE_PACKED, 1, base_c, 0);
-    // UNCOMPRESSED: a page with chunks is unpacked, one without is repacked
+    // UNCOMPRESSED, where a page with chunks is unpacked and one without is repacked
     check_page_base(13, PAGE_UNPACKED, 0, 0, 1);
     check_page_base(16, PAGE_PACKED, 0, 0, 1);
     // ADAPTIVE with another usable base
