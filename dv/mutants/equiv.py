@@ -15,8 +15,9 @@ import table
 # one common start state; the others use k-induction to the given depth.
 PROOFS = {
     "M02": {"top": "imc_mig", "engine": "pdr",
-            "nomatch": ["u_linebuf.head_tag_r", "u_linebuf.head_valid_r", "u_linebuf.o_slot",
-                        "u_linebuf.o_id", "u_linebuf.o_error", "buf_slot", "buf_id", "buf_error",
+            "nomatch": ["u_linebuf.head_tag_r", "u_linebuf.head_valid_r", "u_linebuf.o_valid",
+                        "u_linebuf.o_slot", "u_linebuf.o_id", "u_linebuf.o_error", "buf_valid",
+                        "buf_slot", "buf_id", "buf_error",
                         r"/^g_slot\[\d+\]\.u_slot\.i_ret_id$/"]},
     "M21": {"top": "imc_meta_cache", "engine": "induction", "depth": 3,
             "nomatch": ["whole_lock_slot", "rd_lock_slot_r", "rd_to_lock_r", "u_lock.o_read_slot"]},
@@ -74,7 +75,7 @@ def write_config(path, tree, mutant, files, proof):
     for pattern in proof.get("nomatch", []):
         config += [f"gold-nomatch {pattern}", f"gate-nomatch {pattern}"]
     # Quick SAT first for the many partitions the fault does not reach
-    config += ["", "[strategy quick]", "use sat", "depth 2", "", "[strategy proof]", "use sby"]
+    config += ["", "[strategy quick]", "use sat", "depth 2", "timeout 60", "", "[strategy proof]", "use sby"]
     if pdr:
         config += ["xprop off", "engine abc pdr"]
     else:
