@@ -140,30 +140,84 @@ module tb_regs;
     if (value !== '0) fail($sformatf("read of unmapped %03h is not zero", address));
   endtask
 
-  // Reset values
+  // Reset values, from the register map of the specification
   task automatic check_reset_values();
-    expect_reg(REG_ID, 32'h494D_4301);
-    expect_reg(REG_VERSION, 32'h0001_0000);
-    expect_reg(REG_PARAMS0, {8'd48, 8'd96, 16'd512});
-    expect_reg(REG_PARAMS1, {8'd0, 8'd24, 8'd8, 8'd64});
-    expect_reg(REG_CTRL, 0);
-    expect_reg(REG_RESERVE, 8);
-    expect_reg(REG_MIG_SHARE, 2);
-    expect_reg(REG_HOT_THRESH, 64);
-    expect_reg(REG_COLD_THRESH, 4);
-    expect_reg(REG_DEAD_THRESH, 64);
-    expect_reg(REG_META_BASE_LO, 0);
-    expect_reg(REG_RING_ENTRIES, 0);
-    expect_reg(REG_CMD_DONE, 0);
-    expect_reg(REG_CMD_ERROR, 0);
-    expect_reg(REG_ERR_STATUS, 0);
-    expect_reg(REG_IRQ_ENABLE, 0);
-    expect_reg(REG_IRQ_STATUS, 0);
-    expect_reg(REG_CNT_BASE + 4 * CNT_RD_LINES, 0);
-    expect_reg(REG_SHADOW_BASE + 12'h10 * 3 + 4, 0);
-    expect_reg(REG_ACTIVE_BASE + 12'h10 * 7 + 12, 0);
+    typedef struct {
+      logic [11:0] address;
+      logic [31:0] value;
+    } reset_entry_t;
+    reset_entry_t table_entries[$];
+
+    // List the single registers
+    table_entries = '{
+      '{REG_ID, 32'h494D_4301},
+      '{REG_VERSION, 32'h0001_0000},
+      '{REG_PARAMS0, {8'd48, 8'd96, 16'd512}},
+      '{REG_PARAMS1, {8'd0, 8'd24, 8'd8, 8'd64}},
+      '{REG_CTRL, 32'd0},
+      '{REG_META_BASE_LO, 32'd0},
+      '{REG_META_BASE_HI, 32'd0},
+      '{REG_RING_BASE_LO, 32'd0},
+      '{REG_RING_BASE_HI, 32'd0},
+      '{REG_RING_ENTRIES, 32'd0},
+      '{REG_PAGE_COUNT, 32'd0},
+      '{REG_RESERVE, 32'd8},
+      '{REG_MIG_SHARE, 32'd2},
+      '{REG_HOT_THRESH, 32'd64},
+      '{REG_COLD_THRESH, 32'd4},
+      '{REG_DEAD_THRESH, 32'd64},
+      '{REG_CMD, 32'd0},
+      '{REG_CMD_BUSY, 32'd0},
+      '{REG_CMD_DONE, 32'd0},
+      '{REG_CMD_ERROR, 32'd0},
+      '{REG_INIT_FIRST, 32'd0},
+      '{REG_INIT_COUNT, 32'd0},
+      '{REG_POOL_BASE, 32'd0},
+      '{REG_POOL_COUNT, 32'd0},
+      '{REG_WALK_FIRST, 32'd0},
+      '{REG_WALK_COUNT, 32'd0},
+      '{REG_PAGE_OP_PAGE, 32'd0},
+      '{REG_PAGE_OP_KIND, 32'd0},
+      '{REG_BASE_INDEX, 32'd0},
+      '{REG_ERR_STATUS, 32'd0},
+      '{REG_ERR_ADDR_LO, 32'd0},
+      '{REG_ERR_ADDR_HI, 32'd0},
+      '{REG_IRQ_ENABLE, 32'd0},
+      '{REG_IRQ_STATUS, 32'd0}
+    };
+
+    // Add the arrays: base data, counters and both region tables
+    for (int word = 0; word < 16; word++) begin
+      table_entries.push_back('{REG_BASE_DATA + 12'(4 * word), 32'd0});
+    end
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      table_entries.push_back('{REG_CNT_BASE + 12'(4 * index), 32'd0});
+    end
+    for (int region = 0; region < REGIONS; region++) begin
+      for (int word = 0; word < 4; word++) begin
+        table_entries.push_back('{REG_SHADOW_BASE + 12'(16 * region + 4 * word), 32'd0});
+        table_entries.push_back('{REG_ACTIVE_BASE + 12'(16 * region + 4 * word), 32'd0});
+      end
+    end
+
+    // Read every entry back
+    foreach (table_entries[index]) begin
+      expect_reg(table_entries[index].address, table_entries[index].value);
+    end
+
+    // STATUS follows the pool-low and quiet inputs, which the testbench holds low
+    expect_reg(REG_STATUS, {29'd0, dn_quiet, pool_low, 1'b0});
+
+    // Check the outputs that the registers drive
     if (cfg.reserve !== 8 || cfg.mig_share !== 2 || cfg.enable !== 1'b0)
       fail("configuration reset values wrong");
+    if (cfg.meta_base !== '0 || cfg.ring_base !== '0 || cfg.ring_entries !== '0 || cfg.page_count !== '0)
+      fail("configuration addresses not zero after reset");
+    if (cfg.hot_threshold !== 16'd64 || cfg.cold_threshold !== 16'd4 || cfg.dead_threshold !== 9'd64)
+      fail("threshold reset values wrong");
+    if (cmd_args !== '0) fail($sformatf("command arguments not zero after reset: %h", cmd_args));
+    if (active_regions !== '0) fail("active regions not zero after reset");
+    if (irq !== 1'b0) fail("interrupt high after reset");
   endtask
 
   // Read-write registers, alignment bits and clamps
@@ -484,7 +538,12 @@ module tb_regs;
     $display("counters");
     check_counters();
 
+    // Reset after every register was written, with the live counter inputs back at their reset values
     $display("reset clears the registers");
+    free_chunks <= '0;
+    pool_chunks <= '0;
+    ring_head   <= '0;
+    ring_tail   <= '0;
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
