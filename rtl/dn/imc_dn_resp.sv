@@ -77,6 +77,8 @@ module imc_dn_resp
   err_report_t err_r;
   logic [6:0] b_slot;
   logic [6:0] grant_slot;
+  logic wr_grant_valid_r;
+  id_t wr_grant_id_r;
 
   // Register responses, dropping all of them in the quiet period
   always_ff @(posedge i_clk) begin
@@ -120,7 +122,7 @@ module imc_dn_resp
   assign r_class = dn_rd_class(r_id_r);
   assign b_class = dn_wr_class(b_id_r);
   assign b_slot = b_id_r[6:0];
-  assign grant_slot = i_wr_grant_id[6:0];
+  assign grant_slot = wr_grant_id_r[6:0];
   assign r_hit = r_valid_r && rd_busy_r[r_id_r] && (r_class != DNC_NONE);
   assign r_drop = r_valid_r && !r_hit;
   assign b_hit = b_valid_r && b_id_r[ID_W-1] && (wr_count_r[b_slot] != '0) && (b_class != DNC_NONE);
@@ -179,6 +181,17 @@ module imc_dn_resp
     end
   end
 
+  // Register write grants before counting them. A grant comes at least two cycles before its
+  // registered B response, so the later count is still in time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wr_grant_valid_r <= 1'b0;
+    else wr_grant_valid_r <= i_wr_grant_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_grant_id_r <= i_wr_grant_id;
+  end
+
   // Count writes outstanding per ID
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,7 +199,7 @@ module imc_dn_resp
     end else begin
       for (int slot = 0; slot < WR_IDS; slot++) begin
         case ({
-          i_wr_grant_valid && (grant_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
+          wr_grant_valid_r && (grant_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
         })
           2'b10:   wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
           2'b01:   wr_count_r[slot] <= wr_count_r[slot] - 1'b1;
@@ -242,8 +255,8 @@ module imc_dn_resp
     i_rd_grant_valid |-> dn_rd_class(i_rd_grant.id) != DNC_NONE)
     else $error("read ID %0h outside the read ID map", i_rd_grant.id);
   a_wr_count_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_grant_valid |-> wr_count_r[grant_slot] != '1)
-    else $error("write ID %0h count overflow", i_wr_grant_id);
+    wr_grant_valid_r |-> wr_count_r[grant_slot] != '1)
+    else $error("write ID %0h count overflow", wr_grant_id_r);
   a_r_routed_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dec_valid || o_fill_r_valid || o_ring_r_valid |-> rd_busy_r[r_id_r])
     else $error("read response routed to an idle ID %0h", r_id_r);
