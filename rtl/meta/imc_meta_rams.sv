@@ -69,7 +69,6 @@ module imc_meta_rams
       ptr_en[idx] = 1'b0;
       ptr_we[idx] = 1'b0;
       ptr_addr[idx] = i_lookup_row;
-      ptr_wdata[idx] = i_whole_entry.ptr[idx];
       if (i_whole_en) begin
         ptr_en[idx]   = 1'b1;
         ptr_we[idx]   = i_whole_we;
@@ -78,7 +77,6 @@ module imc_meta_rams
         ptr_en[idx] = 1'b1;
         ptr_we[idx] = 1'b1;
         ptr_addr[idx] = i_ptr_row;
-        ptr_wdata[idx] = i_ptr_chunk;
       end else if (i_lookup_en) begin
         ptr_en[idx] = 1'b1;
       end
@@ -91,7 +89,6 @@ module imc_meta_rams
       bank_en[bank] = 1'b0;
       bank_we[bank] = 1'b0;
       bank_addr[bank] = i_lookup_row;
-      bank_wdata[bank] = whole_rows[bank];
       if (i_whole_en) begin
         bank_en[bank]   = 1'b1;
         bank_we[bank]   = i_whole_we;
@@ -102,7 +99,6 @@ module imc_meta_rams
         bank_en[bank] = 1'b1;
         bank_we[bank] = 1'b1;
         bank_addr[bank] = i_field_wr_row;
-        bank_wdata[bank] = i_field_wdata;
       end else if (i_field_re && (i_field_rd_bank == 2'(bank))) begin
         bank_en[bank]   = 1'b1;
         bank_addr[bank] = i_field_rd_row;
@@ -111,6 +107,17 @@ module imc_meta_rams
   end
 
   // Chunk pointer RAMs
+  // Choose write data by the writer alone, since only one writer has a bank at a time. This
+  // keeps the lookup arbitration, which settles late, off the data pins.
+  always_comb begin
+    for (int idx = 0; idx < PAGE_CHUNKS; idx++) begin
+      ptr_wdata[idx] = i_whole_we ? i_whole_entry.ptr[idx] : i_ptr_chunk;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_wdata[bank] = i_whole_we ? whole_rows[bank] : i_field_wdata;
+    end
+  end
+
   for (genvar idx = 0; idx < PAGE_CHUNKS; idx++) begin : g_ptr
     imc_ram_1p #(
       .WIDTH(CHUNK_W),
