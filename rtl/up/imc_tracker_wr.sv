@@ -194,6 +194,7 @@ module imc_tracker_wr
   logic [WIDX_W-1:0] wdone_tag;
   logic retire;
   logic [WIDX_W-1:0] retire_tag;
+  logic wr_line_r;
   logic [1:0] retire_resp;
   logic b_full;
   logic b_empty;
@@ -406,7 +407,14 @@ module imc_tracker_wr
   );
 
   assign retire_resp = worst(acc_r[retire_tag], resp_r[retire_tag]);
-  assign o_wr_line   = retire && !err_r[retire_tag];
+
+  // Register the line count pulse, which the counters take a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wr_line_r <= 1'b0;
+    else wr_line_r <= retire && !err_r[retire_tag];
+  end
+
+  assign o_wr_line = wr_line_r;
 
   // Take the predecessor's burst response ahead of the retire pick
   always_comb begin

@@ -73,6 +73,7 @@ module imc_up_rdata
   logic [1:0] out_rd_r;
   logic [2:0] out_count_r;
   logic bypass_port;
+  logic rd_line_r;
 
   // Write port 0 to bank 0, and port 1 or a forwarded line to bank 1
   assign bank1_port = i_rd_valid[1] && !i_bypass[1];
@@ -145,7 +146,14 @@ module imc_up_rdata
   assign push = inflight_r || (|i_bypass);
   assign pop = o_rvalid && i_rready;
   assign push_data = {push_id, push_resp, push_last, push_line};
-  assign o_rd_line = push && (inflight_r ? inflight_count_r : 1'b1);
+
+  // Register the line count pulse, which the counters take a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_line_r <= 1'b0;
+    else rd_line_r <= push && (inflight_r ? inflight_count_r : 1'b1);
+  end
+
+  assign o_rd_line = rd_line_r;
 
   // Step the output queue pointers
   assign out_full = (out_count_r == 3'(OUT_DEPTH));
