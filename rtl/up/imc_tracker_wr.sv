@@ -195,6 +195,13 @@ module imc_tracker_wr
   logic retire;
   logic [WIDX_W-1:0] retire_tag;
   logic wr_line_r;
+  logic retire_any;
+  logic [WIDX_W-1:0] retire_idx;
+  logic [WRITE_TRACKERS-1:0] retire_pick;
+  logic retire_load;
+  logic retire_valid_r;
+  logic [WIDX_W-1:0] retire_tag_r;
+  logic [WRITE_TRACKERS-1:0] retire_grant_r;
   logic [1:0] retire_resp;
   logic b_full;
   logic b_empty;
@@ -386,11 +393,14 @@ module imc_tracker_wr
   assign o_comp_line_addr = comp_pick_line_addr_r;
 
   // Retire finished writes in ID order; a beat other than the last waits for the next beat,
-  // which inherits the burst's response
+  // which inherits the burst's response. The pick is registered and retires a cycle later,
+  // so the next beat of the same ID may be picked while it waits.
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      retire_req[w] = done[w] && !pred_valid_r[w] && ((refs_r[w] == '0) || fail_r[w])
-                      && (last_r[w] ? !b_full : !tail_r[w]);
+      retire_req[w] = done[w] && ((refs_r[w] == '0) || fail_r[w])
+                      && (last_r[w] ? !b_full : !tail_r[w])
+                      && !(retire_valid_r && retire_grant_r[w])
+                      && (!pred_valid_r[w] || (retire_valid_r && (pred_tag_r[w] == retire_tag_r)));
     end
   end
 
@@ -400,11 +410,34 @@ module imc_tracker_wr
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(retire_req),
-    .i_advance(1'b1),
-    .o_any(retire),
-    .o_idx(retire_tag),
-    .o_grant(retire_grant)
+    .i_advance(retire_load),
+    .o_any(retire_any),
+    .o_idx(retire_idx),
+    .o_grant(retire_pick)
   );
+
+  // Retire the held pick; a last beat checks the B queue again, which may have filled since
+  assign retire = retire_valid_r && (!last_r[retire_tag_r] || !b_full);
+  assign retire_load = retire_any && (!retire_valid_r || retire);
+  assign retire_tag = retire_tag_r;
+  assign retire_grant = retire_grant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_valid_r <= 1'b0;
+    end else if (retire_load) begin
+      retire_valid_r <= 1'b1;
+    end else if (retire) begin
+      retire_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire_load) begin
+      retire_tag_r <= retire_idx;
+      retire_grant_r <= retire_pick;
+    end
+  end
 
   assign retire_resp = worst(acc_r[retire_tag], resp_r[retire_tag]);
 
