@@ -1,6 +1,6 @@
 # Register access over APB
 
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Lock, RisingEdge
 from cocotbext.apb import ApbMaster
 
 from .ports import apb_bus
@@ -112,12 +112,16 @@ class Registers:
         self.apb = ApbMaster(apb_bus(env.dut), env.clock, seednum=seed)
         self.apb.log.setLevel("WARNING")
         self.apb.return_int = True
+        self.lock = Lock()
 
+    # The APB master hands a read's data to whichever reader looks first, so accesses from tasks running at once are taken one at a time.
     async def read(self, address, error_expected=False):
-        return await self.apb.read(address, error_expected=error_expected)
+        async with self.lock:
+            return await self.apb.read(address, error_expected=error_expected)
 
     async def write(self, address, value, error_expected=False):
-        await self.apb.write(address, value & 0xFFFFFFFF, error_expected=error_expected)
+        async with self.lock:
+            await self.apb.write(address, value & 0xFFFFFFFF, error_expected=error_expected)
 
     async def write_address(self, low_register, address):
         await self.write(low_register, address & 0xFFFFFFFF)
