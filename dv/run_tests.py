@@ -36,6 +36,8 @@ MODULES = [
     ("test_policy", 1, "default"),
     ("test_mig_corners", 1, "default"),
     ("test_encodings", 1, "default"),
+    ("test_base", 1, "default"),
+    ("test_base", 1, "small"),
     ("test_smoke", 1, "small"),
     ("test_image", 1, "small"),
     ("test_random", 3, "small"),

@@ -1,0 +1,455 @@
+# Base-line loads and retirements under traffic
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import SimTimeoutError, with_timeout
+
+from model import encoder
+from model.image import ENTRY_BYTES, PACKED, UNPACKED, parse_entry
+from tb import Env, EnvConfig
+from tb import regs as reg
+from tb.env import build_parameters
+from tb.upstream import INCR
+from test_encodings import base_differing, commit_regions, line_for_code, random_line
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+PAGE_BYTES = 4096
+LINE_BYTES = 64
+PAGE_LINES = 64
+MODE_NAMES = {reg.MODE_UNCOMPRESSED: "UNCOMPRESSED", reg.MODE_COMPRESSED: "COMPRESSED", reg.MODE_ADAPTIVE: "ADAPTIVE"}
+
+# Codes that stand for each class of line data
+CLASS_CODES = {
+    "repeat": encoder.REPEAT,
+    "delta": encoder.B8D1,
+    "wide": encoder.B8D4,
+    "raw": encoder.RAW,
+}
+CLASS_WEIGHTS = {"zero": 1, "repeat": 1, "delta": 3, "wide": 1, "base": 3, "raw": 1}
+
+
+def line_address(page, line):
+    return page * PAGE_BYTES + line * LINE_BYTES
+
+
+def check(failures):
+    assert not failures, "; ".join(failures[:20])
+
+
+def read_entries(env, pages):
+    """Metadata entries of pages from the DRAM image; call after FLUSH."""
+    base = env.config.meta_base
+    return {page: parse_entry(env.dram.read(base + ENTRY_BYTES * page, ENTRY_BYTES)) for page in pages}
+
+
+def describe(entry):
+    state = "UNPACKED" if entry.state == UNPACKED else "PACKED"
+    base = f"base {entry.base_index}" if entry.base_valid else "no base"
+    return f"{state}, {entry.chunks} chunks, {base}"
+
+
+class ClassTraffic:
+    """Random full-line bursts, two reads to every write, in which every line keeps its data class.
+
+    A class is zero, repeat (REPEAT), delta (B8D1), wide (B8D4), raw, or base:
+    a line within 8 bytes of base_line, so BASE1 while the page holds that
+    base. Each write keeps the line's class, so its slot keeps its size.
+    """
+
+    def __init__(self, env, rng, pages, base_line=None, ids=64, max_beats=4, weights=None, pool=32):
+        self.env = env
+        self.rng = rng
+        self.pages = list(pages)
+        self.base_line = base_line or random_line(rng)
+        self.ids = ids
+        self.max_beats = max_beats
+        weights = weights or CLASS_WEIGHTS
+        kinds = list(weights)
+        self.classes = {page: rng.choices(kinds, [weights[k] for k in kinds], k=PAGE_LINES) for page in self.pages}
+        self.lines = {kind: [line_for_code(rng, code) for _ in range(pool)] for kind, code in CLASS_CODES.items()}
+        self.stopped = False
+        self.tasks = []
+        self.window = None
+        self.completed = {"read": 0, "write": 0}
+        self.bursts = {"read": 0, "write": 0}
+
+    def data(self, page, line):
+        kind = self.classes[page][line]
+        if kind == "zero":
+            return bytes(LINE_BYTES)
+        if kind == "base":
+            return base_differing(self.rng, self.base_line, self.rng.randrange(0, 9))
+        return self.rng.choice(self.lines[kind])
+
+    async def fill(self, workers=32, beats=4):
+        """Write every line of every page once, a few lines per burst."""
+        jobs = [(page, first) for page in self.pages for first in range(0, PAGE_LINES, beats)]
+        self.rng.shuffle(jobs)
+
+        async def worker(index):
+            for page, first in jobs[index::workers]:
+                data = b"".join(self.data(page, line) for line in range(first, first + beats))
+                await self.env.up.write(line_address(page, first), data, awid=index % self.ids)
+
+        tasks = [cocotb.start_soon(worker(index)) for index in range(workers)]
+        for task in tasks:
+            await task
+
+    def _count(self, kind, beats):
+        cycle = self.env.cycle()
+        if self.window is not None and self.window[0] <= cycle <= self.window[1]:
+            self.completed[kind] += beats
+            self.bursts[kind] += 1
+
+    async def one(self):
+        rng = self.rng
+        page = rng.choice(self.pages)
+        beats = rng.randrange(1, self.max_beats + 1)
+        first = rng.randrange(PAGE_LINES - beats + 1)
+        ident = rng.randrange(self.ids)
+        if rng.random() < 1 / 3:
+            data = b"".join(self.data(page, line) for line in range(first, first + beats))
+            await self.env.up.write(line_address(page, first), data, awid=ident, burst=INCR)
+            self._count("write", beats)
+        else:
+            await self.env.up.read(line_address(page, first), beats * LINE_BYTES, arid=ident, burst=INCR)
+            self._count("read", beats)
+
+    async def worker(self):
+        while not self.stopped:
+            await self.one()
+
+    def start(self, workers, report_every=5000):
+        self.stopped = False
+        self.tasks = [cocotb.start_soon(self.worker()) for _ in range(workers)]
+        cocotb.start_soon(self.report(report_every))
+
+    async def report(self, step):
+        """Log the upstream bursts completed every few thousand cycles while traffic runs."""
+        up = self.env.up
+        done = up.reads_done + up.writes_done
+        while not self.stopped:
+            await self.env.cycles(step)
+            now = up.reads_done + up.writes_done
+            self.env.note(f"traffic: {now - done} bursts completed in {step} cycles")
+            done = now
+
+    async def stop(self, limit=60000):
+        """Stop issuing and wait for the bursts in flight; a block that does not drain fails the test."""
+        self.stopped = True
+
+        async def drain():
+            for task in self.tasks:
+                await task
+
+        try:
+            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs") from None
+        self.tasks = []
+
+
+class Commands:
+    """Start commands and sample CMD_DONE and CMD_ERROR for several of them at once."""
+
+    def __init__(self, env):
+        self.env = env
+
+    async def start(self, bit):
+        await self.env.regs.start(bit)
+
+    async def sample(self):
+        done = await self.env.regs.read(reg.CMD_DONE)
+        error = await self.env.regs.read(reg.CMD_ERROR)
+        return done, error
+
+    async def wait(self, bit, timeout=400000, poll=16):
+        """True when done, False when refused, None on a time-out."""
+        started = self.env.cycle()
+        while self.env.cycle() - started < timeout:
+            done, error = await self.sample()
+            if error >> bit & 1:
+                return False
+            if done >> bit & 1:
+                return True
+            await self.env.cycles(poll)
+        return None
+
+
+async def pack_with_base(env, pages, failures, index):
+    """Pack every page of the region against its base with PAGE_OP and check the entries."""
+    await env.flush()
+    for page, entry in read_entries(env, pages).items():
+        kind = reg.OP_PACK if entry.state == UNPACKED else reg.OP_REPACK
+        await env.regs.page_op(page, kind)
+    await env.flush()
+    for page, entry in read_entries(env, pages).items():
+        if entry.state != PACKED or not entry.base_valid or entry.base_index != index:
+            failures.append(f"page {page} is {describe(entry)} after PAGE_OP with base {index} enabled")
+
+
+@cocotb.test()
+async def test_retire_referenced_base_under_traffic(dut):
+    """Retire a base that packed pages still reference, in each region mode, while traffic runs on them.
+
+    BASE_RETIRE must not complete until a WALK has repacked or unpacked every
+    page that uses the base, and a BASE_LOAD into the retiring entry must be
+    refused until then. The entry is at the top of the base-line range.
+    """
+    rng = random.Random(SEED + 20)
+    parameters = build_parameters()
+    env = Env(dut, EnvConfig(seed=SEED, page_count=32, pool_count=512, dn_accept_rate=0.85, dn_response_rate=0.9,
+                             jitter=8))
+    await env.reset()
+    await env.bring_up()
+    await env.regs.write(reg.HOT_THRESHOLD, 0xFFFF)
+    commands = Commands(env)
+    failures = []
+    index = parameters["BASE_ENTRIES"] - 1
+    region_pages = list(range(16))
+    traffic = ClassTraffic(env, rng, range(32), weights={"zero": 1, "delta": 2, "base": 4, "raw": 1})
+
+    for mode in (reg.MODE_COMPRESSED, reg.MODE_UNCOMPRESSED, reg.MODE_ADAPTIVE):
+        name = MODE_NAMES[mode]
+        env.note(f"{name}: loading base {index}")
+        base = random_line(rng)
+        traffic.base_line = base
+        if not await env.base_load(index, base, allow_refusal=True):
+            failures.append(f"{name}: BASE_LOAD of entry {index} refused")
+            break
+
+        # Pages of the region packed against the base
+        await traffic.fill()
+        if not await commit_regions(env, {0: (0, len(region_pages), mode, index)}):
+            failures.append(f"{name}: REGION_COMMIT refused")
+            break
+        await pack_with_base(env, region_pages, failures, index)
+
+        # Retire with traffic on every page, and hold off the walk
+        traffic.start(48)
+        await env.cycles(500)
+        env.note(f"{name}: retiring base {index} while pages reference it")
+        await env.regs.write(reg.BASE_INDEX, index)
+        await commands.start(reg.BASE_RETIRE)
+        retire_started = env.cycle()
+        await env.cycles(3000)
+        done, error = await commands.sample()
+        if done >> reg.BASE_RETIRE & 1 or error >> reg.BASE_RETIRE & 1:
+            failures.append(f"{name}: BASE_RETIRE ended (done {done >> reg.BASE_RETIRE & 1}, error "
+                            f"{error >> reg.BASE_RETIRE & 1}) {env.cycle() - retire_started} cycles after its start, "
+                            f"with pages still referencing the base")
+        if await env.regs.base_load(index, random_line(rng), allow_refusal=True):
+            failures.append(f"{name}: BASE_LOAD into retiring entry {index} was accepted")
+
+        # Walk the region and watch both completion bits
+        await env.regs.write(reg.WALK_FIRST, region_pages[0])
+        await env.regs.write(reg.WALK_COUNT, len(region_pages))
+        await commands.start(reg.WALK)
+        walk_started = env.cycle()
+        walk_done = None
+        retire_done = None
+        while env.cycle() - walk_started < 200000 and (walk_done is None or retire_done is None):
+            done, error = await commands.sample()
+            if error >> reg.WALK & 1:
+                failures.append(f"{name}: WALK refused")
+                break
+            if error >> reg.BASE_RETIRE & 1:
+                failures.append(f"{name}: BASE_RETIRE failed")
+                break
+            if walk_done is None and done >> reg.WALK & 1:
+                walk_done = env.cycle()
+            if retire_done is None and done >> reg.BASE_RETIRE & 1:
+                retire_done = env.cycle()
+                if walk_done is None:
+                    failures.append(f"{name}: BASE_RETIRE completed before the WALK over its pages")
+            await env.cycles(8)
+        env.note(f"{name}: WALK done after {None if walk_done is None else walk_done - walk_started} cycles, "
+                 f"BASE_RETIRE after {None if retire_done is None else retire_done - walk_started}")
+        if walk_done is None or retire_done is None:
+            failures.append(f"{name}: WALK done at {walk_done}, BASE_RETIRE done at {retire_done}, "
+                            f"not both within 200000 cycles")
+            break
+        await traffic.stop()
+
+        # No page holds the retired base
+        await env.flush()
+        for page, entry in read_entries(env, range(env.config.page_count)).items():
+            if entry.base_valid and entry.base_index == index:
+                failures.append(f"{name}: page {page} is {describe(entry)} after the retirement")
+            if mode == reg.MODE_UNCOMPRESSED and page in region_pages and entry.state == PACKED and entry.chunks:
+                failures.append(f"{name}: page {page} is {describe(entry)} after the WALK of an UNCOMPRESSED region")
+        env.base_lines.pop(index, None)
+        await env.check_image()
+    env.finish()
+    check(failures)
+
+
+@cocotb.test()
+async def test_bases_regions_and_pool_under_load(dut):
+    """Load and retire bases, switch regions between modes and add chunks, all at once under full traffic."""
+    rng = random.Random(SEED + 21)
+    parameters = build_parameters()
+    entries = parameters["BASE_ENTRIES"]
+    regions = min(3, parameters["REGIONS"])
+    env = Env(dut, EnvConfig(seed=SEED, page_count=64, pool_count=480, ring_entries=1024, dn_accept_rate=0.85,
+                             dn_response_rate=0.9, jitter=8))
+    await env.reset()
+    await env.bring_up()
+    commands = Commands(env)
+    failures = []
+    traffic = ClassTraffic(env, rng, range(64))
+    await traffic.fill()
+    traffic.start(64)
+
+    # Add chunks in steps while the rest goes on
+    pool_next = env.config.pool_base + env.config.pool_count
+    pool_steps = 8
+
+    async def add_chunks():
+        nonlocal pool_next
+        for _ in range(pool_steps):
+            await env.cycles(rng.randrange(1500, 4000))
+            await env.pool_add(pool_next, 32)
+            pool_next += 32
+
+    adder = cocotb.start_soon(add_chunks())
+
+    # Load a base per round, commit regions that use it, retire the last one
+    order = [position // 2 if position % 2 == 0 else entries - 1 - position // 2 for position in range(entries)]
+    loaded = []
+    for round_number in range(6):
+        index = order[round_number % entries]
+        base = random_line(rng)
+        traffic.base_line = base
+        if not await env.base_load(index, base, allow_refusal=True):
+            failures.append(f"round {round_number}: BASE_LOAD of free entry {index} refused")
+            break
+        loaded.append(index)
+
+        # Retire the previous base while pages still use it
+        old = loaded.pop(0) if len(loaded) > 1 else None
+        if old is not None:
+            await env.regs.write(reg.BASE_INDEX, old)
+            await commands.start(reg.BASE_RETIRE)
+        table = {}
+        for region in range(regions):
+            mode = rng.choice(list(MODE_NAMES))
+            table[region] = (16 * region, 16, mode, index if rng.random() < 0.8 else None)
+        env.note(f"round {round_number}: base {index}, regions "
+                 + ", ".join(f"{MODE_NAMES[mode]} base {base_index}" for _, _, mode, base_index in table.values()))
+        if not await commit_regions(env, table):
+            failures.append(f"round {round_number}: REGION_COMMIT refused")
+            break
+
+        # Drain the retiring base with a walk over every page
+        if old is not None:
+            await env.regs.write(reg.WALK_FIRST, 0)
+            await env.regs.write(reg.WALK_COUNT, env.config.page_count)
+            walk = await env.regs.command(reg.WALK, timeout=400000, allow_refusal=True)
+            retire = await commands.wait(reg.BASE_RETIRE, timeout=100000)
+            env.note(f"round {round_number}: WALK {'done' if walk else 'refused'}, BASE_RETIRE of {old} {retire}")
+            if not walk:
+                failures.append(f"round {round_number}: WALK refused")
+            if not retire:
+                failures.append(f"round {round_number}: BASE_RETIRE of entry {old} "
+                                f"{'refused' if retire is False else 'not complete'} after the WALK")
+                break
+            env.base_lines.pop(old, None)
+
+    await adder
+    await traffic.stop()
+    await env.cycles(2000)
+
+    # Check the image with the bases still loaded
+    await env.flush()
+    for page, entry in read_entries(env, range(env.config.page_count)).items():
+        if entry.base_valid and entry.base_index not in env.base_lines:
+            failures.append(f"page {page} is {describe(entry)}, a base that is not loaded")
+    await env.check_image()
+    env.finish()
+    check(failures)
+
+
+@cocotb.test()
+async def test_base_entries_at_range_ends(dut):
+    """Load every base entry, refuse loads into used entries and INIT while any is loaded, and pack against the last entry."""
+    rng = random.Random(SEED + 22)
+    entries = build_parameters()["BASE_ENTRIES"]
+    env = Env(dut, EnvConfig(seed=SEED, page_count=8, pool_count=64))
+    await env.reset()
+    await env.bring_up()
+    failures = []
+    bases = {}
+
+    # Fill every entry, then try each end again
+    env.note(f"loading all {entries} base entries")
+    for index in range(entries):
+        bases[index] = random_line(rng)
+        if not await env.base_load(index, bases[index], allow_refusal=True):
+            failures.append(f"BASE_LOAD of free entry {index} refused")
+    for index in (0, entries - 1):
+        if await env.regs.base_load(index, random_line(rng), allow_refusal=True):
+            failures.append(f"BASE_LOAD into loaded entry {index} accepted")
+            bases[index] = None
+    check(failures)
+
+    # Pack a page against the last entry and one against the first
+    for page, index in ((1, entries - 1), (2, 0)):
+        for line in range(PAGE_LINES):
+            data = base_differing(rng, bases[index], rng.randrange(0, 30)) if line % 4 else bytes(LINE_BYTES)
+            await env.up.write(line_address(page, line), data)
+    if not await commit_regions(env, {0: (1, 1, reg.MODE_COMPRESSED, entries - 1), 1: (2, 1, reg.MODE_COMPRESSED, 0)}):
+        failures.append("REGION_COMMIT refused")
+    await env.flush()
+    for page, index in ((1, entries - 1), (2, 0)):
+        entry = read_entries(env, [page])[page]
+        if not entry.base_valid or entry.base_index != index:
+            failures.append(f"page {page} is {describe(entry)} in a COMPRESSED region with base {index}")
+    report = await env.check_image()
+    if not any(report.code_counts.get(code) for code in (encoder.BASE1, encoder.BASE2, encoder.BASE3)):
+        failures.append("no BASE code in the image of pages packed against a base")
+
+    # INIT is refused while a base is loaded
+    await env.enable(False)
+    if await env.regs.init(7, 1, allow_refusal=True):
+        failures.append(f"INIT accepted with {entries} base lines loaded")
+    await env.enable(True)
+
+    # Retire an unused entry, which completes without a walk, and load it again
+    middle = entries // 2
+    if not await env.regs.base_retire(middle, allow_refusal=True, timeout=50000):
+        failures.append(f"BASE_RETIRE of unreferenced entry {middle} refused")
+    env.base_lines.pop(middle, None)
+    if not await env.base_load(middle, random_line(rng), allow_refusal=True):
+        failures.append(f"BASE_LOAD into retired entry {middle} refused")
+
+    # Retire the entries in use after emptying their regions, then every other one
+    if not await commit_regions(env, {}):
+        failures.append("REGION_COMMIT of an empty table refused")
+    for index in range(entries):
+        await env.regs.write(reg.BASE_INDEX, index)
+        await env.regs.start(reg.BASE_RETIRE)
+        await env.regs.write(reg.WALK_FIRST, 0)
+        await env.regs.write(reg.WALK_COUNT, env.config.page_count)
+        if index in (0, entries - 1):
+            await env.regs.command(reg.WALK, allow_refusal=True)
+        if not await env.regs.wait(reg.BASE_RETIRE, timeout=50000):
+            failures.append(f"BASE_RETIRE of entry {index} refused")
+        env.base_lines.pop(index, None)
+    await env.flush()
+    for page, entry in read_entries(env, range(env.config.page_count)).items():
+        if entry.base_valid:
+            failures.append(f"page {page} is {describe(entry)} after every base retired")
+    await env.check_image()
+
+    # With no base loaded INIT runs again
+    await env.enable(False)
+    if not await env.regs.init(7, 1, allow_refusal=True):
+        failures.append("INIT refused with no base line loaded")
+    env.memory.init_pages(7, 1)
+    await env.enable(True)
+    env.finish()
+    check(failures)
