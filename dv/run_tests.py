@@ -38,6 +38,7 @@ MODULES = [
     ("test_encodings", 1, "default"),
     ("test_base", 1, "default"),
     ("test_base", 1, "small"),
+    ("test_perf", 1, "default"),
     ("test_smoke", 1, "small"),
     ("test_image", 1, "small"),
     ("test_random", 3, "small"),
