@@ -14,45 +14,46 @@ module imc_up_arb #(
 );
 
   logic [N-1:0] above_r;
+  logic [2*N-1:0] search;
+  logic [2*N-1:0] below;
+  logic [2*N-1:0] first;
+  logic [2*N-1:0] past;
   logic masked_any;
-  logic [N-1:0] masked_onehot;
-  logic [IDX_W-1:0] masked_idx;
-  logic [N-1:0] plain_onehot;
-  logic [IDX_W-1:0] plain_idx;
-  logic [N-1:0] masked_above;
-  logic [N-1:0] plain_above;
 
-  // Prefer requests above the last grant
-  imc_up_first #(
-    .N(N)
-  ) u_masked (
-    .i_vector(i_req & above_r),
-    .o_any(masked_any),
-    .o_onehot(masked_onehot),
-    .o_above(masked_above),
-    .o_idx(masked_idx)
-  );
+  // Search the requests above the last grant, then all of them, as one vector. The lower
+  // half wins when it has a request, so the grant needs no select between two searches.
+  assign search = {i_req, i_req & above_r};
 
-  imc_up_first #(
-    .N(N)
-  ) u_plain (
-    .i_vector(i_req),
-    .o_any(o_any),
-    .o_onehot(plain_onehot),
-    .o_above(plain_above),
-    .o_idx(plain_idx)
-  );
+  always_comb begin
+    below = search;
+    for (int step = 1; step < 2 * N; step = step * 2) begin
+      below = below | (below << step);
+    end
+  end
 
-  assign o_idx   = masked_any ? masked_idx : plain_idx;
+  assign first = search & ~(below << 1);
+  assign past = below << 1;
+  assign masked_any = below[N-1];
 
-  assign o_grant = masked_any ? masked_onehot : plain_onehot;
+  // Fold the halves into one grant and encode it with OR trees
+  assign o_grant = first[N-1:0] | first[2*N-1:N];
+  assign o_any = |i_req;
+
+  always_comb begin
+    o_idx = '0;
+    for (int bit_index = 0; bit_index < IDX_W; bit_index++) begin
+      for (int i = 0; i < N; i++) begin
+        if (((i >> bit_index) & 1) == 1) o_idx[bit_index] = o_idx[bit_index] | o_grant[i];
+      end
+    end
+  end
 
   // Move the priority past the grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '1;
     end else if (i_advance && o_any) begin
-      above_r <= masked_any ? masked_above : plain_above;
+      above_r <= masked_any ? past[N-1:0] : past[2*N-1:N];
     end
   end
 
