@@ -134,6 +134,7 @@ module imc_tracker_rd
   // Settle stage
   logic settle_valid_r;
   logic [RIDX_W-1:0] settle_tag_r;
+  logic [LINE_ADDR_W-1:0] settle_line_addr_r;
 
   logic [READ_TRACKERS-1:0] free_onehot;
   logic [READ_TRACKERS-1:0] unused_free_above;
@@ -228,10 +229,11 @@ module imc_tracker_rd
   assign o_attach = src_any;
   assign o_attach_wtag = src_tag;
 
-  // Present a settled read to the lookup port at once
+  // Present a settled read to the lookup port at once, with its line address kept from the
+  // allocation rather than read back from the table
   assign o_direct_valid = settle_valid_r && !src_any;
   assign o_direct_tag = settle_tag_r;
-  assign o_direct_line_addr = line_addr_r[settle_tag_r];
+  assign o_direct_line_addr = settle_line_addr_r;
 
   // Ignore the code and slot size of an answer
   logic [5:0] unused_mrsp_code;
@@ -659,6 +661,7 @@ module imc_tracker_rd
   // Register entry fields
   always_ff @(posedge i_clk) begin
     settle_tag_r <= o_free_tag;
+    settle_line_addr_r <= i_alloc_line_addr;
     last_r <= last_nxt;
     err_r <= err_nxt;
     zero_r <= zero_nxt;
@@ -703,6 +706,10 @@ module imc_tracker_rd
   a_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $countones(tail_hit) <= 1)
   else $error("two tails for one ID");
+  a_settle_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    settle_valid_r |-> settle_line_addr_r == line_addr_r[settle_tag_r])
+  else $error("settled read presented with a stale line address");
   a_fwd_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fwd_done |-> valid_r[i_fwd_done_rtag] && (state_r[i_fwd_done_rtag] == RD_FWD_BUSY))
