@@ -224,6 +224,7 @@ module tb_mig;
   int ref_releases[BASES];
   int retire_drain[BASES];
   int double_releases;
+  int base_codes;
   bit selected[PAGES];
   logic [BASE_IDX_W-1:0] selected_idx[PAGES];
   int selected_cycle[PAGES];
@@ -291,6 +292,14 @@ module tb_mig;
         CODE_RAW
     };
     code_of = (data == '0) ? CODE_ZERO : table_codes[data[2:0]];
+  endfunction
+
+  // With a base, some lines take a BASE code instead, picked from other bits of the data
+  function automatic logic [3:0] code_with_base(data_t data, bit base);
+    logic [3:0] base_codes[3];
+    base_codes = '{CODE_BASE1, CODE_BASE2, CODE_BASE3};
+    if (base && data != '0 && data[5]) code_with_base = base_codes[data[7:6]%3];
+    else code_with_base = code_of(data);
   endfunction
 
   function automatic data_t encode(data_t data, logic [3:0] code);
@@ -420,7 +429,7 @@ module tb_mig;
         continue;
       end
       if (old.field[line].code == CODE_ZERO) continue;
-      code = code_of(golden[page][line]);
+      code = code_with_base(golden[page][line], expect_base[page]);
       size = code_granules(code);
       expected.field[line].code = code;
       if (size == 0) continue;
@@ -891,7 +900,8 @@ module tb_mig;
         rsp.tag = comp.tag;
         rsp.page = comp.page;
         rsp.line = comp.line;
-        rsp.code = code_of(comp.data);
+        rsp.code = code_with_base(comp.data, comp.base_valid);
+        if (rsp.code >= CODE_BASE1 && rsp.code <= CODE_BASE3) base_codes++;
         rsp.data = encode(comp.data, rsp.code);
         rsp.base_valid = comp.base_valid;
         rsp.base_idx = comp.base_idx;
@@ -1886,8 +1896,9 @@ module tb_mig;
     while (init_busy) @(negedge clk);
     cfg.enable = 1'b1;
     if (retirements != 12) fail($sformatf("%0d bases retired, expected 12", retirements));
-    $display("base takes %0d, releases %0d, double releases %0d", ref_takes.sum(),
-             ref_releases.sum(), double_releases);
+    $display("base takes %0d, releases %0d, double releases %0d, lines with a BASE code %0d",
+             ref_takes.sum(), ref_releases.sum(), double_releases, base_codes);
+    if (base_codes == 0) fail("no line was packed with a BASE code");
 
     $display("[%0d] checks", cycle);
     check_refs();
