@@ -378,8 +378,16 @@ module imc_meta_cache
   endfunction
 
   // Headers are read in stage 1, where the placement of the previous cycle shows through the bypass
-  assign l1_hdr = header_at(l1_row, hdr_r[l1_row], hdr_place_we_r, hdr_place_row_r, hdr_place_r,
-                            hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
+  assign l1_hdr = header_at(
+      l1_row,
+      hdr_r[l1_row],
+      hdr_place_we_r,
+      hdr_place_row_r,
+      hdr_place_r,
+      hdr_commit_we_r,
+      hdr_commit_row_r,
+      hdr_commit_r
+  );
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
@@ -675,9 +683,16 @@ module imc_meta_cache
     else rd_pending_r <= whole_read;
   end
 
-  assign whole_read_hdr = header_at(whole_read_row, hdr_r[whole_read_row], hdr_place_we_r,
-                                   hdr_place_row_r, hdr_place_r, hdr_commit_we_r,
-                                   hdr_commit_row_r, hdr_commit_r);
+  assign whole_read_hdr = header_at(
+      whole_read_row,
+      hdr_r[whole_read_row],
+      hdr_place_we_r,
+      hdr_place_row_r,
+      hdr_place_r,
+      hdr_commit_we_r,
+      hdr_commit_row_r,
+      hdr_commit_r
+  );
 
   always_ff @(posedge i_clk) begin
     if (whole_read) begin
@@ -788,8 +803,16 @@ module imc_meta_cache
   );
 
   // Add the slot of a failed write to the dead count
-  assign commit_hdr_old = header_at(commit_row, hdr_r[commit_row], hdr_place_we_r, hdr_place_row_r,
-                                    hdr_place_r, hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
+  assign commit_hdr_old = header_at(
+      commit_row,
+      hdr_r[commit_row],
+      hdr_place_we_r,
+      hdr_place_row_r,
+      hdr_place_r,
+      hdr_commit_we_r,
+      hdr_commit_row_r,
+      hdr_commit_r
+  );
 
   always_comb begin
     commit_hdr = commit_hdr_old;
@@ -1126,8 +1149,16 @@ module imc_meta_cache
     end
   end
 
-  assign victim_hdr = header_at(victim_row, hdr_r[victim_row], hdr_place_we_r, hdr_place_row_r,
-                               hdr_place_r, hdr_commit_we_r, hdr_commit_row_r, hdr_commit_r);
+  assign victim_hdr = header_at(
+      victim_row,
+      hdr_r[victim_row],
+      hdr_place_we_r,
+      hdr_place_row_r,
+      hdr_place_r,
+      hdr_commit_we_r,
+      hdr_commit_row_r,
+      hdr_commit_r
+  );
 
   // Event and report contents
   always_ff @(posedge i_clk) begin

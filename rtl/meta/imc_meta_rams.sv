@@ -66,16 +66,16 @@ module imc_meta_rams
   // Select the pointer RAM ports
   always_comb begin
     for (int idx = 0; idx < PAGE_CHUNKS; idx++) begin
-      ptr_en[idx] = 1'b0;
-      ptr_we[idx] = 1'b0;
+      ptr_en[idx]   = 1'b0;
+      ptr_we[idx]   = 1'b0;
       ptr_addr[idx] = i_lookup_row;
       if (i_whole_en) begin
         ptr_en[idx]   = 1'b1;
         ptr_we[idx]   = i_whole_we;
         ptr_addr[idx] = i_whole_row;
       end else if (i_ptr_we && (i_ptr_idx == 3'(idx))) begin
-        ptr_en[idx] = 1'b1;
-        ptr_we[idx] = 1'b1;
+        ptr_en[idx]   = 1'b1;
+        ptr_we[idx]   = 1'b1;
         ptr_addr[idx] = i_ptr_row;
       end else if (i_lookup_en) begin
         ptr_en[idx] = 1'b1;
@@ -86,8 +86,8 @@ module imc_meta_rams
   // Select the line-field bank ports
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_en[bank] = 1'b0;
-      bank_we[bank] = 1'b0;
+      bank_en[bank]   = 1'b0;
+      bank_we[bank]   = 1'b0;
       bank_addr[bank] = i_lookup_row;
       if (i_whole_en) begin
         bank_en[bank]   = 1'b1;
@@ -96,8 +96,8 @@ module imc_meta_rams
       end else if (i_lookup_en && (i_lookup_bank == 2'(bank))) begin
         bank_en[bank] = 1'b1;
       end else if (i_field_we && (i_field_wr_bank == 2'(bank))) begin
-        bank_en[bank] = 1'b1;
-        bank_we[bank] = 1'b1;
+        bank_en[bank]   = 1'b1;
+        bank_we[bank]   = 1'b1;
         bank_addr[bank] = i_field_wr_row;
       end else if (i_field_re && (i_field_rd_bank == 2'(bank))) begin
         bank_en[bank]   = 1'b1;

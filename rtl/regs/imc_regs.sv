@@ -480,8 +480,7 @@ module imc_regs
       counter_r <= '0;
     end else begin
       for (int index = 0; index < CNT_COUNT; index++) begin
-        if (cnt_pulse_r[index])
-          counter_r[index] <= counter_r[index] + 1'b1;
+        if (cnt_pulse_r[index]) counter_r[index] <= counter_r[index] + 1'b1;
       end
     end
   end

@@ -156,9 +156,9 @@ module imc_up_rdata
   assign o_rd_line = rd_line_r;
 
   // Step the output queue pointers
-  assign out_full = (out_count_r == 3'(OUT_DEPTH));
-  assign o_count = out_count_r;
-  assign o_rvalid = i_rst_n && (out_count_r != '0);
+  assign out_full  = (out_count_r == 3'(OUT_DEPTH));
+  assign o_count   = out_count_r;
+  assign o_rvalid  = i_rst_n && (out_count_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
