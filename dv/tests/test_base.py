@@ -221,7 +221,7 @@ async def test_retire_referenced_base_under_traffic(dut):
             failures.append(f"{name}: BASE_LOAD of entry {index} refused")
             break
 
-        # Pages of the region packed against the base
+        # Pack the region's pages against the base
         await traffic.fill()
         if not await commit_regions(env, {0: (0, len(region_pages), mode, index)}):
             failures.append(f"{name}: REGION_COMMIT refused")
@@ -274,7 +274,7 @@ async def test_retire_referenced_base_under_traffic(dut):
             break
         await traffic.stop()
 
-        # No page holds the retired base
+        # Check that no page holds the retired base
         await env.flush()
         for page, entry in read_entries(env, range(env.config.page_count)).items():
             if entry.base_valid and entry.base_index == index:
@@ -412,7 +412,7 @@ async def test_base_entries_at_range_ends(dut):
     if not any(report.code_counts.get(code) for code in (encoder.BASE1, encoder.BASE2, encoder.BASE3)):
         failures.append("no BASE code in the image of pages packed against a base")
 
-    # INIT is refused while a base is loaded
+    # Try INIT while bases are loaded
     await env.enable(False)
     if await env.regs.init(7, 1, allow_refusal=True):
         failures.append(f"INIT accepted with {entries} base lines loaded")
@@ -445,7 +445,7 @@ async def test_base_entries_at_range_ends(dut):
             failures.append(f"page {page} is {describe(entry)} after every base retired")
     await env.check_image()
 
-    # With no base loaded INIT runs again
+    # Run INIT with no base loaded
     await env.enable(False)
     if not await env.regs.init(7, 1, allow_refusal=True):
         failures.append("INIT refused with no base line loaded")

@@ -327,7 +327,7 @@ async def test_base_codes(dut):
     report = await env.check_image()
     check_codes_seen(report, BASE_CODES + [encoder.RAW], failures, "after writes near the base")
 
-    # Repack, which codes the whole page against the base
+    # Repack every page against its base
     env.note("repacking every page")
     for group, index in zip(groups, indices):
         for page in group:

@@ -158,7 +158,7 @@ async def test_throughput_target(dut):
     if rate < THROUGHPUT_TARGET:
         failures.append(f"throughput {rate:.3f} lines per cycle is below the target of {THROUGHPUT_TARGET}")
 
-    # Every page stayed PACKED
+    # Check that every page stayed PACKED
     await env.flush()
     for page, entry in read_entries(env, range(PAGES)).items():
         if entry.state != PACKED:
@@ -197,7 +197,7 @@ async def test_random_size_throughput(dut):
     env.note(f"random sizes: {lines / window:.3f} lines per cycle over {window} cycles, "
              f"grow {counts['grow']}, compactions {counts['pack'] + counts['repack']}, unpacks {counts['unpack']}")
 
-    # The data is still checked
+    # Check the data and count packed pages
     await env.flush()
     entries = read_entries(env, range(PAGES))
     packed = sum(entry.state == PACKED for entry in entries.values())
@@ -220,7 +220,7 @@ async def test_read_latency_on_hit(dut):
     base_page = 3
     index = 5
 
-    # A page of every code without a base, and one coded against a base
+    # Write a page of every plain code and a page coded against a base
     codes = [encoder.REPEAT, encoder.B8D1, encoder.B8D2, encoder.B8D4, encoder.B4D1, encoder.B4D2, encoder.B2D1,
              encoder.RAW]
     for line, code in enumerate(codes):
