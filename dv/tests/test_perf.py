@@ -110,10 +110,11 @@ async def test_throughput_target(dut):
     B8D1 or B8D4 data) and every later write of the line carries new data of
     that class, so a line keeps its slot size and no write grows. Bursts are
     full 64-byte beats, one to four long, on 64 IDs. The downstream model
-    answers after 80 cycles and drops ready on one cycle in ten. Lines of
-    bursts that complete inside the window count, and the test fails below
-    0.9 lines per cycle. The window's grow rate, compactions and unpacks are
-    reported, and every page must still be PACKED at the end.
+    answers after 80 cycles, and at random holds back its ready signals and
+    its responses on one cycle in ten. Lines of bursts that complete inside
+    the window count, and the test fails below 0.9 lines per cycle. The
+    window's grow rate, compactions and unpacks are reported, and every page
+    must still be PACKED at the end.
     """
     rng = random.Random(SEED + 30)
     env = await perf_env(dut)
