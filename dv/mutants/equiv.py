@@ -4,6 +4,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -91,6 +92,9 @@ def main():
     parser.add_argument("--tree", default=root_dir(), help="tree holding the unmutated rtl/")
     parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"),
                         help="folder holding the mutated copies")
+    parser.add_argument("--top", help="prove at this module instead of the row's own cut")
+    parser.add_argument("--budget", type=int, default=3600,
+                        help="wall-clock seconds for one proof; an unfinished proof fails")
     args = parser.parse_args()
     tree = os.path.abspath(args.tree)
 
@@ -99,6 +103,8 @@ def main():
     for ident in args.ids:
         row = rows.get(ident)
         proof = PROOFS.get(ident)
+        if proof is not None and args.top:
+            proof = dict(proof, top=args.top)
         if row is None or proof is None:
             print(f"{ident}: no proof settings")
             failed += 1
@@ -116,11 +122,22 @@ def main():
         os.makedirs(folder)
         write_config(os.path.join(folder, "proof.eqy"), tree, mutant,
                      design_files(tree, row["test"]), proof)
-        print(f"{ident}: proving at {proof['top']}", flush=True)
+        print(f"{ident}: proving at {proof['top']}, budget {args.budget} s", flush=True)
+
+        # Stop the whole proof, solvers included, when the budget runs out
         with open(os.path.join(folder, "eqy.log"), "w") as log:
-            status = subprocess.run(["eqy", "-j", "4", "-f", "proof.eqy"], cwd=folder, stdout=log,
-                                    stderr=subprocess.STDOUT).returncode
-        verdict = "proved equal" if status == 0 else f"not proved (exit {status})"
+            job = subprocess.Popen(["eqy", "-j", "4", "-f", "proof.eqy"], cwd=folder, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                status = job.wait(timeout=args.budget)
+            except subprocess.TimeoutExpired:
+                os.killpg(job.pid, signal.SIGTERM)
+                job.wait()
+                status = None
+        if status is None:
+            verdict = f"not proved (budget of {args.budget} s ran out)"
+        else:
+            verdict = "proved equal" if status == 0 else f"not proved (exit {status})"
         print(f"{ident} {row['file']}:{row['line']} at {proof['top']}: {verdict}")
         if status != 0:
             failed += 1
