@@ -356,7 +356,7 @@ module imc_tracker_rd
   always_ff @(posedge i_clk) begin
     if (sel_load) begin
       pick_grant_r <= sel_grant;
-      pick_idx_r <= sel_idx;
+      pick_idx_r   <= sel_idx;
     end
   end
 
@@ -393,7 +393,14 @@ module imc_tracker_rd
 
   assign o_lk_any = lk_any;
   assign o_lk_tag = lk_idx;
-  assign o_lk_line_addr = line_addr_r[lk_idx];
+
+  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
+  always_comb begin
+    o_lk_line_addr = '0;
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      if (lk_grant[r]) o_lk_line_addr = o_lk_line_addr | line_addr_r[r];
+    end
+  end
 
   // Register which sources are merged, to keep the source lookup off the pick path. An entry
   // counts only from its second cycle in RD_FWD, when its source tag is settled.
@@ -454,7 +461,7 @@ module imc_tracker_rd
   always_ff @(posedge i_clk) begin
     if (fwd_cand_load) begin
       fwd_cand_grant_r <= fwd_grant;
-      fwd_cand_idx_r <= fwd_idx;
+      fwd_cand_idx_r   <= fwd_idx;
     end
   end
 

@@ -351,7 +351,13 @@ module imc_tracker_wr
     .o_grant(lk_grant)
   );
 
-  assign o_lk_line_addr = line_addr_r[o_lk_tag];
+  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
+  always_comb begin
+    o_lk_line_addr = '0;
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      if (lk_grant[w]) o_lk_line_addr = o_lk_line_addr | line_addr_r[w];
+    end
+  end
 
   // Arbitrate compressor requests, replays first
   assign comp_replay = |comp_replay_req;
@@ -434,7 +440,7 @@ module imc_tracker_wr
 
   always_ff @(posedge i_clk) begin
     if (retire_load) begin
-      retire_tag_r <= retire_idx;
+      retire_tag_r   <= retire_idx;
       retire_grant_r <= retire_pick;
     end
   end
