@@ -64,6 +64,11 @@ module imc_up_wbuf
   logic s1_old_bank_r;
   logic s1_advance;
   logic s2_valid_r;
+  logic base_held_r;
+  logic held_base_valid_r;
+  logic [BASE_IDX_W-1:0] held_base_idx_r;
+  logic comp_base_valid;
+  logic [BASE_IDX_W-1:0] comp_base_idx;
   logic [WIDX_W-1:0] s2_wtag_r;
   logic [LINE_ADDR_W-1:0] s2_line_addr_r;
   logic [DATA_W-1:0] s2_data_r;
@@ -183,6 +188,28 @@ module imc_up_wbuf
   assign o_probe_page = page_t'(s2_line_addr_r[LINE_ADDR_W-1:LINE_W]);
   assign o_comp_valid = i_rst_n && s2_valid_r;
 
+  // Hold the base a stalled request was shown with. A page operation can change the
+  // header meanwhile, and the cache replays a write whose base went stale.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_held_r <= 1'b0;
+    end else if (s2_load) begin
+      base_held_r <= 1'b0;
+    end else if (o_comp_valid && !i_comp_ready) begin
+      base_held_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_comp_valid && !i_comp_ready && !base_held_r) begin
+      held_base_valid_r <= i_probe_base_valid;
+      held_base_idx_r <= i_probe_base_idx;
+    end
+  end
+
+  assign comp_base_valid = base_held_r ? held_base_valid_r : i_probe_base_valid;
+  assign comp_base_idx = base_held_r ? held_base_idx_r : i_probe_base_idx;
+
   always_comb begin
     o_comp = '0;
     o_comp.src = SRC_FG;
@@ -190,8 +217,8 @@ module imc_up_wbuf
     o_comp.page = o_probe_page;
     o_comp.line = s2_line_addr_r[LINE_W-1:0];
     o_comp.data = s2_data_r;
-    o_comp.base_valid = i_probe_base_valid;
-    o_comp.base_idx = i_probe_base_idx;
+    o_comp.base_valid = comp_base_valid;
+    o_comp.base_idx = comp_base_idx;
   end
 
   // Pass the forwarded line on
@@ -207,6 +234,10 @@ module imc_up_wbuf
       o_comp.data
   ) && $stable(
       o_comp.tag
+  ) && $stable(
+      o_comp.base_valid
+  ) && $stable(
+      o_comp.base_idx
   ))
   else $error("compressor request changed while stalled");
   a_one_grant :
