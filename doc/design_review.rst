@@ -30,8 +30,8 @@ First review
      - Page headers sit in flops beside the tags. Each chunk pointer has its
        own RAM, written only on fill, page operation and chunk addition.
        Field read-modify-writes give way to lookups.
-     - ``test_review.test_finding1_raw_latency_under_packed_writes``. The
-       throughput target test is not built yet.
+     - ``test_review.test_finding1_raw_latency_under_packed_writes``,
+       ``test_perf.test_throughput_target``
    * - 2
      - An UNPACK of a zero page into recycled chunks writes only non-ZERO
        lines but marks every line RAW, so zero lines read the previous
@@ -119,7 +119,7 @@ First review
      - missed target
      - PACK writes each 64-byte block once. The throughput test states its
        data model and reports grow rate, compactions and unpacks.
-     - Not built yet (PACK and the throughput test)
+     - ``test_perf.test_throughput_target``, which reports its counts
    * - 13
      - An all-zero page packed with a base sits in a region switched to
        uncompressed. The walker skips pages without chunks, so BASE_RETIRE
@@ -127,8 +127,8 @@ First review
      - hang
      - A page with no chunks holds no base. The walker repacks any page whose
        base is retiring, in every mode.
-     - ``test_mig_corners.test_finding13_base_retire_in_each_mode``, which
-       fails until the base-line cache is built (a known issue)
+     - ``test_mig_corners.test_finding13_base_retire_in_each_mode``,
+       ``test_base.test_retire_referenced_base_under_traffic``
    * - 14
      - A commit walks only the new range of a changed region, so shrinking a
        region completes with pages still in the old state.
@@ -157,8 +157,8 @@ Second review
      - The operation takes the reference in the cycle it selects the base,
        together with the not-retiring check, and releases it if the finished
        page does not use that base.
-     - Not built yet (base-line cache and PACK). The rule is in the
-       specification's plan for the base-line cache.
+     - The engine's and the base-line cache's unit testbenches (reference
+       taken at selection, retirement held until it is released)
    * - 16
      - The block is reset after the controller accepted a downstream AW but
        before its W beat. The controller pairs the next write's data with the

@@ -891,7 +891,7 @@ CMD_DONE bit, even if it recorded errors on the way.
    * - 9
      - POOL_CHUNKS: chunks added since reset
    * - 10
-     - RING_HEAD: ring position of the next chunk to read
+     - RING_HEAD: ring position of the oldest free chunk held in the ring
    * - 11
      - RING_TAIL: ring position of the next chunk to write
    * - 12
