@@ -217,8 +217,10 @@ architecture did not state or stated only in part.
   only the events of that cycle and the one before.
 * A field update gives way to lookups only for a bounded time. The model
   stalls the lookup stage for one cycle once the oldest update has waited
-  two cycles. The specification states no such stall, so the bound and the
-  stall must be added to it.
+  two cycles. The design uses a bound of six cycles, which keeps the lookup
+  stage free for the throughput target; the model's smaller bound explores
+  the same starvation case in fewer states. The specification states no
+  such stall, so the bound and the stall must be added to it.
 * A write finishes, and drops its pin, only once its field update is in the
   bank, not when it is queued.
 * An operation that is still deciding to park when its fill fails replays

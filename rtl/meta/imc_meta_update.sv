@@ -62,7 +62,7 @@ module imc_meta_update
 
   localparam int unsigned WTAGS = 1 << WTAG_W;
   localparam int unsigned QUEUE_CNT_W = $clog2(WTAGS + 1);
-  localparam int unsigned WAIT_LIMIT = 3;
+  localparam int unsigned WAIT_LIMIT = 6;
 
   typedef struct packed {
     logic [ROW_W-1:0] row;
