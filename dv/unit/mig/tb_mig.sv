@@ -1066,6 +1066,14 @@ module tb_mig;
     if (commit_done) commit_dones++;
   end
 
+  // Check that no command completes or fails while none was started
+  task automatic check_quiet_commands(string when);
+    if ({init_done, init_error, walk_done, walk_error, commit_done, commit_error,
+         page_op_done, page_op_error} != '0) begin
+      fail($sformatf("command done or error raised %s with no command started", when));
+    end
+  endtask
+
   // Check that a command was refused exactly when expected
   task automatic check_refusal(ref int count, input int earlier, input bit expected,
                                input string name);
@@ -1329,8 +1337,13 @@ module tb_mig;
     for (int page = 0; page < UNPACK_PAGES; page++) begin
       if (page % 3 == 1) mark_read_faults(page, 16);
     end
-    repeat (5) @(negedge clk);
+    repeat (5) begin
+      @(negedge clk);
+      check_quiet_commands("in reset");
+    end
     rst_n = 1;
+    @(negedge clk);
+    check_quiet_commands("in the first cycle after reset");
 
     $display("[%0d] INIT", cycle);
     cfg.enable = 1'b1;
