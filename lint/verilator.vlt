@@ -12,7 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_arprot'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awprot'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_arqos'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awqos'"
-
-// The base-line cache is not built yet, so nothing reads the codec's base indexes
-lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'comp_base_idx'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'dec_base_idx'"
