@@ -18,7 +18,7 @@ FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=i
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
 
-.PHONY: all lint elab test unit model-tests top summary model format clean
+.PHONY: all lint elab test unit model-tests top summary formal model format clean
 
 all: lint elab test
 
@@ -100,6 +100,23 @@ summary:
 	echo "$$passed passed, $$failed failed" > $(TEST_DIR)/summary; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Proofs, one folder each under formal/; only a finished PASS counts
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_JOBS := $(patsubst formal/%/,%,$(dir $(wildcard formal/*/*.sby)))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proofs found"; exit 1; }
+	@echo "formal: $(words $(FORMAL_JOBS)) proofs passed"
+
+formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal: $* started"
+	@cd formal/$* && sby -f -d $(abspath $(FORMAL_DIR))/$* $*.sby > $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS' $(abspath $(FORMAL_DIR))/$*/status 2>/dev/null; then \
+	  echo "formal: $* passed ($$(awk '$$1 == "mode" || $$1 == "depth" {printf "%s %s ", $$1, $$2}' $*.sby))"; \
+	else echo "formal: $* FAILED, see $(FORMAL_DIR)/$*.log"; tail -n 5 $(abspath $(FORMAL_DIR))/$*.log; exit 1; fi
 
 # Protocol models, outside CI
 model:

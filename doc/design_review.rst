@@ -164,11 +164,11 @@ Second review
        before its W beat. The controller pairs the next write's data with the
        old address, and every later write lands one address off.
      - data corruption
-     - Open. The fix needs downstream write state that survives a block
-       reset, which the single reset port cannot give. The specification
-       requires the controller to be reset with the block meanwhile.
-     - ``test_review.test_second_review2_reset_between_aw_and_w``, a known
-       failure
+     - None in the block. The case is outside the specification, whose reset
+       is also the reset of both AXI4 interfaces, so the controller is reset
+       with the block (rows 20 to 22).
+     - ``test_review.test_second_review2_reset_between_aw_and_w``, kept as a
+       known failure that runs the case without resetting the controller
    * - 17
      - Optional unpacks use up the reserve, so a full page that a write waits
        on can never claim its eight chunks.
@@ -193,3 +193,53 @@ Second review
      - POOL_ADD is refused when the chunks added since reset plus the new
        count would exceed RING_ENTRIES.
      - ``test_review.test_second_review5_pool_add_past_ring``
+
+Reset rule and base-line store
+------------------------------
+
+A third reading checked two changes against the requirements and the
+specification: a second reset that would let the block reset alone while
+keeping its downstream request state, and the base lines moved from flops
+behind the 1R1W RAM wrapper. The second reset was dropped because of rows 20
+to 22, and the reset of the block is now also the reset of both AXI4
+interfaces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - With a reset of the block alone held longer than DN_QUIET_CYCLES, RREADY
+       and BREADY stay low, so held responses arrive after the quiet period,
+       count as unmatched and can complete new requests that reuse their IDs.
+     - data corruption
+     - One reset for the block and both AXI4 neighbours. The quiet period
+       stays as a guard.
+     - ``test_reset.test_reset_with_neighbours``
+   * - 21
+     - With the fabric not reset, W beats still owed to an accepted upstream
+       AW pair with the next AW, and an accepted AR never gets its R.
+     - data corruption, hang
+     - As row 20. The fabric's port is reset with the block.
+     - ``test_reset.test_reset_with_neighbours``
+   * - 22
+     - One count of owed W beats cannot give back the WLAST pattern of two
+       accepted AWs of different lengths.
+     - protocol violation
+     - As row 20.
+     - ``test_reset.test_reset_with_neighbours``
+   * - 23
+     - A reader of the base-line RAM presents an index in the cycle BASE_LOAD
+       writes that entry, or the compressor stalls across its base read. No
+       fault was found, because a load takes only an entry that no page or
+       operation can select.
+     - none
+     - Each reader presents its index a cycle early and presents it again
+       while stalled.
+     - The base-line cache's unit testbench (a read in the cycle of the load
+       of that entry, and a compressor stall during a base read)

@@ -98,7 +98,14 @@ An upstream byte address splits into a page number (bits 39:12), a line
 handled as its own line operation on the line that holds the beat's address.
 Bursts of type INCR, WRAP and FIXED, every size from 1 to 64 bytes and every
 length from 1 to 256 beats are supported, with the beat addresses that AXI4
-defines. A burst may cross pages and lines.
+defines. A burst may cross lines.
+
+AXI4 forbids a burst that crosses a 4 KiB boundary, and the block does not
+check for one. It serves every beat at the address that AXI4's formula for
+the burst type gives, so an INCR burst that runs past the end of a page goes
+on into the next page. Each beat gets the response of its own address (DECERR
+for a beat past PAGE_COUNT), and the burst's B response combines them as
+below.
 
 A read beat returns the whole 64-byte line that holds its address on all 64
 byte lanes, so the lanes that AXI4 defines for a narrow beat carry the right
@@ -169,8 +176,7 @@ Downstream transactions
 The block issues single-beat 64-byte transfers (AxSIZE 6, INCR, AxLEN 0),
 except metadata fills and write-backs, which are two-beat bursts of 128 bytes
 (AxLEN 1). It uses IDs 0 to 255 and relies on the controller returning
-responses in order per ID only. It never sends a write beat with no strobe
-set. Foreground traffic and page operations share each channel: page
+responses in order per ID only. Foreground traffic and page operations share each channel: page
 operations take at most MIG_SHARE of every eight grants on a channel while
 foreground requests wait, and idle slots go to whoever asks.
 
@@ -395,8 +401,20 @@ every chunk it needs in one atomic step before it locks the page, waits until
 no foreground write is in progress on the page, does its work, writes the new
 entry in one step, unlocks the page and frees the old chunks. Foreground
 operations on a locked page wait and then continue on the new entry, so no
-data is lost or stale at any point. A page operation never aborts: a line
-whose read or write fails is stored as POISON and the error is recorded.
+data is lost or stale at any point. Once it holds the lock, a page operation never aborts: a line whose read or
+write fails is stored as POISON and the error is recorded.
+
+An operation locks its page through the metadata cache, which fetches the
+page's entry first if it is not cached. If that fill fails, the lock is
+refused. The operation then does nothing else: it returns its claimed chunks,
+leaves the page and its entry as they were, and the fill error is recorded
+(ERR_STATUS bit 2). A PAGE_OP ends with CMD_ERROR. A walker visit that fails
+this way is skipped, and the WALK or REGION_COMMIT that made it goes on with
+its other visits and ends with CMD_ERROR instead of CMD_DONE. A policy
+request is dropped, and a full-page UNPACK wanted by a write is requested
+again by the write's next lookup, which fetches the entry again. No
+operation retries a refused lock by itself, so a persistent error on one
+entry never holds up other pages or later commands.
 
 INIT
    Writes all-zero entries for a page range. It is refused while ENABLE is 1
@@ -736,12 +754,18 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - ERR_ADDR_LO
      - RO
      - 0
-     - Address bits 31:0 of the first error recorded while ERR_STATUS was 0
+     - Address bits 31:0 of the first error report while ERR_STATUS was 0
    * - 0x108
      - ERR_ADDR_HI
      - RO
      - 0
      - 7:0 address bits 39:32 of that error
+   * - 0x10C
+     - ERR_COUNT
+     - RW
+     - 0
+     - Error reports since it was last written, saturating at 2^32 - 1. A
+       write of any value clears it.
    * - 0x110
      - IRQ_ENABLE
      - RW
@@ -828,7 +852,10 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
 
 A command started while it is busy is refused. A refused command sets its
 CMD_ERROR bit and does nothing else. A command that completes sets its
-CMD_DONE bit, even if it recorded errors on the way.
+CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
+REGION_COMMIT of which a page operation could not lock its page (see Page
+operations) ends with its CMD_ERROR bit instead. Every command ends with
+exactly one of the two bits.
 
 .. list-table:: Error kinds in ERR_STATUS
    :header-rows: 1
@@ -918,6 +945,14 @@ The geometry registers must not change while ENABLE is 1.
 Errors
 ------
 
+Each event in the table below is one error report. A report sets the bit of
+its kind in ERR_STATUS and adds one to ERR_COUNT. ERR_ADDR_LO and ERR_ADDR_HI
+take the address of a report that arrives while ERR_STATUS is 0, and keep it
+until ERR_STATUS is cleared to 0 again. When several reports arrive in that
+cycle, they hold the address of one of them. No report is lost, however close
+together reports come, so ERR_COUNT counts every event even when its bit was
+already set.
+
 .. list-table:: Error responses
    :header-rows: 1
 
@@ -927,7 +962,8 @@ Errors
      - SLVERR on that beat, ERR_STATUS bit 0
    * - Downstream error on a metadata fill
      - SLVERR for every operation waiting on the fill, nothing cached, bit 2.
-       A later access to the page tries the fill again.
+       A later access to the page tries the fill again. A page operation
+       waiting for the lock of the page does not run (see Page operations).
    * - Downstream error on a foreground write
      - SLVERR on the B. The line becomes POISON, so every later read of it
        gets SLVERR until a full write replaces it. Bit 1.
@@ -955,6 +991,13 @@ write of the line.
 Reset
 -----
 
+``i_rst_n`` is the reset of the block and of both its AXI4 interfaces, as
+AXI4 defines an interface reset. The fabric's master on the upstream port, the
+DRAM controller's slave port on the downstream port and the APB requester must
+be reset together with the block, so no transfer on any port survives a
+reset. A transfer that was accepted, or half sent, before the reset is
+neither completed nor answered after it.
+
 Reset clears the metadata cache, the allocator, the base lines, the
 registers and every command, and leaves the block disabled. While
 ``i_rst_n`` is low no port accepts a transfer and no valid is driven. Every
@@ -962,12 +1005,9 @@ port accepts a transfer in the first cycle after reset ends. Upstream
 accesses are answered with SLVERR until firmware sets ENABLE.
 
 The content of the flat space is lost with the reset. Firmware starts again
-with INIT and POOL_ADD. The DRAM controller is not reset with the block, so
-responses to requests from before the reset can still arrive: the block
-drops them during the quiet period of DN_QUIET_CYCLES cycles, which must be
-longer than the controller's worst response time.
+with INIT and POOL_ADD.
 
-A write whose address the controller accepted before reset, but whose data
-it had not yet accepted, is not completed after reset. The controller must
-therefore be reset together with the block, or the block must not be reset
-while a downstream write is half sent.
+The quiet period of DN_QUIET_CYCLES cycles after reset (see Downstream
+transactions) guards against a controller that leaves its reset later than
+the block. A response that arrives then is dropped without being counted or
+reported.
