@@ -243,3 +243,92 @@ interfaces.
        while stalled.
      - The base-line cache's unit testbench (a read in the cycle of the load
        of that entry, and a compressor stall during a base read)
+
+Refused page locks and error counting
+-------------------------------------
+
+A fourth reading checked two changes against the requirements and the
+specification: a page lock refused when the fill of the page's entry fails,
+so that the operation ends instead of retrying, and error reports that are
+never merged or dropped, counted in ERR_COUNT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - A write waits for the full-page UNPACK of its page, and the lock of
+       that UNPACK is refused. Nothing starts the write's next lookup, so
+       its B never returns and later writes of its ID wait behind it.
+     - hang
+     - A refused lock wakes every write that waits for that UNPACK, and each
+       looks its line up again at once.
+     - ``test_mig_corners.test_refused_unpack_wakes_write``
+   * - 25
+     - A WALK visits a page that uses a retiring base, and the page's fill
+       fails every time. The reference stays, so the BASE_RETIRE never ends
+       and every later BASE_RETIRE is refused.
+     - hang
+     - Specified as the one exception to the rule that a refused lock holds
+       up no later command: the BASE_RETIRE waits until a later WALK or
+       REPACK rewrites the page.
+     - ``test_base.test_retire_with_unreadable_page``
+   * - 26
+     - A metadata write-back gets an error B and its way is refilled from the
+       stale entry, so lines written since read old data with OKAY. An INIT
+       entry write that fails ends with CMD_DONE while the entry still holds
+       old chunk pointers.
+     - data corruption
+     - Specified: a failed write-back is reported (bit 7) and the page reads
+       as it was at its last successful write-back, and a failed INIT entry
+       write is reported (bit 6) and the page must be initialised again.
+       Keeping the entry dirty until its write-back succeeds is not built.
+     - ``test_review.test_failed_entry_writes``
+   * - 27
+     - A REGION_COMMIT whose visit is refused ends with CMD_ERROR after it
+       copied the table. A second REGION_COMMIT finds no change and sets
+       CMD_DONE with the page still off target.
+     - wrong outcome after a completion bit
+     - The specification says the table was copied, and that a WALK over
+       the old and new range brings the skipped pages to target.
+     - ``test_mig_corners.test_commit_failed_visit_then_walk``
+   * - 28
+     - A report arrives in the cycle a write clears the last set bit of
+       ERR_STATUS, or in the cycle of a write to ERR_COUNT.
+     - unclear specification
+     - A report sets its bit even then, ERR_ADDR takes its address, and it
+       is counted on top of the written value.
+     - The register block's unit testbench
+   * - 29
+     - The size of one event is not defined (a fill with an error on both
+       beats, a failed block write of several lines, a stray two-beat R, a
+       refused lock on top of its fill's report).
+     - unclear specification
+     - One report per downstream request with an error response, per
+       unmatched beat or B, and per fill however many operations wait on it.
+       A refused lock makes no report of its own.
+     - ``test_errors.test_error_count_granularity``
+   * - 30
+     - A page operation meets an invalid code. What it stores for the line,
+       and whether it reports, is not said.
+     - unclear specification
+     - The line becomes POISON and the event is reported with bit 3.
+     - ``test_errors.test_invalid_code_meets``
+   * - 31
+     - A PAGE_OP ends with CMD_ERROR and firmware reads ERR_STATUS at once,
+       before the fill's report has arrived.
+     - unclear specification
+     - A report reaches the registers no later than the upstream response
+       or command bit that its event causes.
+     - ``test_errors.test_report_before_completion``
+   * - 32
+     - ERR_COUNT saturates only after about 4 x 10^9 reports and can only be
+       cleared, so no test can reach saturation.
+     - unclear specification
+     - A write stores the written value, so a test can start near the top.
+     - The register block's unit testbench

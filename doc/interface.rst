@@ -411,10 +411,14 @@ leaves the page and its entry as they were, and the fill error is recorded
 (ERR_STATUS bit 2). A PAGE_OP ends with CMD_ERROR. A walker visit that fails
 this way is skipped, and the WALK or REGION_COMMIT that made it goes on with
 its other visits and ends with CMD_ERROR instead of CMD_DONE. A policy
-request is dropped, and a full-page UNPACK wanted by a write is requested
-again by the write's next lookup, which fetches the entry again. No
+request is dropped. A full-page UNPACK wanted by writes is dropped too, and
+every write that waits for it looks its line up again at once, which fetches
+the entry again (a fill that fails again ends the write with SLVERR). No
 operation retries a refused lock by itself, so a persistent error on one
-entry never holds up other pages or later commands.
+entry holds up no other page and no later command, with one exception: a
+page whose entry cannot be read keeps its reference on its base line, so a
+BASE_RETIRE of that base waits until a later WALK or REPACK rewrites the
+page.
 
 INIT
    Writes all-zero entries for a page range. It is refused while ENABLE is 1
@@ -764,8 +768,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - ERR_COUNT
      - RW
      - 0
-     - Error reports since it was last written, saturating at 2^32 - 1. A
-       write of any value clears it.
+     - Error reports counted from the last written value, saturating at
+       2^32 - 1. Write 0 to clear it.
    * - 0x110
      - IRQ_ENABLE
      - RW
@@ -823,7 +827,10 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
        the old and then the new range of each such region, region by region.
        CMD_DONE sets once every visit of the walk has finished. REGION_COMMIT
        and WALK are both busy while either walk runs, and each is refused
-       then.
+       then. A REGION_COMMIT that ends with CMD_ERROR because a visit failed
+       has copied the table, so a second one finds no change. Bring the
+       pages it skipped to target with a WALK over the old and the new range
+       of each changed region.
    * - 4
      - WALK
      - Bring the WALK_COUNT pages from WALK_FIRST to their region's target
@@ -883,8 +890,9 @@ exactly one of the two bits.
      - Downstream error on a page operation's read
      - Flat address of the line
    * - 6
-     - Downstream error on a page operation's write
-     - Flat address of the line
+     - Downstream error on a page operation's write, or on an INIT entry
+       write
+     - Flat address of the line, or DRAM address of the entry
    * - 7
      - Downstream error on a metadata write-back
      - DRAM address of the entry
@@ -945,13 +953,23 @@ The geometry registers must not change while ENABLE is 1.
 Errors
 ------
 
-Each event in the table below is one error report. A report sets the bit of
-its kind in ERR_STATUS and adds one to ERR_COUNT. ERR_ADDR_LO and ERR_ADDR_HI
-take the address of a report that arrives while ERR_STATUS is 0, and keep it
-until ERR_STATUS is cleared to 0 again. When several reports arrive in that
-cycle, they hold the address of one of them. No report is lost, however close
-together reports come, so ERR_COUNT counts every event even when its bit was
-already set.
+Each event in the table below is one error report. A downstream request
+that gets an error response is one event, however many of its beats or lines
+carry the error, and a fill that several operations wait on is one event. A
+refused page lock makes no report of its own beyond its fill's. Each
+unmatched R beat or B is one event. A page operation's failed block write
+reports the flat address of the block's first line.
+
+A report sets the bit of its kind in ERR_STATUS and adds one to ERR_COUNT.
+ERR_ADDR_LO and ERR_ADDR_HI take the address of a report that arrives while
+ERR_STATUS is 0, or in the cycle in which a write clears ERR_STATUS to 0, and
+keep it until ERR_STATUS is cleared again. When several reports arrive in that
+cycle, they hold the address of one of them. A report sets its bit even in the
+cycle in which a write clears that bit, and a report in the cycle of a write
+to ERR_COUNT is counted on top of the written value. No report is lost,
+however close together reports come, so ERR_COUNT counts every event even
+when its bit was already set. A report reaches the registers no later than
+the upstream response or the command bit that its event causes.
 
 .. list-table:: Error responses
    :header-rows: 1
@@ -971,7 +989,8 @@ already set.
      - SLVERR on the B, nothing written, metadata unchanged, bit 0. A read
        behind the write fetches the line itself.
    * - Invalid code in an entry
-     - SLVERR on that beat, bit 3
+     - SLVERR on that beat, bit 3. A page operation that meets the code
+       stores the line as POISON and reports it the same way.
    * - Downstream error in a page operation
      - The line becomes POISON, the operation completes, bit 5 or 6
    * - Downstream error on a free-ring access
@@ -982,6 +1001,13 @@ already set.
        failed writes wait for the ring head to pass them, a further failed
        write also loses the chunks written between it and the previous one.
        Bit 8.
+   * - Downstream error on a metadata write-back
+     - Bit 7. The entry in DRAM keeps its old content, so the page reads as
+       it was at its last successful write-back. A FLUSH of which a
+       write-back failed still ends with CMD_DONE.
+   * - Downstream error on an INIT entry write
+     - Bit 6 with the DRAM address of the entry. The page keeps its old
+       entry in DRAM, so INIT it again before use.
    * - Unmatched downstream response
      - Dropped, bit 4, DN_DROPPED counts it
 
