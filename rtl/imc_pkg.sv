@@ -364,6 +364,11 @@ package imc_pkg;
     addr_t addr;
   } err_report_t;
 
+  // Downstream master reports: R channel, then B channel
+  localparam int unsigned DN_ERR_REPORTS = 2;
+  localparam int unsigned DN_REPORT_R = 0;
+  localparam int unsigned DN_REPORT_B = 1;
+
   // Configuration held in the registers
   typedef struct packed {
     logic enable;
@@ -427,6 +432,7 @@ package imc_pkg;
   localparam logic [11:0] REG_ERR_STATUS   = 12'h100;
   localparam logic [11:0] REG_ERR_ADDR_LO  = 12'h104;
   localparam logic [11:0] REG_ERR_ADDR_HI  = 12'h108;
+  localparam logic [11:0] REG_ERR_COUNT    = 12'h10C;
   localparam logic [11:0] REG_IRQ_ENABLE   = 12'h110;
   localparam logic [11:0] REG_IRQ_STATUS   = 12'h114;
   localparam logic [11:0] REG_CNT_BASE     = 12'h180;

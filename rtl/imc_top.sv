@@ -107,8 +107,6 @@ module imc_top
   output logic o_irq
 );
 
-  localparam int unsigned ERR_SOURCES = 5;
-
   // Configuration and commands
   cfg_t cfg;
   cmd_args_t cmd_args;
@@ -117,6 +115,17 @@ module imc_top
   logic [CMD_COUNT-1:0] cmd_busy;
   logic [CMD_COUNT-1:0] cmd_done;
   logic [CMD_COUNT-1:0] cmd_error;
+  logic [DN_ERR_REPORTS-1:0] dn_dropped;
+
+  // Error reports of each unit, one element per report, gathered for the registers
+  err_report_t meta_err;
+  err_report_t alloc_err;
+  err_report_t mig_err;
+  err_report_t [DN_ERR_REPORTS-1:0] dn_err;
+  err_report_t [1:0] decomp_err;
+  localparam int unsigned ERR_REPORT_W = $bits(err_report_t);
+  localparam int unsigned ERR_SOURCES = ($bits(meta_err) + $bits(alloc_err) + $bits(mig_err)
+                                         + $bits(dn_err) + $bits(decomp_err)) / ERR_REPORT_W;
   err_report_t [ERR_SOURCES-1:0] err_report;
   logic [CNT_COUNT-1:0] cnt_pulse;
   logic [31:0] free_chunks;
@@ -306,6 +315,7 @@ module imc_top
     .i_cmd_error(cmd_error),
     .i_err(err_report),
     .i_cnt_pulse(cnt_pulse),
+    .i_dn_dropped(dn_dropped),
     .i_free_chunks(free_chunks),
     .i_pool_chunks(pool_chunks),
     .i_ring_head(ring_head),
@@ -456,7 +466,7 @@ module imc_top
     .o_inval_done(inval_done),
     .i_flush_req(cmd_start[CMD_FLUSH]),
     .o_flush_done(meta_flush_done),
-    .o_err(err_report[0]),
+    .o_err(meta_err),
     .o_hit(cnt_pulse[CNT_META_HIT]),
     .o_miss(cnt_pulse[CNT_META_MISS]),
     .o_grow(cnt_pulse[CNT_GROW])
@@ -617,7 +627,7 @@ module imc_top
     .o_ring_tail(ring_tail),
     .o_pool_low(pool_low),
     .o_refill(chunk_refill),
-    .o_err(err_report[1])
+    .o_err(alloc_err)
   );
 
   // Migration and compaction engine
@@ -701,7 +711,7 @@ module imc_top
     .i_w_ready(mig_w_ready),
     .i_b_valid(mig_b_valid),
     .i_b(mig_b),
-    .o_err(err_report[2]),
+    .o_err(mig_err),
     .o_unpack(cnt_pulse[CNT_UNPACK]),
     .o_pack(cnt_pulse[CNT_PACK]),
     .o_repack(cnt_pulse[CNT_REPACK]),
@@ -763,8 +773,8 @@ module imc_top
     .o_epoch(epoch),
     .o_epoch_gen(epoch_gen),
     .o_quiet(dn_quiet),
-    .o_dropped(cnt_pulse[CNT_DN_DROPPED]),
-    .o_err(err_report[3]),
+    .o_dropped(dn_dropped),
+    .o_err(dn_err),
     .o_awid(o_dn_awid),
     .o_awaddr(o_dn_awaddr),
     .o_awlen(o_dn_awlen),
@@ -804,12 +814,14 @@ module imc_top
     .o_rready(o_dn_rready)
   );
 
-  // Decompressor errors on invalid codes
-  assign err_report[4] = '{
-    valid: |code_error,
-    kind: ERR_CODE,
-    addr: '0
-  };
+  // Invalid codes, one report for each decompressor port
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      decomp_err[port] = '{valid: code_error[port], kind: ERR_CODE, addr: '0};
+    end
+  end
+
+  assign err_report = {decomp_err, dn_err, mig_err, alloc_err, meta_err};
 
   // FLUSH settles when both the metadata cache and the allocator have written back
   imc_flush_seq u_flush_seq (
@@ -828,5 +840,6 @@ module imc_top
   assign cnt_pulse[CNT_POOL_CHUNKS] = 1'b0;
   assign cnt_pulse[CNT_RING_HEAD] = 1'b0;
   assign cnt_pulse[CNT_RING_TAIL] = 1'b0;
+  assign cnt_pulse[CNT_DN_DROPPED] = 1'b0;
 
 endmodule

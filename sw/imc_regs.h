@@ -44,6 +44,7 @@
 #define IMC_REG_ERR_STATUS    0x100u
 #define IMC_REG_ERR_ADDR_LO   0x104u
 #define IMC_REG_ERR_ADDR_HI   0x108u
+#define IMC_REG_ERR_COUNT     0x10Cu
 #define IMC_REG_IRQ_ENABLE    0x110u
 #define IMC_REG_IRQ_STATUS    0x114u
 #define IMC_REG_CNT(i)        (0x180u + 4u * (uint32_t)(i))

@@ -59,8 +59,8 @@ module imc_dn_axi
   output logic [3:0] o_epoch_gen,
 
   output logic o_quiet,
-  output logic o_dropped,
-  output err_report_t o_err,
+  output logic [DN_ERR_REPORTS-1:0] o_dropped,
+  output err_report_t [DN_ERR_REPORTS-1:0] o_err,
 
   // AXI4 master
   output logic [ID_W-1:0] o_awid,

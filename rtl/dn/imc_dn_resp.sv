@@ -33,14 +33,13 @@ module imc_dn_resp
   output dn_b_t o_ring_b,
   output logic o_mig_b_valid,
   output dn_b_t o_mig_b,
-  output logic o_dropped,
-  output err_report_t o_err
+  output logic [DN_ERR_REPORTS-1:0] o_dropped,
+  output err_report_t [DN_ERR_REPORTS-1:0] o_err
 );
 
   localparam int unsigned IDS = 2 ** ID_W;
   localparam int unsigned WR_IDS = IDS / 2;
   localparam int unsigned WR_COUNT_W = 8;
-  localparam int unsigned DROP_W = 4;
 
   typedef struct packed {
     rd_ctx_t ctx;
@@ -72,9 +71,8 @@ module imc_dn_resp
   logic r_fg_error;
   dn_r_t r_beat;
   dn_b_t b_beat;
-  logic [DROP_W-1:0] drop_pending_r;
-  logic unmatched_pending_r;
-  err_report_t err_r;
+  logic [DN_ERR_REPORTS-1:0] dropped_r;
+  err_report_t [DN_ERR_REPORTS-1:0] err_r;
   logic [6:0] b_slot;
   logic [6:0] grant_slot;
   logic wr_grant_valid_r;
@@ -209,38 +207,31 @@ module imc_dn_resp
     end
   end
 
-  // Spread drops of both channels over cycles so every one is counted
+  // Report every foreground read error and every dropped response, one channel per report
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_pending_r <= '0;
-    end else begin
-      drop_pending_r <= drop_pending_r + DROP_W'(r_drop) + DROP_W'(b_drop)
-                        - DROP_W'(drop_pending_r != '0);
-    end
-  end
-
-  assign o_dropped = (drop_pending_r != '0);
-
-  // Report one error per cycle, foreground read errors first
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+      dropped_r <= '0;
       err_r <= '0;
-      unmatched_pending_r <= 1'b0;
     end else begin
+      dropped_r[DN_REPORT_R] <= r_drop;
+      dropped_r[DN_REPORT_B] <= b_drop;
       err_r <= '0;
       if (r_fg_error) begin
-        err_r.valid <= 1'b1;
-        err_r.kind <= ERR_FG_READ;
-        err_r.addr <= r_entry.addr;
-        unmatched_pending_r <= unmatched_pending_r || r_drop || b_drop;
-      end else if (unmatched_pending_r || r_drop || b_drop) begin
-        err_r.valid <= 1'b1;
-        err_r.kind <= ERR_UNMATCHED;
-        unmatched_pending_r <= 1'b0;
+        err_r[DN_REPORT_R].valid <= 1'b1;
+        err_r[DN_REPORT_R].kind  <= ERR_FG_READ;
+        err_r[DN_REPORT_R].addr  <= r_entry.addr;
+      end else if (r_drop) begin
+        err_r[DN_REPORT_R].valid <= 1'b1;
+        err_r[DN_REPORT_R].kind  <= ERR_UNMATCHED;
+      end
+      if (b_drop) begin
+        err_r[DN_REPORT_B].valid <= 1'b1;
+        err_r[DN_REPORT_B].kind  <= ERR_UNMATCHED;
       end
     end
   end
 
+  assign o_dropped = dropped_r;
   assign o_err = err_r;
 
   // verilog_format: off
@@ -266,9 +257,20 @@ module imc_dn_resp
   a_r_one_route: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({o_dec_valid, o_fill_r_valid, o_ring_r_valid}))
     else $error("read response routed twice");
-  a_drop_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop_pending_r != '1)
-    else $error("dropped-response backlog overflowed");
+  a_b_one_route: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_meta_b_valid, o_ring_b_valid, o_mig_b_valid}))
+    else $error("write response routed twice");
+  a_r_drop_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_drop |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
+               && o_err[DN_REPORT_R].kind == ERR_UNMATCHED)
+    else $error("unmatched read beat not counted and reported");
+  a_b_drop_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_drop |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
+               && o_err[DN_REPORT_B].kind == ERR_UNMATCHED)
+    else $error("unmatched write response not counted and reported");
+  a_fg_error_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_fg_error |=> o_err[DN_REPORT_R].valid && o_err[DN_REPORT_R].kind == ERR_FG_READ)
+    else $error("foreground read error not reported");
 `endif
   // verilog_format: on
 

@@ -44,6 +44,7 @@ module imc_regs
   // verilator lint_off UNUSEDSIGNAL
   input logic [CNT_COUNT-1:0] i_cnt_pulse,
   // verilator lint_on UNUSEDSIGNAL
+  input logic [DN_ERR_REPORTS-1:0] i_dn_dropped,
   input logic [31:0] i_free_chunks,
   input logic [31:0] i_pool_chunks,
   input logic [31:0] i_ring_head,
@@ -67,6 +68,8 @@ module imc_regs
   localparam int unsigned RING_ALIGN_BITS = $clog2(LINE_BYTES);
   localparam int unsigned RING_ENTRY_ALIGN_BITS = 4;
   localparam int unsigned ADDR_HI_W = ADDR_W - 32;
+  localparam int unsigned REPORTS_W = $clog2(ERR_SOURCES + 1);
+  localparam int unsigned STEP_W = $clog2(DN_ERR_REPORTS + 1);
   localparam logic [31:0] RESERVE_MIN = 32'd8;
   localparam logic [31:0] RESERVE_RESET = 32'd8;
   localparam logic [31:0] MIG_SHARE_MAX = 32'd8;
@@ -82,8 +85,7 @@ module imc_regs
   // Counters fed by pulses, as opposed to live values
   localparam logic [CNT_COUNT-1:0] CNT_EVENT_MASK = CNT_COUNT'(
     (1 << CNT_RD_LINES) | (1 << CNT_WR_LINES) | (1 << CNT_META_HIT) | (1 << CNT_META_MISS)
-    | (1 << CNT_GROW) | (1 << CNT_UNPACK) | (1 << CNT_PACK) | (1 << CNT_REPACK)
-    | (1 << CNT_DN_DROPPED));
+    | (1 << CNT_GROW) | (1 << CNT_UNPACK) | (1 << CNT_PACK) | (1 << CNT_REPACK));
 
   // Build constants
   localparam logic [31:0] PARAMS0 = {8'(WRITE_TRACKERS), 8'(READ_TRACKERS), 16'(META_ENTRIES)};
@@ -152,9 +154,14 @@ module imc_regs
   logic [ERR_KINDS-1:0] err_status_r;
   logic [ERR_KINDS-1:0] err_status_nxt;
   logic [ERR_KINDS-1:0] err_seen;
+  logic [ERR_KINDS-1:0] err_clear;
   logic err_any;
+  logic [REPORTS_W-1:0] err_reports;
   addr_t err_first_addr;
   addr_t err_addr_r;
+  logic [31:0] err_count_r;
+  logic [31:0] err_count_base;
+  logic [32:0] err_count_sum;
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic [IRQ_BITS-1:0] irq_enable_nxt;
   logic [IRQ_POOL_LOW-1:0] irq_status_r;
@@ -162,6 +169,8 @@ module imc_regs
   logic irq_r;
   logic [CNT_COUNT-1:0][31:0] counter_r;
   logic [CNT_COUNT-1:0] cnt_pulse_r;
+  logic [DN_ERR_REPORTS-1:0] dn_dropped_r;
+  logic [CNT_COUNT-1:0][STEP_W-1:0] cnt_step;
   region_t [REGIONS-1:0] shadow_r;
   region_t [REGIONS-1:0] active_r;
 
@@ -277,6 +286,7 @@ module imc_regs
         REG_ERR_STATUS: read_data = 32'(err_status_r);
         REG_ERR_ADDR_LO: read_data = err_addr_r[31:0];
         REG_ERR_ADDR_HI: read_data = 32'(err_addr_r[ADDR_W-1:32]);
+        REG_ERR_COUNT: read_data = err_count_r;
         REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
         REG_IRQ_STATUS: read_data = {28'd0, i_pool_low, irq_status_r};
         default: mapped = 1'b0;
@@ -414,31 +424,41 @@ module imc_regs
     end
   end
 
-  // Collect error reports of this cycle
+  // Count the reports of this cycle and pick the address of the lowest source
   always_comb begin
     err_seen = '0;
     err_any = 1'b0;
+    err_reports = '0;
     err_first_addr = '0;
     for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
-      if (i_err[source].valid && int'(i_err[source].kind) < ERR_KINDS) begin
-        err_seen[i_err[source].kind] = 1'b1;
+      if (i_err[source].valid) begin
+        if (int'(i_err[source].kind) < ERR_KINDS) err_seen[i_err[source].kind] = 1'b1;
         err_any = 1'b1;
+        err_reports = err_reports + 1'b1;
         err_first_addr = i_err[source].addr;
       end
     end
   end
 
-  assign err_status_nxt = (err_status_r & ~((write && addr_r == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0))
-                          | err_seen;
+  // A report sets its bit even in the cycle a write clears it
+  assign err_clear = (write && addr_r == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0;
+  assign err_status_nxt = (err_status_r & ~err_clear) | err_seen;
 
-  // Sticky error status and the address of the first error
+  // Reports add on top of a value written in the same cycle, and the sum saturates
+  assign err_count_base = (write && addr_r == REG_ERR_COUNT)
+                          ? (err_count_r & ~write_mask) | (i_apb_pwdata & write_mask) : err_count_r;
+  assign err_count_sum = {1'b0, err_count_base} + 33'(err_reports);
+
+  // Sticky error status, the address of the first error and the report count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_status_r <= '0;
       err_addr_r   <= '0;
+      err_count_r  <= '0;
     end else begin
       err_status_r <= err_status_nxt;
-      if (err_any && err_status_r == '0) err_addr_r <= err_first_addr;
+      if (err_any && (err_status_r & ~err_clear) == '0) err_addr_r <= err_first_addr;
+      err_count_r <= err_count_sum[32] ? '1 : err_count_sum[31:0];
     end
   end
 
@@ -470,8 +490,24 @@ module imc_regs
 
   // Register the event pulses, so the counters count a cycle late but start from flops
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) cnt_pulse_r <= '0;
-    else cnt_pulse_r <= i_cnt_pulse & CNT_EVENT_MASK;
+    if (!i_rst_n) begin
+      cnt_pulse_r  <= '0;
+      dn_dropped_r <= '0;
+    end else begin
+      cnt_pulse_r  <= i_cnt_pulse & CNT_EVENT_MASK;
+      dn_dropped_r <= i_dn_dropped;
+    end
+  end
+
+  // Both downstream channels can drop a response in the same cycle
+  always_comb begin
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      cnt_step[index] = STEP_W'(cnt_pulse_r[index]);
+    end
+    cnt_step[CNT_DN_DROPPED] = '0;
+    for (int channel = 0; channel < DN_ERR_REPORTS; channel++) begin
+      cnt_step[CNT_DN_DROPPED] = cnt_step[CNT_DN_DROPPED] + STEP_W'(dn_dropped_r[channel]);
+    end
   end
 
   // Event counters wrap at 32 bits
@@ -480,7 +516,7 @@ module imc_regs
       counter_r <= '0;
     end else begin
       for (int index = 0; index < CNT_COUNT; index++) begin
-        if (cnt_pulse_r[index]) counter_r[index] <= counter_r[index] + 1'b1;
+        counter_r[index] <= counter_r[index] + 32'(cnt_step[index]);
       end
     end
   end
@@ -523,6 +559,14 @@ module imc_regs
     i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable
                                      && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
     else $error("APB setup phase not followed by its access phase");
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : g_err_check
+    a_err_kind: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err[source].valid |-> int'(i_err[source].kind) < ERR_KINDS)
+      else $error("error source %0d reports unknown kind %0d", source, i_err[source].kind);
+  end
+  a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_any |=> err_status_r != '0 && err_count_r != '0)
+    else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
 `endif
   // verilog_format: on
 

@@ -89,8 +89,8 @@ module tb_dn;
   logic epoch;
   logic [3:0] epoch_gen;
   logic quiet;
-  logic dropped;
-  err_report_t err;
+  logic [DN_ERR_REPORTS-1:0] dropped;
+  err_report_t [DN_ERR_REPORTS-1:0] err;
 
   // AXI side
   id_t awid;
@@ -237,7 +237,8 @@ module tb_dn;
   dn_w_t w_expect[$];
   expect_t r_stage[2];
   expect_t b_stage[2];
-  addr_t fg_err_expect[$];
+  err_report_t [DN_ERR_REPORTS-1:0] report_due;
+  int fg_error_reports;
   int drops_injected;
   int drops_seen;
   int unmatched_reports;
@@ -358,6 +359,8 @@ module tb_dn;
       fail("read beat on two ports");
     if (expected.kind == EXP_DROP || expected.kind == EXP_NONE) begin
       if (seen != EXP_NONE) fail($sformatf("read beat id %0h should not be routed", expected.id));
+      if (expected.kind == EXP_DROP)
+        report_due[DN_REPORT_R] = '{valid: 1'b1, kind: ERR_UNMATCHED, addr: '0};
       return;
     end
     if (seen != expected.kind) begin
@@ -367,6 +370,13 @@ module tb_dn;
       return;
     end
     routed_reads++;
+    if (expected.resp[1] && dn_rd_class(expected.id) inside {DNC_FG_READ, DNC_RMW_READ}) begin
+      report_due[DN_REPORT_R] = '{
+          valid: 1'b1,
+          kind: ERR_FG_READ,
+          addr: rd_record[expected.id].addr
+      };
+    end
     unique case (seen)
       EXP_DEC:  check_r_beat(expected, dec, "decompressor");
       EXP_FILL: check_r_beat(expected, fill_r, "fill");
@@ -397,6 +407,8 @@ module tb_dn;
     if (expected.kind == EXP_DROP || expected.kind == EXP_NONE) begin
       if (seen != EXP_NONE)
         fail($sformatf("write response id %0h should not be routed", expected.id));
+      if (expected.kind == EXP_DROP)
+        report_due[DN_REPORT_B] = '{valid: 1'b1, kind: ERR_UNMATCHED, addr: '0};
       return;
     end
     if (seen != expected.kind) begin
@@ -452,6 +464,34 @@ module tb_dn;
         if (wlast) slave_w_done++;
       end
     end
+  endfunction
+
+  // Every unmatched response and foreground read error is reported in the cycle after it is
+  // routed or dropped, on the channel it came in on
+  function automatic void check_reports();
+    for (int channel = 0; channel < DN_ERR_REPORTS; channel++) begin
+      if (dropped[channel]) drops_seen++;
+      if (err[channel].valid && err[channel].kind == ERR_UNMATCHED) unmatched_reports++;
+      if (err[channel].valid && err[channel].kind == ERR_FG_READ) fg_error_reports++;
+      if (err[channel].valid !== report_due[channel].valid
+          || (err[channel].valid && (err[channel].kind !== report_due[channel].kind
+                                     || err[channel].addr !== report_due[channel].addr))) begin
+        fail($sformatf(
+             "channel %0d report valid %0b kind %0d addr %0h, expected valid %0b kind %0d addr %0h",
+             channel,
+             err[channel].valid,
+             err[channel].kind,
+             err[channel].addr,
+             report_due[channel].valid,
+             report_due[channel].kind,
+             report_due[channel].addr
+             ));
+      end
+      if (dropped[channel] !== (report_due[channel].valid && report_due[channel].kind == ERR_UNMATCHED))
+        fail($sformatf(
+             "channel %0d drop flag %0b does not match its report", channel, dropped[channel]));
+    end
+    report_due = '0;
   endfunction
 
   // Record requests taken by the master
@@ -575,10 +615,6 @@ module tb_dn;
       end else begin
         expected.kind = read_route(expected.id);
         expected.ctx  = rd_record[expected.id].ctx;
-        if (expected.kind == EXP_DEC && expected.resp[1]
-            && dn_rd_class(expected.id) inside {DNC_FG_READ, DNC_RMW_READ}) begin
-          fg_err_expect.push_back(rd_record[expected.id].addr);
-        end
       end
       rd_pend[pick].beats_left--;
       rd_pend[pick].beat++;
@@ -715,7 +751,7 @@ module tb_dn;
     w_expect.delete();
     slave_aw.delete();
     slave_w_done = 0;
-    fg_err_expect.delete();
+    report_due = '0;
     // Drops still on their way to the counter are lost with the reset
     drops_injected = drops_seen;
     epoch_reads.delete();
@@ -764,21 +800,10 @@ module tb_dn;
       end
 
       // Outputs of the cycle that just ended
+      check_reports();
       check_r(r_stage[1]);
       check_b(b_stage[1]);
       check_w_out();
-      if (dropped) drops_seen++;
-      if (err.valid) begin
-        if (err.kind == ERR_UNMATCHED) begin
-          unmatched_reports++;
-        end else if (err.kind == ERR_FG_READ) begin
-          if (fg_err_expect.size() == 0) fail("unexpected foreground read error");
-          else if (err.addr !== fg_err_expect.pop_front())
-            fail("foreground read error address wrong");
-        end else begin
-          fail($sformatf("unexpected error kind %0d", err.kind));
-        end
-      end
       take_requests();
       if (w_valid[WP_WB] && w_ready[WP_WB]) wb_second = !wb_second;
       slave_accept();
@@ -844,6 +869,8 @@ module tb_dn;
     drops_injected = 0;
     drops_seen = 0;
     unmatched_reports = 0;
+    fg_error_reports = 0;
+    report_due = '0;
     routed_reads = 0;
     routed_writes = 0;
     traffic_on = 0;
@@ -925,10 +952,10 @@ module tb_dn;
     $display("drops %0d injected, %0d counted, %0d error reports", drops_injected, drops_seen,
              unmatched_reports);
     if (drops_seen != drops_injected) fail("dropped-response count wrong");
-    if (drops_injected != 0 && unmatched_reports == 0) fail("no unmatched-response report");
-    if (unmatched_reports > drops_injected) fail("more unmatched reports than drops");
-    if (fg_err_expect.size() != 0)
-      fail($sformatf("%0d foreground read errors not reported", fg_err_expect.size()));
+    $display("%0d foreground read error reports", fg_error_reports);
+    if (drops_injected == 0 || fg_error_reports == 0)
+      fail("no unmatched response or read error exercised");
+    if (unmatched_reports != drops_injected) fail("unmatched reports differ from the drops");
     if (epoch_completed == 0) fail("no read epoch exercised");
     if (routed_reads == 0 || routed_writes == 0) fail("no responses routed");
 

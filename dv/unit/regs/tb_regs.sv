@@ -4,7 +4,8 @@ module tb_regs;
   import imc_pkg::*;
 
   localparam int unsigned REGIONS = 8;
-  localparam int unsigned ERR_SOURCES = 5;
+  localparam int unsigned ERR_SOURCES = 7;
+  localparam logic [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
   logic clk = 1'b0;
@@ -27,6 +28,7 @@ module tb_regs;
   logic [CMD_COUNT-1:0] cmd_error;
   err_report_t [ERR_SOURCES-1:0] err;
   logic [CNT_COUNT-1:0] cnt_pulse;
+  logic [DN_ERR_REPORTS-1:0] dn_dropped;
   logic [31:0] free_chunks;
   logic [31:0] pool_chunks;
   logic [31:0] ring_head;
@@ -65,6 +67,7 @@ module tb_regs;
     .i_cmd_error(cmd_error),
     .i_err(err),
     .i_cnt_pulse(cnt_pulse),
+    .i_dn_dropped(dn_dropped),
     .i_free_chunks(free_chunks),
     .i_pool_chunks(pool_chunks),
     .i_ring_head(ring_head),
@@ -85,6 +88,53 @@ module tb_regs;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
     if (rst_n) starts_seen |= cmd_start;
+  end
+
+
+  // Reference model of the error registers, from the Errors section of the specification
+  logic [ERR_KINDS-1:0] model_status;
+  logic [31:0] model_count;
+  addr_t model_addr_choices[$];
+  int model_reports;
+
+  // Byte-strobed value of a write in its access phase
+  function automatic logic [31:0] strobed(logic [31:0] old_value);
+    logic [31:0] value;
+    value = old_value;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (pstrb[lane]) value[lane*8+:8] = pwdata[lane*8+:8];
+    end
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    logic access_write;
+    logic [ERR_KINDS-1:0] cleared;
+    logic [ERR_KINDS-1:0] seen;
+    longint unsigned total;
+    addr_t arrived[$];
+    if (!rst_n) begin
+      model_status = '0;
+      model_count = '0;
+      model_addr_choices = '{40'd0};
+    end else begin
+      arrived.delete();
+      access_write = psel && penable && pwrite;
+      cleared = (access_write && paddr == REG_ERR_STATUS) ? ERR_KINDS'(strobed(32'd0)) : '0;
+      seen = '0;
+      for (int source = 0; source < ERR_SOURCES; source++) begin
+        if (err[source].valid) begin
+          seen[err[source].kind] = 1'b1;
+          arrived.push_back(err[source].addr);
+          model_reports++;
+        end
+      end
+      if (arrived.size() != 0 && (model_status & ~cleared) == '0) model_addr_choices = arrived;
+      model_status = (model_status & ~cleared) | seen;
+      total = (access_write && paddr == REG_ERR_COUNT) ? strobed(model_count) : model_count;
+      total += arrived.size();
+      model_count = (total > COUNT_MAX) ? COUNT_MAX : 32'(total);
+    end
   end
 
   // Report a mismatch
@@ -150,40 +200,41 @@ module tb_regs;
 
     // List the single registers
     table_entries = '{
-      '{REG_ID, 32'h494D_4301},
-      '{REG_VERSION, 32'h0001_0000},
-      '{REG_PARAMS0, {8'd48, 8'd96, 16'd512}},
-      '{REG_PARAMS1, {8'd0, 8'd24, 8'd8, 8'd64}},
-      '{REG_CTRL, 32'd0},
-      '{REG_META_BASE_LO, 32'd0},
-      '{REG_META_BASE_HI, 32'd0},
-      '{REG_RING_BASE_LO, 32'd0},
-      '{REG_RING_BASE_HI, 32'd0},
-      '{REG_RING_ENTRIES, 32'd0},
-      '{REG_PAGE_COUNT, 32'd0},
-      '{REG_RESERVE, 32'd8},
-      '{REG_MIG_SHARE, 32'd2},
-      '{REG_HOT_THRESH, 32'd64},
-      '{REG_COLD_THRESH, 32'd4},
-      '{REG_DEAD_THRESH, 32'd64},
-      '{REG_CMD, 32'd0},
-      '{REG_CMD_BUSY, 32'd0},
-      '{REG_CMD_DONE, 32'd0},
-      '{REG_CMD_ERROR, 32'd0},
-      '{REG_INIT_FIRST, 32'd0},
-      '{REG_INIT_COUNT, 32'd0},
-      '{REG_POOL_BASE, 32'd0},
-      '{REG_POOL_COUNT, 32'd0},
-      '{REG_WALK_FIRST, 32'd0},
-      '{REG_WALK_COUNT, 32'd0},
-      '{REG_PAGE_OP_PAGE, 32'd0},
-      '{REG_PAGE_OP_KIND, 32'd0},
-      '{REG_BASE_INDEX, 32'd0},
-      '{REG_ERR_STATUS, 32'd0},
-      '{REG_ERR_ADDR_LO, 32'd0},
-      '{REG_ERR_ADDR_HI, 32'd0},
-      '{REG_IRQ_ENABLE, 32'd0},
-      '{REG_IRQ_STATUS, 32'd0}
+        '{REG_ID, 32'h494D_4301},
+        '{REG_VERSION, 32'h0001_0000},
+        '{REG_PARAMS0, {8'd48, 8'd96, 16'd512}},
+        '{REG_PARAMS1, {8'd0, 8'd24, 8'd8, 8'd64}},
+        '{REG_CTRL, 32'd0},
+        '{REG_META_BASE_LO, 32'd0},
+        '{REG_META_BASE_HI, 32'd0},
+        '{REG_RING_BASE_LO, 32'd0},
+        '{REG_RING_BASE_HI, 32'd0},
+        '{REG_RING_ENTRIES, 32'd0},
+        '{REG_PAGE_COUNT, 32'd0},
+        '{REG_RESERVE, 32'd8},
+        '{REG_MIG_SHARE, 32'd2},
+        '{REG_HOT_THRESH, 32'd64},
+        '{REG_COLD_THRESH, 32'd4},
+        '{REG_DEAD_THRESH, 32'd64},
+        '{REG_CMD, 32'd0},
+        '{REG_CMD_BUSY, 32'd0},
+        '{REG_CMD_DONE, 32'd0},
+        '{REG_CMD_ERROR, 32'd0},
+        '{REG_INIT_FIRST, 32'd0},
+        '{REG_INIT_COUNT, 32'd0},
+        '{REG_POOL_BASE, 32'd0},
+        '{REG_POOL_COUNT, 32'd0},
+        '{REG_WALK_FIRST, 32'd0},
+        '{REG_WALK_COUNT, 32'd0},
+        '{REG_PAGE_OP_PAGE, 32'd0},
+        '{REG_PAGE_OP_KIND, 32'd0},
+        '{REG_BASE_INDEX, 32'd0},
+        '{REG_ERR_STATUS, 32'd0},
+        '{REG_ERR_ADDR_LO, 32'd0},
+        '{REG_ERR_ADDR_HI, 32'd0},
+        '{REG_ERR_COUNT, 32'd0},
+        '{REG_IRQ_ENABLE, 32'd0},
+        '{REG_IRQ_STATUS, 32'd0}
     };
 
     // Add the arrays: base data, counters and both region tables
@@ -457,12 +508,21 @@ module tb_regs;
     for (int index = 0; index < CNT_COUNT; index++) pulses[index] = 0;
     for (int step = 0; step < 200; step++) begin
       logic [CNT_COUNT-1:0] pattern;
+      logic [DN_ERR_REPORTS-1:0] drops;
       pattern = CNT_COUNT'($urandom());
-      cnt_pulse <= pattern;
+      drops   = DN_ERR_REPORTS'($urandom());
+      cnt_pulse  <= pattern;
+      dn_dropped <= drops;
       @(posedge clk);
-      for (int index = 0; index < CNT_COUNT; index++) pulses[index] += pattern[index];
+      for (int index = 0; index < CNT_COUNT; index++) begin
+        if (index != CNT_DN_DROPPED) pulses[index] += pattern[index];
+      end
+      for (int channel = 0; channel < DN_ERR_REPORTS; channel++) begin
+        pulses[CNT_DN_DROPPED] += drops[channel];
+      end
     end
     cnt_pulse   <= '0;
+    dn_dropped  <= '0;
     free_chunks <= 32'h1111_0001;
     pool_chunks <= 32'h2222_0002;
     ring_head   <= 32'h3333_0003;
@@ -483,6 +543,208 @@ module tb_regs;
     expect_reg(REG_CNT_BASE, pulses[0]);
   endtask
 
+
+  // Compare the error registers with the model while no report is arriving
+  task automatic expect_error_registers(string step);
+    logic [31:0] value;
+    logic error;
+    addr_t address;
+    logic address_ok;
+    apb(1'b0, REG_ERR_STATUS, '0, 4'h0, value, error);
+    if (value !== 32'(model_status))
+      fail($sformatf("%s: ERR_STATUS %03h, expected %03h", step, value, model_status));
+    apb(1'b0, REG_ERR_COUNT, '0, 4'h0, value, error);
+    if (value !== model_count)
+      fail($sformatf("%s: ERR_COUNT %0d, expected %0d", step, value, model_count));
+    apb(1'b0, REG_ERR_ADDR_LO, '0, 4'h0, value, error);
+    address[31:0] = value;
+    apb(1'b0, REG_ERR_ADDR_HI, '0, 4'h0, value, error);
+    address[ADDR_W-1:32] = value[ADDR_W-33:0];
+    if (value[31:ADDR_W-32] !== '0) fail($sformatf("%s: ERR_ADDR_HI upper bits set", step));
+    address_ok = 1'b0;
+    foreach (model_addr_choices[index]) begin
+      if (address === model_addr_choices[index]) address_ok = 1'b1;
+    end
+    if (!address_ok)
+      fail($sformatf("%s: ERR_ADDR %010h is not the address of a first report", step, address));
+  endtask
+
+  // One report for a source, with an address that tells the reports apart
+  function automatic err_report_t report(int kind, int serial);
+    return '{valid: 1'b1, kind: 4'(kind), addr: {8'(kind + 1), 32'(serial) * 32'h0001_0040}};
+  endfunction
+
+  // Drive reports for one cycle, from a falling edge to the next
+  task automatic pulse_reports(err_report_t [ERR_SOURCES-1:0] reports);
+    @(negedge clk);
+    err = reports;
+    @(negedge clk);
+    err = '0;
+  endtask
+
+  // An APB write with reports that arrive in its access phase
+  task automatic write_with_reports(input logic [11:0] address, input logic [31:0] data,
+                                    input logic [3:0] strobes,
+                                    input err_report_t [ERR_SOURCES-1:0] reports);
+    logic [31:0] unused_value;
+    logic error;
+    fork
+      apb(1'b1, address, data, strobes, unused_value, error);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        err = reports;
+        @(negedge clk);
+        err = '0;
+      end
+    join
+  endtask
+
+  // Lossless reports, ERR_COUNT and the address rule
+  task automatic check_error_reports();
+    err_report_t [ERR_SOURCES-1:0] reports;
+    int serial;
+    serial = 0;
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    write_reg(REG_ERR_COUNT, 0);
+    model_reports = 0;
+    expect_error_registers("cleared");
+
+    // Two, three and many reports of one source in consecutive cycles
+    for (int run = 2; run <= 40; run = (run < 3) ? run + 1 : run * 4) begin
+      @(negedge clk);
+      for (int step = 0; step < run; step++) begin
+        err = '0;
+        err[2] = report(step % ERR_KINDS, ++serial);
+        @(negedge clk);
+      end
+      err = '0;
+      expect_error_registers($sformatf("%0d reports in a row from one source", run));
+      if (model_reports != model_count) fail("model lost count of the reports");
+    end
+
+    // Every source in one cycle, then several in a row, then a random mix
+    reports = '0;
+    for (int source = 0; source < ERR_SOURCES; source++) reports[source] = report(source, ++serial);
+    pulse_reports(reports);
+    expect_error_registers("every source in one cycle");
+    @(negedge clk);
+    for (int step = 0; step < 5; step++) begin
+      for (int source = 0; source < ERR_SOURCES; source++) err[source] = report(step, ++serial);
+      @(negedge clk);
+    end
+    err = '0;
+    expect_error_registers("every source for five cycles");
+    @(negedge clk);
+    for (int step = 0; step < 300; step++) begin
+      for (int source = 0; source < ERR_SOURCES; source++) begin
+        err[source] = ($urandom_range(0, 2) == 0) ?
+            report($urandom_range(0, ERR_KINDS - 1), ++serial) : '0;
+      end
+      @(negedge clk);
+    end
+    err = '0;
+    expect_error_registers("random reports from every source");
+
+    // The address comes from a report while ERR_STATUS is 0, and stays until it is cleared
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    reports = '0;
+    reports[5] = report(ERR_RING, ++serial);
+    reports[1] = report(ERR_FILL, ++serial);
+    reports[3] = report(ERR_UNMATCHED, ++serial);
+    pulse_reports(reports);
+    expect_error_registers("address of one of three reports in one cycle");
+    reports = '0;
+    reports[0] = report(ERR_FG_WRITE, ++serial);
+    pulse_reports(reports);
+    expect_error_registers("address kept while ERR_STATUS is not 0");
+
+    // A write that clears only some bits keeps the address
+    write_with_reports(REG_ERR_STATUS, 1 << ERR_RING, 4'hF, '0);
+    reports = '0;
+    reports[4] = report(ERR_WRITEBACK, ++serial);
+    pulse_reports(reports);
+    expect_error_registers("address kept after a partial clear");
+
+    // A report in the cycle a write clears ERR_STATUS to 0 takes the address and keeps its bit
+    reports = '0;
+    reports[6] = report(ERR_FILL, ++serial);
+    write_with_reports(REG_ERR_STATUS, 32'h1FF, 4'hF, reports);
+    expect_error_registers("report in the cycle of the clear");
+    if (model_status !== ERR_KINDS'(1 << ERR_FILL)) fail("model lost the bit set during the clear");
+
+    // A report of a bit that the write clears, while other bits stay set
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    reports = '0;
+    reports[2] = report(ERR_MIG_READ, ++serial);
+    reports[4] = report(ERR_MIG_WRITE, ++serial);
+    pulse_reports(reports);
+    reports = '0;
+    reports[0] = report(ERR_MIG_READ, ++serial);
+    write_with_reports(REG_ERR_STATUS, 1 << ERR_MIG_READ, 4'hF, reports);
+    expect_error_registers("report of the bit being cleared");
+
+    // A report in the cycle before a clear is cleared with the rest
+    reports = '0;
+    reports[1] = report(ERR_CODE, ++serial);
+    fork
+      write_reg(REG_ERR_STATUS, 32'h1FF);
+      begin
+        @(negedge clk);
+        err = reports;
+        @(negedge clk);
+        err = '0;
+      end
+    join
+    expect_error_registers("report in the setup phase of a clear");
+    if (model_status !== '0) fail("clear did not clear a report of the cycle before");
+
+    // A write stores its value and reports of the same cycle add to it
+    write_reg(REG_ERR_COUNT, 32'd1000);
+    expect_error_registers("written count");
+    reports = '0;
+    reports[0] = report(ERR_FG_READ, ++serial);
+    reports[3] = report(ERR_UNMATCHED, ++serial);
+    reports[6] = report(ERR_CODE, ++serial);
+    write_with_reports(REG_ERR_COUNT, 32'd77, 4'hF, reports);
+    expect_error_registers("reports in the cycle of a count write");
+    if (model_count != 80) fail("model count after the write is not 80");
+
+    // Byte strobes of a count write
+    write_with_reports(REG_ERR_COUNT, 32'hAABB_CCDD, 4'b1010, '0);
+    expect_error_registers("count write with byte strobes");
+
+    // Saturation from a written value near the top, also with several reports at once
+    write_reg(REG_ERR_COUNT, COUNT_MAX - 2);
+    @(negedge clk);
+    for (int step = 0; step < 5; step++) begin
+      err = '0;
+      err[step%ERR_SOURCES] = report(ERR_RING, ++serial);
+      @(negedge clk);
+      err = '0;
+      expect_error_registers($sformatf("count near the top, step %0d", step));
+    end
+    if (model_count != COUNT_MAX) fail("model count did not reach the top");
+    write_reg(REG_ERR_COUNT, COUNT_MAX - 1);
+    reports = '0;
+    for (int source = 0; source < ERR_SOURCES; source++)
+      reports[source] = report(ERR_FILL, ++serial);
+    pulse_reports(reports);
+    expect_error_registers("several reports past the top");
+    reports = '0;
+    reports[0] = report(ERR_FILL, ++serial);
+    reports[1] = report(ERR_FILL, ++serial);
+    write_with_reports(REG_ERR_COUNT, COUNT_MAX, 4'hF, reports);
+    expect_error_registers("reports on top of a written maximum");
+
+    // Writing 0 clears the count, even at the top
+    write_reg(REG_ERR_COUNT, 0);
+    expect_error_registers("count cleared");
+    if (model_count != 0) fail("model count not cleared");
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    expect_error_registers("status cleared");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -498,6 +760,7 @@ module tb_regs;
     cmd_error = '0;
     err = '0;
     cnt_pulse = '0;
+    dn_dropped = '0;
     free_chunks = '0;
     pool_chunks = '0;
     ring_head = '0;
@@ -535,6 +798,8 @@ module tb_regs;
     check_regions();
     $display("errors and interrupts");
     check_errors();
+    $display("error reports and ERR_COUNT");
+    check_error_reports();
     $display("counters");
     check_counters();
 
@@ -542,8 +807,8 @@ module tb_regs;
     $display("reset clears the registers");
     free_chunks <= '0;
     pool_chunks <= '0;
-    ring_head   <= '0;
-    ring_tail   <= '0;
+    ring_head <= '0;
+    ring_tail <= '0;
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
