@@ -264,6 +264,7 @@ module imc_top
   logic lock_req_slot;
   page_t lock_req_page;
   logic lock_gnt_valid;
+  logic lock_gnt_error;
   logic lock_gnt_slot;
   entry_t lock_gnt_entry;
   logic unlock_valid;
@@ -472,6 +473,9 @@ module imc_top
     .o_grow(cnt_pulse[CNT_GROW])
   );
 
+  // Lock grants of the metadata cache refuse no lock yet
+  assign lock_gnt_error = 1'b0;
+
   // Compressor input: page operations take turns with foreground writes
   imc_comp_arb u_comp_arb (
     .i_clk(i_clk),
@@ -670,6 +674,7 @@ module imc_top
     .o_lock_req_page(lock_req_page),
     .i_lock_req_ready(lock_req_ready),
     .i_lock_gnt_valid(lock_gnt_valid),
+    .i_lock_gnt_error(lock_gnt_error),
     .i_lock_gnt_slot(lock_gnt_slot),
     .i_lock_gnt_entry(lock_gnt_entry),
     .o_unlock_valid(unlock_valid),

@@ -51,6 +51,7 @@ module imc_mig
   output page_t  o_lock_req_page,
   input  logic   i_lock_req_ready,
   input  logic   i_lock_gnt_valid,
+  input  logic   i_lock_gnt_error,
   input  logic   i_lock_gnt_slot,
   input  entry_t i_lock_gnt_entry,
   output logic   o_unlock_valid,
@@ -128,6 +129,8 @@ module imc_mig
   logic [SLOTS-1:0] slot_mergeable;
   mig_req_t [SLOTS-1:0] slot_req;
   logic [SLOTS-1:0] slot_done;
+  logic [SLOTS-1:0] slot_refused;
+  logic visit_refused;
   logic [SLOTS-1:0] slot_unpacked;
   logic [SLOTS-1:0] slot_packed;
   logic [SLOTS-1:0] slot_repacked;
@@ -390,8 +393,17 @@ module imc_mig
     .o_valid(walk_valid),
     .o_page(walk_page),
     .i_accept(walk_taken),
-    .i_pending(walk_pending)
+    .i_pending(walk_pending),
+    .i_refused(visit_refused)
   );
+
+  // A visit whose lock was refused turns the walk's completion into an error
+  always_comb begin
+    visit_refused = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_done[slot] && slot_refused[slot] && slot_req[slot].walk) visit_refused = 1'b1;
+    end
+  end
 
   // Either command keeps both busy, so the register block refuses each during a walk
   assign o_walk_busy = walk_busy;
@@ -432,8 +444,9 @@ module imc_mig
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_done[slot] && slot_req[slot].cmd) begin
-          op_busy_r <= 1'b0;
-          op_done_r <= 1'b1;
+          op_busy_r  <= 1'b0;
+          op_done_r  <= !slot_refused[slot];
+          op_error_r <= slot_refused[slot];
         end
       end
       if (i_init_start && (i_cfg.enable || i_base_loaded || !engine_idle)) init_error_r <= 1'b1;
@@ -507,6 +520,7 @@ module imc_mig
       .o_mergeable(slot_mergeable[slot]),
       .o_req(slot_req[slot]),
       .o_done(slot_done[slot]),
+      .o_refused(slot_refused[slot]),
       .o_unpacked(slot_unpacked[slot]),
       .o_packed(slot_packed[slot]),
       .o_repacked(slot_repacked[slot]),
@@ -534,6 +548,7 @@ module imc_mig
       .o_lock_req_valid(slot_lock_req[slot]),
       .i_lock_req_ready(slot_lock_ready[slot]),
       .i_lock_gnt_valid(slot_lock_gnt[slot]),
+      .i_lock_gnt_error(i_lock_gnt_error),
       .i_lock_gnt_entry(i_lock_gnt_entry),
       .o_unlock_valid(slot_unlock_valid[slot]),
       .o_unlock_write(slot_unlock_write[slot]),

@@ -19,6 +19,7 @@ module imc_mig_slot
   output logic o_mergeable,
   output mig_req_t o_req,
   output logic o_done,
+  output logic o_refused,
   output logic o_unpacked,
   output logic o_packed,
   output logic o_repacked,
@@ -57,6 +58,7 @@ module imc_mig_slot
   output logic   o_lock_req_valid,
   input  logic   i_lock_req_ready,
   input  logic   i_lock_gnt_valid,
+  input  logic   i_lock_gnt_error,
   input  entry_t i_lock_gnt_entry,
   output logic   o_unlock_valid,
   output logic   o_unlock_write,
@@ -134,6 +136,7 @@ module imc_mig_slot
   entry_t entry_r;
   logic [2:0] op_r;
   logic skip_r;
+  logic refused_r;
   logic base_valid_r;
   logic [BASE_IDX_W-1:0] base_idx_r;
   chunk_t [PAGE_CHUNKS-1:0] unpack_ptr_r;
@@ -475,6 +478,7 @@ module imc_mig_slot
       req_r <= '0;
       op_r <= OP_NONE;
       skip_r <= 1'b0;
+      refused_r <= 1'b0;
       take_count_r <= '0;
       line_r <= '0;
       poison_r <= '0;
@@ -486,11 +490,13 @@ module imc_mig_slot
       free_index_r <= '0;
       base_valid_r <= 1'b0;
       o_done <= 1'b0;
+      o_refused <= 1'b0;
       o_unpacked <= 1'b0;
       o_packed <= 1'b0;
       o_repacked <= 1'b0;
     end else begin
       o_done <= 1'b0;
+      o_refused <= 1'b0;
       o_unpacked <= 1'b0;
       o_packed <= 1'b0;
       o_repacked <= 1'b0;
@@ -515,6 +521,7 @@ module imc_mig_slot
             req_r <= i_req;
             op_r <= OP_NONE;
             skip_r <= 1'b0;
+            refused_r <= 1'b0;
             take_count_r <= '0;
             line_r <= '0;
             poison_r <= '0;
@@ -528,8 +535,15 @@ module imc_mig_slot
         S_LOCK: begin
           if (i_lock_req_ready) state_r <= S_LOCK_WAIT;
         end
+        // A refused lock leaves the page alone and only returns the claim
         S_LOCK_WAIT: begin
-          if (i_lock_gnt_valid) state_r <= S_DECIDE;
+          if (i_lock_gnt_valid && i_lock_gnt_error) begin
+            skip_r <= 1'b1;
+            refused_r <= 1'b1;
+            state_r <= S_RELEASE;
+          end else if (i_lock_gnt_valid) begin
+            state_r <= S_DECIDE;
+          end
         end
         S_DECIDE: begin
           if (decide) begin
@@ -579,6 +593,7 @@ module imc_mig_slot
           end else if (!o_free_valid) begin
             state_r <= S_IDLE;
             o_done <= 1'b1;
+            o_refused <= refused_r;
             o_unpacked <= !skip_r && (op_r == OP_UNPACK);
             o_packed <= !skip_r && (op_r == OP_PACK);
             o_repacked <= !skip_r && (op_r == OP_REPACK);
@@ -610,7 +625,7 @@ module imc_mig_slot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lock_held_r <= 1'b0;
-    else if (i_lock_gnt_valid) lock_held_r <= 1'b1;
+    else if (i_lock_gnt_valid && !i_lock_gnt_error) lock_held_r <= 1'b1;
     else if (o_unlock_valid && i_unlock_ready) lock_held_r <= 1'b0;
   end
 
@@ -625,6 +640,10 @@ module imc_mig_slot
   a_unlock_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unlock_valid |-> lock_held_r)
   else $error("slot %0d unlocks a page it does not hold", SLOT);
+  a_refused_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refused_r |-> !o_take && !o_ar_valid && !o_zero_valid && !o_blk_valid && !o_unlock_valid)
+  else $error("slot %0d works on a page whose lock was refused", SLOT);
   a_take_in_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_fire |-> (take_count_r < COUNT_W'(PAGE_CHUNKS)))

@@ -34,7 +34,8 @@ module imc_mig_walker
   output logic  o_valid,
   output page_t o_page,
   input  logic  i_accept,
-  input  logic  i_pending
+  input  logic  i_pending,
+  input  logic  i_refused
 );
 
   localparam int unsigned RANGES = 2 * REGIONS;
@@ -65,6 +66,8 @@ module imc_mig_walker
   page_t final_r;
   page_t page_r;
   logic [1:0] discard_r;
+  logic refused_r;
+  logic refused;
   logic [REGIONS-1:0] changed;
   logic walk_accept;
   logic [REGION_W-1:0] range_region;
@@ -80,6 +83,9 @@ module imc_mig_walker
       changed[region] = (i_previous[region] != i_active[region]);
     end
   end
+
+  // Visits whose lock was refused, up to the end of the walk
+  assign refused = refused_r || i_refused;
 
   // A WALK that starts with a commit is refused, the commit goes ahead
   assign walk_accept = i_walk_start && !o_busy && !i_commit_start;
@@ -112,6 +118,7 @@ module imc_mig_walker
       final_r <= '0;
       page_r <= '0;
       discard_r <= '0;
+      refused_r <= 1'b0;
       o_commit_done <= 1'b0;
       o_commit_error <= 1'b0;
       o_walk_done <= 1'b0;
@@ -122,6 +129,7 @@ module imc_mig_walker
       o_walk_done <= 1'b0;
       o_walk_error <= i_walk_start && !walk_accept;
       if (discard_r != '0) discard_r <= discard_r - 1'b1;
+      refused_r <= refused && (state_r != W_IDLE);
 
       unique case (state_r)
         W_IDLE: begin
@@ -173,8 +181,10 @@ module imc_mig_walker
         W_WAIT: begin
           if (!i_pending) begin
             state_r <= W_IDLE;
-            o_commit_done <= commit_r;
-            o_walk_done <= !commit_r;
+            o_commit_done <= commit_r && !refused;
+            o_walk_done <= !commit_r && !refused;
+            o_commit_error <= commit_r && refused;
+            if (!commit_r && refused) o_walk_error <= 1'b1;
           end
         end
         default: state_r <= W_IDLE;

@@ -51,6 +51,7 @@ module tb_mig;
   page_t lock_req_page;
   logic lock_req_ready;
   logic lock_gnt_valid;
+  logic lock_gnt_error;
   logic lock_gnt_slot;
   entry_t lock_gnt_entry;
   logic unlock_valid;
@@ -140,6 +141,7 @@ module tb_mig;
     .o_lock_req_page(lock_req_page),
     .i_lock_req_ready(lock_req_ready),
     .i_lock_gnt_valid(lock_gnt_valid),
+    .i_lock_gnt_error(lock_gnt_error),
     .i_lock_gnt_slot(lock_gnt_slot),
     .i_lock_gnt_entry(lock_gnt_entry),
     .o_unlock_valid(unlock_valid),
@@ -208,6 +210,8 @@ module tb_mig;
   int block_writes[addr_t];
   strb_t block_strb[addr_t];
   bit locked[PAGES];
+  bit fill_fails[PAGES];
+  int refusals;
   int visits[PAGES];
   int entry_writes[PAGES];
   bit freed[chunk_t];
@@ -782,6 +786,7 @@ module tb_mig;
     lock_req_ready <= ($urandom_range(2) != 0) && !hold_locks;
     unlock_ready_random <= ($urandom_range(2) != 0);
     lock_gnt_valid <= 1'b0;
+    lock_gnt_error <= 1'b0;
     if (!rst_n) begin
       gnt_delay = '{-1, -1};
       for (int page = 0; page < PAGES; page++) begin
@@ -802,7 +807,14 @@ module tb_mig;
       for (int slot = 0; slot < 2; slot++) begin
         if (gnt_delay[slot] == 0) begin
           gnt_delay[slot] = -1;
-          granted[gnt_page[slot]] = 1'b1;
+          // A failed fill refuses the lock and leaves the page unlocked
+          if (fill_fails[gnt_page[slot]]) begin
+            locked[gnt_page[slot]] = 1'b0;
+            refusals++;
+          end else begin
+            granted[gnt_page[slot]] = 1'b1;
+          end
+          lock_gnt_error <= fill_fails[gnt_page[slot]];
           lock_gnt_valid <= 1'b1;
           lock_gnt_slot  <= 1'(slot);
           lock_gnt_entry <= meta[gnt_page[slot]];
@@ -887,6 +899,9 @@ module tb_mig;
                ));
         end
         comp_seen[comp.page] = 1'b1;
+        if (!locked[comp.page] || !granted[comp.page]) begin
+          fail($sformatf("page %0d compressed while the engine does not hold it", comp.page));
+        end
         if (comp.data != golden[comp.page][comp.line]) begin
           fail($sformatf(
                "page %0d line %0d reached the compressor with wrong data", comp.page, comp.line));
@@ -965,7 +980,10 @@ module tb_mig;
         end else begin
           int owner;
           owner = slot_owner[key];
-          rsp.data = golden[owner/PAGE_LINES][owner%PAGE_LINES];
+          if (!locked[owner/PAGE_LINES] || !granted[owner/PAGE_LINES]) begin
+            fail($sformatf("read of page %0d, which the engine does not hold", owner / PAGE_LINES));
+          end
+          rsp.data  = golden[owner/PAGE_LINES][owner%PAGE_LINES];
           rsp.error = fail_read.exists(key) && inject_read_faults;
           if (rsp.error) begin
             read_faults++;
@@ -1057,7 +1075,9 @@ module tb_mig;
   int page_op_errors;
   int walk_dones;
   int commit_dones;
+  int page_op_dones;
   always @(posedge clk) begin
+    if (page_op_done) page_op_dones++;
     if (init_error) init_errors++;
     if (walk_error) walk_errors++;
     if (commit_error) commit_errors++;
@@ -1288,6 +1308,57 @@ module tb_mig;
     if ((entry_writes[page] != 0) != written) begin
       fail($sformatf("%s: page %0d written %0d times", name, page, entry_writes[page]));
     end
+  endtask
+
+  // Note the command outcomes so far, and check those since
+  int command_marks[6];
+  task automatic mark_commands();
+    command_marks = '{
+        page_op_dones,
+        page_op_errors,
+        walk_dones,
+        walk_errors,
+        commit_dones,
+        commit_errors
+    };
+  endtask
+
+  task automatic expect_commands(string name, int op_done, int op_error, int walk_done,
+                                 int walk_error, int commit_done, int commit_error);
+    int seen[6];
+    int expected[6];
+    seen = '{
+        page_op_dones - command_marks[0],
+        page_op_errors - command_marks[1],
+        walk_dones - command_marks[2],
+        walk_errors - command_marks[3],
+        commit_dones - command_marks[4],
+        commit_errors - command_marks[5]
+    };
+    expected = '{op_done, op_error, walk_done, walk_error, commit_done, commit_error};
+    if (seen != expected) begin
+      fail($sformatf(
+           "%s: done and error bits of PAGE_OP, WALK and REGION_COMMIT %p, expected %p",
+           name,
+           seen,
+           expected
+           ));
+    end
+  endtask
+
+  // Check that a page whose lock was refused kept its entry and that its claim went back
+  task automatic expect_untouched(int page, int lock_requests, string name);
+    if (visits[page] != lock_requests || entry_writes[page] != 0 || locked[page]) begin
+      fail($sformatf(
+           "%s: page %0d locked %0d times, written %0d times, held %0d",
+           name,
+           page,
+           visits[page],
+           entry_writes[page],
+           locked[page]
+           ));
+    end
+    if (claimed != 0) fail($sformatf("%s: %0d claimed chunks not returned", name, claimed));
   endtask
 
   region_t [7:0] table_next;
@@ -1912,6 +1983,104 @@ module tb_mig;
     $display("base takes %0d, releases %0d, double releases %0d, lines with a BASE code %0d",
              ref_takes.sum(), ref_releases.sum(), double_releases, base_codes);
     if (base_codes == 0) fail("no line was packed with a BASE code");
+
+    $display("[%0d] refused locks on a failed fill", cycle);
+    for (int page = 40; page < 44; page++) make_page(page, 3);
+    for (int page = 44; page < 47; page++) make_page(page, 0);
+    make_page(47, 1);
+    clear_visits();
+    mark_commands();
+    fill_fails[41] = 1'b1;
+    page_op(41, OP_PACK, 0);
+    while (page_op_busy) @(negedge clk);
+    wait_idle();
+    expect_commands("PAGE_OP with its lock refused", 0, 1, 0, 0, 0, 0);
+    expect_untouched(41, 1, "PAGE_OP");
+    mark_commands();
+    page_op_wait(42, OP_PACK);
+    wait_idle();
+    expect_commands("PAGE_OP after a refusal", 1, 0, 0, 0, 0, 0);
+    expect_state(42, PAGE_PACKED, 1, "PAGE_OP after a refusal");
+
+    // A commit walks the new region, and one visit in it fails
+    fill_fails[41] = 1'b0;
+    fill_fails[43] = 1'b1;
+    clear_visits();
+    mark_commands();
+    table_next = regions;
+    table_next[5] = region(40, 8, MODE_COMPRESSED);
+    commit(table_next, 0);
+    while (commit_busy) @(negedge clk);
+    wait_idle();
+    expect_commands("REGION_COMMIT with a visit refused", 0, 0, 0, 0, 0, 1);
+    for (int page = 40; page < 48; page++) begin
+      if (visits[page] != 1)
+        fail($sformatf("commit visited page %0d %0d times", page, visits[page]));
+    end
+    expect_state(40, PAGE_PACKED, 1, "REGION_COMMIT with a visit refused");
+    expect_state(41, PAGE_PACKED, 1, "REGION_COMMIT with a visit refused");
+    expect_untouched(43, 1, "REGION_COMMIT");
+
+    // A WALK goes past the failing page, and completes once the fill works
+    clear_visits();
+    mark_commands();
+    cmd_args.walk_first = page_t'(40);
+    cmd_args.walk_count = 8;
+    pulse(walk_start);
+    while (walk_busy) @(negedge clk);
+    wait_idle();
+    expect_commands("WALK with a visit refused", 0, 0, 0, 1, 0, 0);
+    for (int page = 40; page < 48; page++) begin
+      if (visits[page] != 1) fail($sformatf("WALK visited page %0d %0d times", page, visits[page]));
+    end
+    expect_untouched(43, 1, "WALK");
+    fill_fails[43] = 1'b0;
+    clear_visits();
+    mark_commands();
+    walk(40, 8);
+    expect_commands("WALK after the fill works", 0, 0, 1, 0, 0, 0);
+    expect_state(43, PAGE_PACKED, 1, "WALK after the fill works");
+
+    // A policy request and a write's unpack are dropped without a retry
+    make_page(45, 3);
+    fill_fails[45] = 1'b1;
+    fill_fails[47] = 1'b1;
+    clear_visits();
+    mark_commands();
+    evict(45, 0);
+    request_unpack(47);
+    wait_idle();
+    repeat (200) @(negedge clk);
+    expect_commands("policy request and write unpack refused", 0, 0, 0, 0, 0, 0);
+    expect_untouched(45, 1, "policy request");
+    expect_untouched(47, 1, "write unpack");
+    fill_fails[47] = 1'b0;
+    request_unpack(47);
+    wait_idle();
+    expect_state(47, PAGE_UNPACKED, 1, "write unpack after the fill works");
+
+    // A PAGE_OP that joins a write's unpack waiting for its lock fails with it
+    make_page(46, 1);
+    fill_fails[46] = 1'b1;
+    clear_visits();
+    mark_commands();
+    hold_locks = 1;
+    request_unpack(46);
+    repeat (20) @(negedge clk);
+    page_op(46, OP_UNPACK, 0);
+    hold_locks = 0;
+    while (page_op_busy) @(negedge clk);
+    wait_idle();
+    expect_commands("PAGE_OP joined to a refused unpack", 0, 1, 0, 0, 0, 0);
+    expect_untouched(46, 1, "joined PAGE_OP");
+    fill_fails[46] = 1'b0;
+    mark_commands();
+    page_op_wait(46, OP_UNPACK);
+    wait_idle();
+    expect_commands("PAGE_OP after the fill works", 1, 0, 0, 0, 0, 0);
+    expect_state(46, PAGE_UNPACKED, 1, "PAGE_OP after the fill works");
+    if (refusals != 6) fail($sformatf("%0d locks refused, expected 6", refusals));
+    $display("locks refused %0d", refusals);
 
     $display("[%0d] checks", cycle);
     check_refs();
