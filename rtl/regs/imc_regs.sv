@@ -160,7 +160,11 @@ module imc_regs
   addr_t err_first_addr;
   addr_t err_addr_r;
   logic [31:0] err_count_r;
-  logic [31:0] err_count_base;
+  logic [WORD_W-1:0] setup_data_r;
+  logic [WORD_W-1:0] setup_mask_r;
+  logic [31:0] err_count_written;
+  logic [32:0] err_count_kept_sum;
+  logic [32:0] err_count_written_sum;
   logic [32:0] err_count_sum;
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic [IRQ_BITS-1:0] irq_enable_nxt;
@@ -198,6 +202,17 @@ module imc_regs
       in_shadow_r <= in_shadow;
       in_active_r <= in_active;
       counter_index_r <= counter_index;
+    end
+  end
+
+  // Hold the write data as well, so a write to ERR_COUNT adds its reports to flops. APB keeps
+  // the data stable from the setup phase to the access phase.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      setup_data_r <= i_apb_pwdata;
+      for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
+        setup_mask_r[lane*8+:8] <= {8{i_apb_pstrb[lane]}};
+      end
     end
   end
 
@@ -445,9 +460,11 @@ module imc_regs
   assign err_status_nxt = (err_status_r & ~err_clear) | err_seen;
 
   // Reports add on top of a value written in the same cycle, and the sum saturates
-  assign err_count_base = (write && addr_r == REG_ERR_COUNT)
-                          ? (err_count_r & ~write_mask) | (i_apb_pwdata & write_mask) : err_count_r;
-  assign err_count_sum = {1'b0, err_count_base} + 33'(err_reports);
+  assign err_count_written = (err_count_r & ~setup_mask_r) | (setup_data_r & setup_mask_r);
+  assign err_count_kept_sum = {1'b0, err_count_r} + 33'(err_reports);
+  assign err_count_written_sum = {1'b0, err_count_written} + 33'(err_reports);
+  assign err_count_sum = (write && addr_r == REG_ERR_COUNT) ? err_count_written_sum
+                                                             : err_count_kept_sum;
 
   // Sticky error status, the address of the first error and the report count
   always_ff @(posedge i_clk) begin
