@@ -112,8 +112,8 @@ module imc_dn_axi
   logic [QUIET_W-1:0] quiet_count_r;
   logic rd_grant_valid;
   dn_ar_t rd_grant;
-  logic wr_grant_valid;
-  id_t wr_grant_id;
+  logic ar_sent;
+  logic aw_sent;
   logic arvalid;
   logic awvalid;
   logic wvalid;
@@ -143,6 +143,10 @@ module imc_dn_axi
   assign o_arvalid = arvalid && i_rst_n;
   assign o_awvalid = awvalid && i_rst_n;
   assign o_wvalid = wvalid && i_rst_n;
+
+  // Handshakes that make a request outstanding
+  assign ar_sent = o_arvalid && i_arready;
+  assign aw_sent = o_awvalid && i_awready;
 
   // Fixed AXI attributes
   assign o_arsize = AXI_SIZE_LINE;
@@ -201,8 +205,6 @@ module imc_dn_axi
     .i_mig_valid(i_mig_w_valid),
     .i_mig(i_mig_w),
     .o_mig_ready(o_mig_w_ready),
-    .o_grant_valid(wr_grant_valid),
-    .o_grant_id(wr_grant_id),
     .o_awvalid(awvalid),
     .o_awid(o_awid),
     .o_awaddr(o_awaddr),
@@ -221,8 +223,10 @@ module imc_dn_axi
     .i_quiet(hold),
     .i_rd_grant_valid(rd_grant_valid),
     .i_rd_grant(rd_grant),
-    .i_wr_grant_valid(wr_grant_valid),
-    .i_wr_grant_id(wr_grant_id),
+    .i_ar_sent(ar_sent),
+    .i_ar_sent_id(o_arid),
+    .i_aw_sent(aw_sent),
+    .i_aw_sent_id(o_awid),
     .i_rid(i_rid),
     .i_rdata(i_rdata),
     .i_rresp(i_rresp),
@@ -310,6 +314,88 @@ module imc_dn_axi
   a_reset_silent: assert property (@(posedge i_clk)
     !i_rst_n |=> !o_arvalid && !o_awvalid && !o_wvalid)
     else $error("valid driven in reset");
+
+  // Reference of the routing proof: each ID's requester, taken at its grant, and the requests
+  // sent on AR and AW that no response has answered yet
+  typedef enum logic [1:0] {
+    OWNER_FG = 2'd0,
+    OWNER_META = 2'd1,
+    OWNER_RING = 2'd2,
+    OWNER_MIG = 2'd3
+  } owner_e;
+
+  owner_e rd_owner [2**ID_W];
+  owner_e wr_owner [2**ID_W];
+  logic rd_sent [2**ID_W];
+  int unsigned wr_sent [2**ID_W];
+  logic r_answer_r;
+  logic r_stray_r;
+  owner_e r_owner_r;
+  logic b_answer_r;
+  logic b_stray_r;
+  owner_e b_owner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (rd_sent[id]) rd_sent[id] <= 1'b0;
+      foreach (wr_sent[id]) wr_sent[id] <= 0;
+      r_answer_r <= 1'b0;
+      r_stray_r <= 1'b0;
+      b_answer_r <= 1'b0;
+      b_stray_r <= 1'b0;
+    end else begin
+      if (i_fg_ar_valid && o_fg_ar_ready) rd_owner[i_fg_ar.id] <= OWNER_FG;
+      if (i_fill_ar_valid && o_fill_ar_ready) rd_owner[i_fill_ar.id] <= OWNER_META;
+      if (i_ring_ar_valid && o_ring_ar_ready) rd_owner[i_ring_ar.id] <= OWNER_RING;
+      if (i_mig_ar_valid && o_mig_ar_ready) rd_owner[i_mig_ar.id] <= OWNER_MIG;
+      if (i_fg_w_valid && o_fg_w_ready) wr_owner[i_fg_w.id] <= OWNER_FG;
+      if (i_wb_w_valid && o_wb_w_ready) wr_owner[i_wb_w.id] <= OWNER_META;
+      if (i_ring_w_valid && o_ring_w_ready) wr_owner[i_ring_w.id] <= OWNER_RING;
+      if (i_mig_w_valid && o_mig_w_ready) wr_owner[i_mig_w.id] <= OWNER_MIG;
+      r_answer_r <= i_rvalid && !quiet_r && rd_sent[i_rid];
+      r_stray_r <= i_rvalid && !quiet_r && !rd_sent[i_rid];
+      r_owner_r <= rd_owner[i_rid];
+      b_answer_r <= i_bvalid && !quiet_r && wr_sent[i_bid] != 0;
+      b_stray_r <= i_bvalid && !quiet_r && wr_sent[i_bid] == 0;
+      b_owner_r <= wr_owner[i_bid];
+      if (i_rvalid && !quiet_r && rd_sent[i_rid] && i_rlast) rd_sent[i_rid] <= 1'b0;
+      if (ar_sent) rd_sent[o_arid] <= 1'b1;
+      if (aw_sent) begin
+        wr_sent[o_awid] <= wr_sent[o_awid] + 1
+                           - int'(i_bvalid && !quiet_r && i_bid == o_awid && wr_sent[i_bid] != 0);
+      end
+      if (i_bvalid && !quiet_r && wr_sent[i_bid] != 0 && !(aw_sent && i_bid == o_awid)) begin
+        wr_sent[i_bid] <= wr_sent[i_bid] - 1;
+      end
+    end
+  end
+
+  // Every answer is routed once, to its own requester, and every other response is dropped,
+  // counted and reported
+  a_r_routed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_dec_valid || o_fill_r_valid || o_ring_r_valid) == r_answer_r)
+    else $error("read response routed %0b, answers a request sent on AR %0b",
+                $sampled(o_dec_valid || o_fill_r_valid || o_ring_r_valid), $sampled(r_answer_r));
+  a_r_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_answer_r |-> (r_owner_r inside {OWNER_FG, OWNER_MIG} ? o_dec_valid
+                    : r_owner_r == OWNER_META ? o_fill_r_valid : o_ring_r_valid))
+    else $error("read response routed away from its requester");
+  a_r_stray: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_stray_r |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
+                  && o_err[DN_REPORT_R].kind == ERR_UNMATCHED)
+    else $error("unmatched read beat not dropped, counted and reported");
+  a_b_routed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_meta_b_valid || o_ring_b_valid || o_mig_b_valid) == b_answer_r)
+    else $error("write response routed %0b, answers a request sent on AW %0b",
+                $sampled(o_meta_b_valid || o_ring_b_valid || o_mig_b_valid), $sampled(b_answer_r));
+  a_b_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_answer_r |-> (b_owner_r inside {OWNER_FG, OWNER_META} ? o_meta_b_valid
+                    : b_owner_r == OWNER_RING ? o_ring_b_valid : o_mig_b_valid))
+    else $error("write response routed away from its requester");
+  a_b_stray: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_stray_r |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
+                  && o_err[DN_REPORT_B].kind == ERR_UNMATCHED)
+    else $error("unmatched write response not dropped, counted and reported");
 `endif
   // verilog_format: on
 

@@ -11,8 +11,10 @@ module imc_dn_resp
   // verilator lint_off UNUSEDSIGNAL
   input dn_ar_t i_rd_grant,
   // verilator lint_on UNUSEDSIGNAL
-  input logic i_wr_grant_valid,
-  input id_t i_wr_grant_id,
+  input logic i_ar_sent,
+  input id_t i_ar_sent_id,
+  input logic i_aw_sent,
+  input id_t i_aw_sent_id,
   input id_t i_rid,
   input data_t i_rdata,
   input logic [1:0] i_rresp,
@@ -74,9 +76,9 @@ module imc_dn_resp
   logic [DN_ERR_REPORTS-1:0] dropped_r;
   err_report_t [DN_ERR_REPORTS-1:0] err_r;
   logic [6:0] b_slot;
-  logic [6:0] grant_slot;
-  logic wr_grant_valid_r;
-  id_t wr_grant_id_r;
+  logic [6:0] sent_slot;
+  logic aw_sent_r;
+  id_t aw_sent_id_r;
 
   // Register responses, dropping all of them in the quiet period
   always_ff @(posedge i_clk) begin
@@ -120,7 +122,7 @@ module imc_dn_resp
   assign r_class = dn_rd_class(r_id_r);
   assign b_class = dn_wr_class(b_id_r);
   assign b_slot = b_id_r[6:0];
-  assign grant_slot = wr_grant_id_r[6:0];
+  assign sent_slot = aw_sent_id_r[6:0];
   assign r_hit = r_valid_r && rd_busy_r[r_id_r] && (r_class != DNC_NONE);
   assign r_drop = r_valid_r && !r_hit;
   assign b_hit = b_valid_r && b_id_r[ID_W-1] && (wr_count_r[b_slot] != '0) && (b_class != DNC_NONE);
@@ -169,25 +171,26 @@ module imc_dn_resp
   assign o_ring_b = b_beat;
   assign o_mig_b  = b_beat;
 
-  // Mark reads outstanding at grant and retire them on the last beat
+  // A read is outstanding from its AR handshake to its last beat. A response that arrives
+  // before the handshake matches nothing, even when its request already waits in AR.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_busy_r <= '0;
     end else begin
       if (r_hit && r_last_r) rd_busy_r[r_id_r] <= 1'b0;
-      if (i_rd_grant_valid) rd_busy_r[i_rd_grant.id] <= 1'b1;
+      if (i_ar_sent) rd_busy_r[i_ar_sent_id] <= 1'b1;
     end
   end
 
-  // Register write grants before counting them. A grant comes at least two cycles before its
-  // registered B response, so the later count is still in time.
+  // Register AW handshakes before counting them. A B follows its AW by at least a cycle and is
+  // registered itself, so the later count is still in time.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wr_grant_valid_r <= 1'b0;
-    else wr_grant_valid_r <= i_wr_grant_valid;
+    if (!i_rst_n) aw_sent_r <= 1'b0;
+    else aw_sent_r <= i_aw_sent;
   end
 
   always_ff @(posedge i_clk) begin
-    wr_grant_id_r <= i_wr_grant_id;
+    aw_sent_id_r <= i_aw_sent_id;
   end
 
   // Count writes outstanding per ID
@@ -197,7 +200,7 @@ module imc_dn_resp
     end else begin
       for (int slot = 0; slot < WR_IDS; slot++) begin
         case ({
-          wr_grant_valid_r && (grant_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
+          aw_sent_r && (sent_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
         })
           2'b10:   wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
           2'b01:   wr_count_r[slot] <= wr_count_r[slot] - 1'b1;
@@ -240,14 +243,14 @@ module imc_dn_resp
     i_rd_grant_valid |-> !rd_busy_r[i_rd_grant.id] || (r_hit && r_last_r && r_id_r == i_rd_grant.id))
     else $error("read ID %0h reused while outstanding", i_rd_grant.id);
   a_wr_id_upper: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_grant_valid |-> i_wr_grant_id[ID_W-1] && dn_wr_class(i_wr_grant_id) != DNC_NONE)
-    else $error("write ID %0h outside the write ID map", i_wr_grant_id);
+    i_aw_sent |-> i_aw_sent_id[ID_W-1] && dn_wr_class(i_aw_sent_id) != DNC_NONE)
+    else $error("write ID %0h outside the write ID map", i_aw_sent_id);
   a_rd_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_grant_valid |-> dn_rd_class(i_rd_grant.id) != DNC_NONE)
     else $error("read ID %0h outside the read ID map", i_rd_grant.id);
   a_wr_count_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_grant_valid_r |-> wr_count_r[grant_slot] != '1)
-    else $error("write ID %0h count overflow", wr_grant_id_r);
+    aw_sent_r |-> wr_count_r[sent_slot] != '1)
+    else $error("write ID %0h count overflow", aw_sent_id_r);
   a_r_routed_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dec_valid || o_fill_r_valid || o_ring_r_valid |-> rd_busy_r[r_id_r])
     else $error("read response routed to an idle ID %0h", r_id_r);

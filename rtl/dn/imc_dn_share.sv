@@ -49,6 +49,25 @@ module imc_dn_share (
   a_share_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mig_take && i_fg_valid |-> mig_used_r < share)
     else $error("migration took more than its share");
+
+  // Migration grants while one foreground request waits, from the last change of the share
+  logic [4:0] fg_wait_grants_r;
+  logic [SHARE_W-1:0] wait_share_r;
+
+  always_ff @(posedge i_clk) begin
+    wait_share_r <= share;
+    if (!i_rst_n || !i_fg_valid || i_fg_take || share != wait_share_r) begin
+      fg_wait_grants_r <= '0;
+    end else if (i_mig_take && fg_wait_grants_r != '1) begin
+      fg_wait_grants_r <= fg_wait_grants_r + 1'b1;
+    end
+  end
+
+  // The rest of one window and the share of the next is the longest wait
+  a_fg_wait_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    share < SHARE_W'(WINDOW) |-> fg_wait_grants_r <= 5'(2 * share))
+    else $error("foreground waited through %0d migration grants with share %0d",
+                fg_wait_grants_r, share);
 `endif
   // verilog_format: on
 

@@ -19,8 +19,6 @@ module imc_dn_wr_arb
   input logic i_mig_valid,
   input dn_w_t i_mig,
   output logic o_mig_ready,
-  output logic o_grant_valid,
-  output id_t o_grant_id,
   output logic o_awvalid,
   output id_t o_awid,
   output addr_t o_awaddr,
@@ -159,8 +157,6 @@ module imc_dn_wr_arb
     end
   end
 
-  assign o_grant_valid = start;
-  assign o_grant_id = pick.id;
   assign o_awvalid = aw_valid_r;
   assign o_awid = aw_id_r;
   assign o_awaddr = aw_addr_r;

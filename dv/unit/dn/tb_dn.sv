@@ -254,6 +254,9 @@ module tb_dn;
   int write_rate[WRITE_PORTS];
   int fg_grants;
   int ready_rate;
+  int stray_rate;
+  int early_strays;
+  logic hold_ar;
   logic ar_granted;
   dn_ar_t ar_granted_req;
   int mig_grants;
@@ -619,7 +622,24 @@ module tb_dn;
       rd_pend[pick].beats_left--;
       rd_pend[pick].beat++;
       if (rd_pend[pick].beats_left == 0) rd_pend.delete(pick);
-    end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
+    end else if (traffic_on != 0 && arvalid && !arready && $urandom_range(0, 99) < 20) begin
+      // Stray response to the ID that waits in AR, which holds AR for the next cycle
+      expected.id   = arid;
+      expected.data = line_data('0, 1, expected.id);
+      expected.resp = RESP_OKAY;
+      expected.last = 1'b1;
+      rvalid <= 1'b1;
+      rid <= expected.id;
+      rdata <= expected.data;
+      rresp <= expected.resp;
+      rlast <= 1'b1;
+      hold_ar = 1'b1;
+      expected.kind = quiet_expected(1) ? EXP_NONE : EXP_DROP;
+      if (expected.kind == EXP_DROP) begin
+        drops_injected++;
+        early_strays++;
+      end
+    end else if (traffic_on != 0 && $urandom_range(0, 99) < stray_rate) begin
       // Stray response to an ID with nothing outstanding
       expected.id = ($urandom_range(0, 1) == 0) ? 8'h40 + 8'($urandom_range(0, 63)) :
           8'hD0 + 8'($urandom_range(0, 15));
@@ -668,7 +688,7 @@ module tb_dn;
         expected.kind = write_route(expected.id);
       end
       b_pend.delete(pick);
-    end else if (traffic_on != 0 && $urandom_range(0, 99) < 3) begin
+    end else if (traffic_on != 0 && $urandom_range(0, 99) < stray_rate) begin
       expected.id = ($urandom_range(0, 1) == 0) ? 8'hA0 + 8'($urandom_range(0, 31)) :
           8'($urandom_range(0, 127));
       expected.resp = RESP_OKAY;
@@ -812,11 +832,12 @@ module tb_dn;
       // Responses and new requests for the next cycle
       r_stage[1] = r_stage[0];
       b_stage[1] = b_stage[0];
+      hold_ar = 1'b0;
       r_stage[0] = drive_r();
       b_stage[0] = drive_b();
       for (int port = 0; port < READ_PORTS; port++) drive_read(port);
       for (int port = 0; port < WRITE_PORTS; port++) drive_write(port);
-      arready <= ($urandom_range(0, 99) < ready_rate);
+      arready <= ($urandom_range(0, 99) < ready_rate) && !hold_ar;
       awready <= ($urandom_range(0, 99) < ready_rate);
       wready  <= ($urandom_range(0, 99) < ready_rate);
       since_reset++;
@@ -878,6 +899,9 @@ module tb_dn;
     epoch_completed = 0;
     mig_share = 4'd2;
     ready_rate = 70;
+    stray_rate = 3;
+    early_strays = 0;
+    hold_ar = 1'b0;
     ar_granted = 1'b0;
     read_rate = '{60, 20, 10, 30};
     write_rate = '{40, 15, 10, 30};
@@ -909,6 +933,23 @@ module tb_dn;
     rst_n <= 1'b1;
     run_cycles(2000);
     drain();
+
+    $display("unmatched responses on both channels in every cycle");
+    begin
+      int drops_before;
+      drops_before = drops_injected;
+      traffic_on = 1;
+      stray_rate = 100;
+      read_rate = '{0, 0, 0, 0};
+      write_rate = '{0, 0, 0, 0};
+      run_cycles(60);
+      stray_rate = 3;
+      drain();
+      if (drops_injected - drops_before < 100)
+        fail($sformatf("flood sent only %0d unmatched responses", drops_injected - drops_before));
+      read_rate  = '{60, 20, 10, 30};
+      write_rate = '{40, 15, 10, 30};
+    end
 
     $display("migration share on writes");
     share_check(0);
@@ -952,7 +993,9 @@ module tb_dn;
     $display("drops %0d injected, %0d counted, %0d error reports", drops_injected, drops_seen,
              unmatched_reports);
     if (drops_seen != drops_injected) fail("dropped-response count wrong");
-    $display("%0d foreground read error reports", fg_error_reports);
+    $display("%0d foreground read error reports, %0d responses before their AR handshake",
+             fg_error_reports, early_strays);
+    if (early_strays == 0) fail("no response arrived while its request waited in AR");
     if (drops_injected == 0 || fg_error_reports == 0)
       fail("no unmatched response or read error exercised");
     if (unmatched_reports != drops_injected) fail("unmatched reports differ from the drops");
