@@ -101,9 +101,11 @@ summary:
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Proofs, one folder each under formal/; only a finished PASS counts
+# Proofs, one folder each under formal/; every task of a proof must end in a finished PASS,
+# and a failed, undecided or timed-out task fails the target
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := $(patsubst formal/%/,%,$(dir $(wildcard formal/*/*.sby)))
+FORMAL_TIME_LIMIT ?= 1800
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proofs found"; exit 1; }
@@ -111,12 +113,21 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(abspath $(FORMAL_DIR))/$* $(abspath $(FORMAL_DIR))/$*_*
 	@echo "formal: $* started"
-	@cd formal/$* && sby -f -d $(abspath $(FORMAL_DIR))/$* $*.sby > $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
-	status=$$?; \
-	if [ $$status -eq 0 ] && grep -q '^PASS' $(abspath $(FORMAL_DIR))/$*/status 2>/dev/null; then \
-	  echo "formal: $* passed ($$(awk '$$1 == "mode" || $$1 == "depth" {printf "%s %s ", $$1, $$2}' $*.sby))"; \
-	else echo "formal: $* FAILED, see $(FORMAL_DIR)/$*.log"; tail -n 5 $(abspath $(FORMAL_DIR))/$*.log; exit 1; fi
+	@cd formal/$* && timeout $(FORMAL_TIME_LIMIT) sby -f --prefix $(abspath $(FORMAL_DIR))/$* $*.sby \
+	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
+	status=$$?; passed=0; failed=0; \
+	for dir in $(abspath $(FORMAL_DIR))/$* $(abspath $(FORMAL_DIR))/$*_*; do \
+	  [ -f $$dir/config.sby ] || continue; \
+	  if grep -q '^PASS' $$dir/status 2>/dev/null; then passed=$$((passed + 1)); \
+	    echo "formal: $$(basename $$dir) passed"; \
+	  else failed=$$((failed + 1)); \
+	    echo "formal: $$(basename $$dir) FAILED ($$(cat $$dir/status 2>/dev/null || echo no status))"; fi; \
+	done; \
+	if [ $$status -ne 0 ] || [ $$failed -ne 0 ] || [ $$passed -eq 0 ]; then \
+	  echo "formal: $* FAILED (exit status $$status), see $(FORMAL_DIR)/$*.log"; \
+	  tail -n 5 $(abspath $(FORMAL_DIR))/$*.log; exit 1; fi
 
 # Protocol models, outside CI
 model:

@@ -18,3 +18,61 @@ Page locks
 
 Downstream responses
 --------------------
+
+The proof in ``formal/dn/`` wraps the downstream master (``imc_dn_axi``) with a
+quiet period of three cycles. It watches one read ID and one write ID, both
+free constants, so it covers every ID at once. A reference model beside the
+master records, for each watched ID, the requester that was granted it and
+the requests that were sent on AR or AW and not yet answered. Addresses,
+data and read contexts are held constant, because routing does not depend on
+them. Resets may come in any cycle.
+
+A response matches a request from the request's AR or AW handshake on, as
+AXI4 defines it. A response that arrives while its request still waits in the
+AR or AW register is unmatched, and so is one in the quiet period, which is
+dropped without a report.
+
+The requesters and the DRAM controller are constrained as follows:
+
+* each requester presents only the IDs of its own class in the ID map,
+* a read ID is not granted again while its read is open,
+* a write-back is a burst of two beats with one ID, and every other write has
+  one beat,
+* at most six writes of one ID are open, and
+* an R beat does not arrive in the cycle of its own AR handshake.
+
+Responses are otherwise unconstrained, so a response to an ID with nothing
+sent, or a second B for one write, can come in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Engine
+     - Concurrent assertions
+   * - ``routing``
+     - Every R beat and B that answers a request is routed to exactly one
+       consumer, the one of the requester that was granted the ID, and a
+       request's last beat or B is delivered once. Every other response is
+       routed nowhere, and in the next cycle it is counted for DN_DROPPED and
+       reported with ERR_STATUS bit 4 on the report port of its channel. An
+       answered response is never counted as dropped, and the quiet period
+       lasts exactly its three cycles.
+     - k-induction, depth 12
+     - ``a_r_routed``, ``a_r_owner``, ``a_r_stray``, ``a_b_routed``,
+       ``a_b_owner`` and ``a_b_stray`` in ``imc_dn_axi``
+   * - ``progress``
+     - With MIG_SHARE held at any value, and below 8 once it is clamped, a
+       foreground request that waits sees at most 2 x MIG_SHARE page-operation
+       grants on its channel before its own, on reads and writes alike. This
+       is the rest of one window of eight grants and the share of the next.
+     - ``abc pdr``
+     - ``a_fg_wait_bound`` in ``imc_dn_share``
+
+Both tasks are unbounded proofs. The induction closes because the harness
+also asserts that the master's own state for the watched IDs (the read busy
+flag, the write count, the AR and AW registers and the write burst owner)
+agrees with the reference. Note that the progress bound counts grants, not
+cycles: fills, free-ring traffic and write-backs go first and are not bounded
+by it, and MIG_SHARE 8 gives page operations every contended grant.
