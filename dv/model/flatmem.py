@@ -142,17 +142,19 @@ class _Line:
 
 
 class WriteTicket:
-    def __init__(self, beats, versions, expected, issued):
+    def __init__(self, beats, versions, expected, issued, epoch):
         self.beats = beats
         self.versions = versions
         self.expected = expected
         self.issued = issued
+        self.epoch = epoch
 
 
 class ReadTicket:
-    def __init__(self, beats, issued):
+    def __init__(self, beats, issued, epoch):
         self.beats = beats
         self.issued = issued
+        self.epoch = epoch
 
 
 class FlatMemory:
@@ -168,6 +170,8 @@ class FlatMemory:
         self.page_bits = page_bits
         self.enabled = False
         self.tolerate_errors = False
+        self.failing_pages = set()
+        self.epoch = 0
         self.lines = {}
         self.sequence = itertools.count()
         self.open_reads = {}
@@ -179,6 +183,25 @@ class FlatMemory:
     def clear(self):
         """Forget every line, as INIT of the whole page range or a reset does."""
         self.lines = {}
+
+    def reset(self):
+        """Reset of the block and its neighbours: the flat space is lost and no burst issued before is answered."""
+        self.clear()
+        self.enabled = False
+        self.failing_pages = set()
+        self.open_reads = {}
+        self.epoch += 1
+
+    def fail_fills(self, page, failing=True):
+        """Every metadata fill of a page fails from now on, or no longer.
+
+        Every beat on the page then gets SLVERR, reads return zero and writes
+        change nothing, because no operation can get the page's entry.
+        """
+        if failing:
+            self.failing_pages.add(page)
+        else:
+            self.failing_pages.discard(page)
 
     def init_pages(self, first, count):
         for line_address in [a for a in self.lines if first <= a // PAGE_BYTES < first + count]:
@@ -213,6 +236,8 @@ class FlatMemory:
             return SLVERR
         if not self.in_range(address):
             return DECERR
+        if address // PAGE_BYTES in self.failing_pages:
+            return SLVERR
         return None
 
     # Writes
@@ -237,10 +262,12 @@ class FlatMemory:
             line.versions.append(version)
             versions.append((line_of(address), version))
             expected.append(write_responses(previous, strobe))
-        return WriteTicket(beats, versions, expected, issued)
+        return WriteTicket(beats, versions, expected, issued, self.epoch)
 
     def end_write(self, ticket, response):
         """Check a write burst's B and settle it. Returns a list of faults."""
+        if ticket.epoch != self.epoch:
+            return [f"write at {ticket.beats[0][0]:#x} issued before a reset got B {RESP_NAMES.get(response, response)} after it"]
         done = self._stamp()
         self.writes_checked += 1
         for _, version in ticket.versions:
@@ -262,7 +289,7 @@ class FlatMemory:
 
     def begin_read(self, beats):
         """Record a read burst when it is issued; beats is a list of beat addresses."""
-        ticket = ReadTicket(beats, self._stamp())
+        ticket = ReadTicket(beats, self._stamp(), self.epoch)
         self.open_reads[id(ticket)] = ticket.issued
         return ticket
 
@@ -286,6 +313,8 @@ class FlatMemory:
         master returned and the bytes themselves. beat_resps optionally gives
         each beat's RRESP. Returns a list of faults.
         """
+        if ticket.epoch != self.epoch:
+            return [f"read at {ticket.beats[0]:#x} issued before a reset got R {RESP_NAMES.get(response, response)} after it"]
         done = self._stamp()
         self.open_reads.pop(id(ticket), None)
         self.reads_checked += 1

@@ -201,3 +201,28 @@ def test_unknown_line():
     assert write(mem, 0x0, line(2), strobe=0x3, response=SLVERR) == []
     assert write(mem, 0x0, line(3)) == []
     assert read(mem, 0x0, line(9)) != []
+
+
+def test_reset_voids_open_bursts():
+    mem = memory()
+    write_ticket = mem.begin_write([(0x40, FULL_STROBE, line(3))])
+    read_ticket = mem.begin_read([0x40])
+    mem.reset()
+    assert not mem.enabled
+    assert mem.end_write(write_ticket, OKAY) != []
+    assert mem.end_read(read_ticket, SLVERR, [(0, 64, bytes(64))]) != []
+    mem.enabled = True
+    assert read(mem, 0x40, bytes(64)) == []
+
+
+def test_failing_fill_page():
+    mem = memory()
+    assert write(mem, 0x1040, line(9)) == []
+    mem.fail_fills(1)
+    assert read(mem, 0x1040, bytes(64), response=SLVERR) == []
+    assert read(mem, 0x1040, line(9)) != []
+    assert write(mem, 0x1040, line(4)) != []
+    assert write(mem, 0x1040, line(4), response=SLVERR) == []
+    assert read(mem, 0x2040, bytes(64)) == []
+    mem.fail_fills(1, False)
+    assert read(mem, 0x1040, line(9)) == []
