@@ -2,6 +2,7 @@
 
 import hashlib
 import heapq
+import math
 import random
 from collections import deque
 
@@ -21,9 +22,9 @@ def _high(signal):
 
 
 class _Job:
-    __slots__ = ("ident", "address", "beats", "due", "data", "strobes", "error")
+    __slots__ = ("ident", "address", "beats", "due", "data", "strobes", "error", "stray")
 
-    def __init__(self, ident, address, beats, due):
+    def __init__(self, ident, address, beats, due, stray=False):
         self.ident = ident
         self.address = address
         self.beats = beats
@@ -31,6 +32,7 @@ class _Job:
         self.data = None
         self.strobes = None
         self.error = False
+        self.stray = stray
 
 
 class _Responder:
@@ -107,6 +109,10 @@ class DramModel:
         self.read_job = None
         self.read_beat = 0
         self.write_job = None
+        self.in_reset = False
+        self.hold_write_data = False
+        self.stray = {"read": deque(), "write": deque()}
+        self.stray_log = []
         self.stats = {"reads": 0, "writes": 0, "read_errors": 0, "write_errors": 0, "max_reads": 0, "max_writes": 0}
 
         self.awvalid = getattr(dut, f"o_{group}_awvalid")
@@ -191,6 +197,18 @@ class DramModel:
         line_address = address - address % LINE_BYTES
         plan[line_address] = plan.get(line_address, 0) + count
 
+    def fail_always(self, kind, address):
+        """Answer every access of a kind to the 64-byte block at address with SLVERR until clear_errors()."""
+        self.inject_error(kind, address, math.inf)
+
+    def clear_errors(self, kind, address):
+        self.error_plan[kind].pop(address - address % LINE_BYTES, None)
+
+    def send_stray(self, kind, ident, count=1):
+        """Present count responses of kind "read" (single R beats) or "write" (B) with an ID, as soon as the channel is free."""
+        for _ in range(count):
+            self.stray[kind].append(ident)
+
     def _take_error(self, kind, job):
         plan = self.error_plan[kind]
         if not plan:
@@ -213,6 +231,23 @@ class DramModel:
     def start(self):
         if self._task is None:
             self._task = cocotb.start_soon(self._run())
+
+    def hold_reset(self, asserted):
+        """Reset with the block: drop every request and response, and drive no valid or ready while asserted."""
+        self.in_reset = asserted
+        if not asserted:
+            return
+        self.reads = _Responder(self.rng)
+        self.writes = _Responder(self.rng)
+        self.abandon_half_writes()
+        self.read_job = None
+        self.read_beat = 0
+        self.write_job = None
+        for kind in self.stray:
+            self.stray[kind].clear()
+        self.drive_ar = self.drive_aw = self.drive_w = self.drive_r = self.drive_b = 0
+        for signal in (self.awready, self.wready, self.arready, self.bvalid, self.rvalid):
+            signal.value = 0
 
     def abandon_half_writes(self):
         """Drop write addresses without data and data without addresses, as a controller reset with the block would."""
@@ -244,6 +279,8 @@ class DramModel:
             await edge
             self.cycle += 1
             cycle = self.cycle
+            if self.in_reset:
+                continue
 
             # Take handshakes of the edge just passed
             if self.drive_ar and _high(self.arvalid):
@@ -255,7 +292,10 @@ class DramModel:
             if self.drive_r and _high(self.rready):
                 self._read_beat_taken(cycle)
             if self.drive_b and _high(self.bready):
-                self.writes.retire(self.write_job, cycle)
+                if self.write_job.stray:
+                    self.stray_log.append((cycle, "write", self.write_job.ident))
+                else:
+                    self.writes.retire(self.write_job, cycle)
                 self.write_job = None
                 self.drive_b = 0
                 self.bvalid.value = 0
@@ -273,6 +313,8 @@ class DramModel:
                 self.drive_aw = ready
                 self.awready.value = ready
             ready = 1 if accept >= 1.0 or rng.random() < accept else 0
+            if self.hold_write_data:
+                ready = 0
             if ready != self.drive_w:
                 self.drive_w = ready
                 self.wready.value = ready
@@ -335,6 +377,9 @@ class DramModel:
 
     def _present_read(self, cycle):
         job = self.read_job
+        if job is None and self.stray["read"]:
+            job = self.read_job = _Job(self.stray["read"].popleft(), 0, 1, cycle, stray=True)
+            self.read_beat = 0
         if job is None:
             job = self.reads.pick(cycle)
             if job is None:
@@ -352,13 +397,23 @@ class DramModel:
 
     def _read_beat_taken(self, cycle):
         self.read_beat += 1
-        if self.read_beat == self.read_job.beats:
+        if self.read_job.stray:
+            self.stray_log.append((cycle, "read", self.read_job.ident))
+            self.read_job = None
+        elif self.read_beat == self.read_job.beats:
             self.reads.retire(self.read_job, cycle)
             self.read_job = None
         self.drive_r = 0
         self.rvalid.value = 0
 
     def _present_write(self, cycle):
+        if self.stray["write"]:
+            job = self.write_job = _Job(self.stray["write"].popleft(), 0, 1, cycle, stray=True)
+            self.bid.value = job.ident
+            self.bresp.value = OKAY
+            self.bvalid.value = 1
+            self.drive_b = 1
+            return
         job = self.writes.pick(cycle)
         if job is None:
             return

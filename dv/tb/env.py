@@ -109,6 +109,7 @@ class Env:
         )
         self.up = Upstream(self)
         self.regs = Registers(self, seed=self.config.seed)
+        self.masters = []
         self._drive_idle_inputs()
         self.dram.start()
         cocotb.start_soon(self._watch_reset())
@@ -154,22 +155,40 @@ class Env:
         dut.i_up_bready.value = 0
         dut.i_up_rready.value = 0
 
-    async def reset(self, cycles=10):
-        """Hold reset for some cycles; the flat space is lost and the DRAM model keeps its queues."""
-        self.note("reset asserted")
+    def neighbours(self):
+        return [self.dram, self.regs] + self.masters
+
+    async def reset(self, cycles=10, neighbours=False, before_release=None):
+        """Hold reset for some cycles; the flat space is lost.
+
+        With neighbours set, the DRAM model, the APB driver and the burst
+        masters are reset with the block, as the specification requires.
+        Otherwise the DRAM model keeps its queues and delivers late responses,
+        as a controller that leaves its reset later would. before_release is
+        called in the last cycle of reset, so that what it issues is driven
+        in the first cycle after it.
+        """
+        self.note("reset asserted" + (" with the neighbours" if neighbours else ""))
         self.in_reset = True
         self.reset_signal.value = 0
+        if neighbours:
+            for part in self.neighbours():
+                part.hold_reset(True)
         await self.cycles(cycles)
         dropped = self.dram.abandon_half_writes()
         if dropped:
             self.note(f"downstream model dropped {dropped} half-sent writes")
         self.up.reset()
-        self.memory.clear()
-        self.memory.enabled = False
+        self.memory.reset()
         self.pool = set()
         self.base_lines = {}
+        if before_release:
+            before_release()
         self.reset_signal.value = 1
         self.in_reset = False
+        if neighbours:
+            for part in self.neighbours():
+                part.hold_reset(False)
         await RisingEdge(self.clock)
         self.note("reset released")
 

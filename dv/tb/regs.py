@@ -39,6 +39,7 @@ BASE_DATA = 0x0C0
 ERR_STATUS = 0x100
 ERR_ADDR_LO = 0x104
 ERR_ADDR_HI = 0x108
+ERR_COUNT = 0x10C
 IRQ_ENABLE = 0x110
 IRQ_STATUS = 0x114
 COUNTERS = 0x180
@@ -113,6 +114,23 @@ class Registers:
         self.apb.log.setLevel("WARNING")
         self.apb.return_int = True
         self.lock = Lock()
+
+    def hold_reset(self, asserted):
+        """Reset with the block: abandon the access in flight and drive PSEL low until released."""
+        apb = self.apb
+        if asserted:
+            # Tasks waiting on the abandoned access never resume, so the test ends them
+            if apb._run_coroutine_obj is not None:
+                apb._run_coroutine_obj.kill()
+                apb._run_coroutine_obj = None
+            apb.clear()
+            bus = apb.bus
+            for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+                if hasattr(bus, name):
+                    getattr(bus, name).value = 0
+            self.lock = Lock()
+        else:
+            apb._restart()
 
     # The APB master hands a read's data to whichever reader looks first, so accesses from tasks running at once are taken one at a time.
     async def read(self, address, error_expected=False):
@@ -213,6 +231,11 @@ class Registers:
         low = await self.read(ERR_ADDR_LO)
         high = await self.read(ERR_ADDR_HI)
         return status, high << 32 | low
+
+    async def error_registers(self):
+        """ERR_STATUS, the recorded address and ERR_COUNT."""
+        status, address = await self.error_status()
+        return status, address, await self.read(ERR_COUNT)
 
     async def clear_errors(self):
         await self.write(ERR_STATUS, 0x1FF)
