@@ -44,6 +44,7 @@ MODULES = [
     ("test_random", 3, "small"),
     ("test_smoke", 1, "large"),
     ("test_image", 1, "large"),
+    ("test_bursts", 1, "default"),
 ]
 
 TOP = "imc_top"
