@@ -49,8 +49,9 @@ class ErrorRegisters:
         """W1C write of ERR_STATUS; the recorded address stays until the next report into a clear status."""
         self.status &= ~value & ((1 << STATUS_BITS) - 1)
 
-    def write_count(self, _value):
-        self.count = 0
+    def write_count(self, value):
+        """A write sets the count, so writing 0 clears it."""
+        self.count = value & COUNT_LIMIT
 
     def check(self, status, address, count):
         """Faults of the values read from the block."""

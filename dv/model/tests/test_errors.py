@@ -44,7 +44,9 @@ def test_count_clears_and_saturates():
     regs.report([(8, 0x200040)] * 3)
     assert regs.count == 3
     regs.write_count(0x55)
-    assert regs.count == 0 and regs.status == 1 << 8
+    assert regs.count == 0x55 and regs.status == 1 << 8
+    regs.write_count(0)
+    assert regs.count == 0
     regs.count = COUNT_LIMIT - 1
     regs.report([(8, 0)] * 2)
     assert regs.count == COUNT_LIMIT
