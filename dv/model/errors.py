@@ -58,7 +58,9 @@ class ErrorRegisters:
         faults = []
         if status != self.status:
             faults.append(f"ERR_STATUS {status:#05x}, expected {self.status:#05x}")
-        if count != self.count:
+        if count is None:
+            faults.append("ERR_COUNT read got PSLVERR")
+        elif count != self.count:
             faults.append(f"ERR_COUNT {count}, expected {self.count}")
         if self.addresses is not None and address not in self.addresses:
             shown = ", ".join(f"{a:#x}" for a in sorted(self.addresses))

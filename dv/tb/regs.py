@@ -137,6 +137,31 @@ class Registers:
         async with self.lock:
             return await self.apb.read(address, error_expected=error_expected)
 
+    async def probe(self, address, value=None):
+        """Read a register, or write it when value is given, where PSLVERR may come back.
+
+        Returns (read data, PSLVERR) instead of raising as read() and write() do.
+        """
+        async with self.lock:
+            bus = self.apb.bus
+            clock = self.env.clock
+            bus.paddr.value = address
+            bus.pwrite.value = 0 if value is None else 1
+            bus.pwdata.value = 0 if value is None else value & 0xFFFFFFFF
+            bus.psel.value = 1
+            bus.penable.value = 0
+            await RisingEdge(clock)
+            bus.penable.value = 1
+            await RisingEdge(clock)
+            while not int(bus.pready.value):
+                await RisingEdge(clock)
+            data = int(bus.prdata.value)
+            error = bool(int(bus.pslverr.value))
+            bus.psel.value = 0
+            bus.penable.value = 0
+            bus.pwrite.value = 0
+            return data, error
+
     async def write(self, address, value, error_expected=False):
         async with self.lock:
             await self.apb.write(address, value & 0xFFFFFFFF, error_expected=error_expected)
@@ -233,9 +258,10 @@ class Registers:
         return status, high << 32 | low
 
     async def error_registers(self):
-        """ERR_STATUS, the recorded address and ERR_COUNT."""
+        """ERR_STATUS, the recorded address and ERR_COUNT (None when its read gets PSLVERR)."""
         status, address = await self.error_status()
-        return status, address, await self.read(ERR_COUNT)
+        count, error = await self.probe(ERR_COUNT)
+        return status, address, None if error else count
 
     async def clear_errors(self):
         await self.write(ERR_STATUS, 0x1FF)
