@@ -6,9 +6,11 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
+from model.bursts import FIXED, INCR, WRAP, WRAP_LENGTHS
 from model.flatmem import OKAY, SLVERR
 from tb import Env, EnvConfig
 from tb import regs as reg
+from tb.bursts import BurstMaster, random_beats
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -355,6 +357,211 @@ async def test_ports_around_reset(dut):
     await env.bring_up()
     await env.up.write(address, random_line(rng))
     await env.up.read(address, LINE_BYTES)
+    await env.flush()
+    await env.check_image()
+    env.finish()
+    assert not failures, "; ".join(failures)
+
+
+class DownstreamActivity:
+    """Count downstream request and W handshakes, and cycles with a request valid, while counting is on."""
+
+    def __init__(self, env):
+        self.env = env
+        self.counting = False
+        self.valid_cycles = 0
+        self.handshakes = {"ar": 0, "aw": 0, "w last": 0}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        edge = RisingEdge(self.env.clock)
+        while True:
+            await edge
+            if not self.counting:
+                continue
+            if any(_high(getattr(dut, name)) for name in DOWNSTREAM_VALID):
+                self.valid_cycles += 1
+            if _high(dut.o_dn_arvalid) and _high(dut.i_dn_arready):
+                self.handshakes["ar"] += 1
+            if _high(dut.o_dn_awvalid) and _high(dut.i_dn_awready):
+                self.handshakes["aw"] += 1
+            if _high(dut.o_dn_wvalid) and _high(dut.i_dn_wready) and _high(dut.o_dn_wlast):
+                self.handshakes["w last"] += 1
+
+
+def random_burst(rng, pages):
+    """A legal burst inside the given pages: (address, size, beats, type)."""
+    size = rng.randrange(7)
+    kind = rng.choice((INCR, INCR, WRAP, FIXED))
+    page = rng.choice(pages)
+    if kind == WRAP:
+        beats = rng.choice(WRAP_LENGTHS)
+        window = beats << size
+        return page * PAGE_BYTES + rng.randrange(PAGE_BYTES // window) * window + (rng.randrange(beats) << size), size, beats, kind
+    if kind == FIXED:
+        return page * PAGE_BYTES + rng.randrange(PAGE_BYTES), size, rng.randrange(1, 9), kind
+    beats = rng.randrange(1, 9)
+    return page * PAGE_BYTES + rng.randrange(PAGE_BYTES - (beats << size) + 1), size, beats, kind
+
+
+def random_job(port, rng, pages, ident):
+    address, size, beats, kind = random_burst(rng, pages)
+    if rng.random() < 0.5:
+        data, strobes = random_beats(rng, address, size, beats, kind)
+        return port.write(address, size, beats, kind, data, strobes, ident=ident)
+    return port.read(address, size, beats, kind, ident=ident)
+
+
+async def poll_registers(env):
+    while True:
+        await env.regs.counter(reg.FREE_CHUNKS)
+        await env.regs.read(reg.CMD_BUSY)
+
+
+@cocotb.test()
+async def test_reset_with_neighbours(dut):
+    """Reset of the block together with the fabric's master, the DRAM controller and the APB requester under full traffic.
+
+    Every port takes a transfer in the first cycle after the reset, and nothing
+    from before the reset reaches the block or the fabric afterwards.
+    """
+    rng = random.Random(SEED + 2)
+    quiet = quiet_cycles(dut)
+    env = Env(dut, EnvConfig(seed=SEED, page_count=16, latency=300, jitter=100))
+    port = BurstMaster(env, seed=SEED)
+    activity = DownstreamActivity(env)
+    await env.reset(neighbours=True)
+    await env.bring_up()
+    failures = []
+    pages = list(range(8))
+    idents = list(range(8))
+
+    # Data and flushed metadata from before the reset, so a stale response would carry content
+    for page in pages:
+        data, strobes = random_beats(rng, page * PAGE_BYTES, 6, 4, INCR, strobe_rate=1.0)
+        await port.write(page * PAGE_BYTES, 6, 4, INCR, data, strobes)
+    await env.flush()
+
+    # Full traffic on the IDs that the first accesses after the reset reuse, with W data held downstream
+    env.dram.hold_write_data = True
+    tasks = [cocotb.start_soon(random_job(port, rng, pages, idents[index % len(idents)])) for index in range(64)]
+    data, strobes = random_beats(rng, 9 * PAGE_BYTES, 6, 2, INCR, strobe_rate=1.0)
+    owed = port.issue_write(idents[0], 9 * PAGE_BYTES, 6, 2, INCR, data, strobes, hold_data=True)
+    await env.regs.write(reg.PAGE_OP_PAGE, 2)
+    await env.regs.write(reg.PAGE_OP_KIND, reg.OP_UNPACK)
+    await env.regs.start(reg.PAGE_OP)
+    poller = cocotb.start_soon(poll_registers(env))
+    for _ in range(3000):
+        await RisingEdge(env.clock)
+        if owed.address_cycle is not None and env.dram.address_queue and env.dram.reads.outstanding >= 8:
+            break
+    await env.cycles(rng.randrange(1, 20))
+    state = (f"upstream AW with W owed taken: {owed.address_cycle is not None}, downstream AWs without W "
+             f"{len(env.dram.address_queue)}, downstream reads held {env.dram.reads.outstanding}, "
+             f"writes held {env.dram.writes.outstanding}, upstream bursts open {sum(len(q) for q in port.writes.values()) + sum(len(q) for q in port.reads.values())}")
+    env.note(f"at the reset: {state}")
+    if owed.address_cycle is None or not env.dram.address_queue or env.dram.reads.outstanding == 0:
+        failures.append(f"traffic did not reach the state under test: {state}")
+
+    # Reset with the neighbours; the first accesses after it go out in its first cycle
+    first = {}
+
+    def issue_first_accesses():
+        address = 3 * PAGE_BYTES + 5 * LINE_BYTES
+        data, strobes = random_beats(rng, address, 6, 1, INCR, strobe_rate=1.0)
+        first["write"] = port.start_write(address, 6, 1, INCR, data, strobes, ident=idents[0])
+        first["read"] = port.start_read(address, 6, 1, INCR, ident=idents[1])
+        for name, value in (("i_apb_psel", 1), ("i_apb_penable", 0), ("i_apb_pwrite", 0), ("i_apb_paddr", reg.ID)):
+            getattr(dut, name).value = value
+        for name, value in (("i_dn_rvalid", 1), ("i_dn_rid", 7), ("i_dn_rresp", 0), ("i_dn_rlast", 1),
+                            ("i_dn_bvalid", 1), ("i_dn_bid", 9), ("i_dn_bresp", 0)):
+            getattr(dut, name).value = value
+
+    poller.kill()
+    env.dram.hold_write_data = False
+    reset_task = cocotb.start_soon(env.reset(neighbours=True, before_release=issue_first_accesses))
+    await FallingEdge(env.reset_signal)
+    await RisingEdge(dut.i_rst_n)
+    released = env.cycle()
+    activity.counting = True
+
+    # First cycle: APB setup phase, upstream AW, W and AR valid, a response on each downstream channel
+    await FallingEdge(env.clock)
+    ready = {name: _high(getattr(dut, name)) for name in UPSTREAM_READY + DOWNSTREAM_READY}
+    env.note("first cycle after reset: " + ", ".join(f"{name} {int(value)}" for name, value in ready.items()))
+    for name, value in ready.items():
+        if not value:
+            failures.append(f"{name} low in the first cycle after reset")
+    await RisingEdge(env.clock)
+    dut.i_dn_rvalid.value = 0
+    dut.i_dn_bvalid.value = 0
+    dut.i_apb_penable.value = 1
+    await FallingEdge(env.clock)
+    pready = _high(dut.o_apb_pready)
+    prdata = int(dut.o_apb_prdata.value) if pready else None
+    await RisingEdge(env.clock)
+    dut.i_apb_psel.value = 0
+    dut.i_apb_penable.value = 0
+    await reset_task
+    env.note(f"APB read of ID started in the first cycle: PREADY in its access phase {int(pready)}, PRDATA {prdata}")
+    if not pready or prdata != reg.ID_VALUE:
+        failures.append(f"APB read of ID started in the first cycle after reset: PREADY {int(pready)}, PRDATA {prdata}")
+
+    write_response = await port.finish_write(first["write"])
+    read_item = await port.finish_read(first["read"])
+    write_item = first["write"][1]
+    env.note(f"first write: AW in cycle {write_item.address_cycle - released}, last W in cycle "
+             f"{write_item.data_cycle - released}, B {write_response}; first read: AR in cycle "
+             f"{read_item.address_cycle - released}, R {read_item.response}")
+    for what, cycle in (("AW", write_item.address_cycle), ("W", write_item.data_cycle), ("AR", read_item.address_cycle)):
+        if cycle - released != 1:
+            failures.append(f"upstream {what} driven from the first cycle after reset was taken in cycle {cycle - released}")
+    if write_response != SLVERR or read_item.response != SLVERR:
+        failures.append(f"first accesses while disabled got B {write_response} and R {read_item.response}")
+
+    # Every burst from before the reset ended with it
+    results = [await task for task in tasks]
+    answered = sum(1 for result in results if result is not None)
+    env.note(f"{port.aborted} bursts aborted by the reset, {answered} of the 64 in flight were answered before it")
+    if not owed.aborted:
+        failures.append("the write whose W was owed at the reset was not aborted")
+
+    # Nothing reset clears is left: commands, errors, counters
+    registers = {name: await env.regs.read(address) for name, address in (
+        ("CMD_BUSY", reg.CMD_BUSY), ("CMD_DONE", reg.CMD_DONE), ("CMD_ERROR", reg.CMD_ERROR),
+        ("ERR_STATUS", reg.ERR_STATUS), ("CTRL", reg.CTRL))}
+    env.note("after reset: " + ", ".join(f"{name} {value:#x}" for name, value in registers.items()))
+    for name, value in registers.items():
+        if value:
+            failures.append(f"{name} reads {value:#x} after reset")
+
+    # Quiet period, then no downstream request until firmware starts INIT
+    while env.cycle() - released < quiet + 200:
+        await RisingEdge(env.clock)
+    env.note(f"first {env.cycle() - released} cycles after reset: {activity.valid_cycles} cycles with a downstream "
+             f"request valid, handshakes {activity.handshakes}")
+    if activity.valid_cycles or any(activity.handshakes.values()):
+        failures.append(f"downstream requests before INIT after the reset: {activity.valid_cycles} valid cycles, "
+                        f"{activity.handshakes}")
+
+    # Bring the block up again and run checked traffic on the same IDs
+    await env.bring_up()
+    for page in pages:
+        await port.read(page * PAGE_BYTES, 6, 4, INCR, ident=idents[page])
+    for _ in range(3):
+        jobs = [cocotb.start_soon(random_job(port, rng, pages, idents[index % len(idents)])) for index in range(48)]
+        for job in jobs:
+            await job
+    activity.counting = False
+    env.note(f"downstream since the reset: {activity.handshakes}")
+    if activity.handshakes["aw"] != activity.handshakes["w last"]:
+        failures.append(f"downstream AW and W bursts differ since the reset: {activity.handshakes}")
+    dropped = await env.regs.counter(reg.DN_DROPPED)
+    status = await env.regs.read(reg.ERR_STATUS)
+    env.note(f"DN_DROPPED {dropped}, ERR_STATUS {status:#x}")
+    if dropped or status:
+        failures.append(f"responses from before the reset reached the block: DN_DROPPED {dropped}, ERR_STATUS {status:#x}")
     await env.flush()
     await env.check_image()
     env.finish()
