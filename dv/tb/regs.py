@@ -1,6 +1,6 @@
 # Register access over APB
 
-from cocotb.triggers import Lock, RisingEdge
+from cocotb.triggers import FallingEdge, Lock, RisingEdge
 from cocotbext.apb import ApbMaster
 
 from .ports import apb_bus
@@ -137,17 +137,22 @@ class Registers:
         async with self.lock:
             return await self.apb.read(address, error_expected=error_expected)
 
-    async def probe(self, address, value=None):
-        """Read a register, or write it when value is given, where PSLVERR may come back.
+    async def probe(self, address, value=None, strobe=0xF):
+        """Read a register, or write it when value is given with PSTRB strobe, where PSLVERR may come back.
 
         Returns (read data, PSLVERR) instead of raising as read() and write() do.
         """
         async with self.lock:
             bus = self.apb.bus
             clock = self.env.clock
+            # The APB master drops PSEL one edge after its last access returns, so start half a cycle later
+            await RisingEdge(clock)
+            await FallingEdge(clock)
             bus.paddr.value = address
             bus.pwrite.value = 0 if value is None else 1
             bus.pwdata.value = 0 if value is None else value & 0xFFFFFFFF
+            if hasattr(bus, "pstrb"):
+                bus.pstrb.value = strobe
             bus.psel.value = 1
             bus.penable.value = 0
             await RisingEdge(clock)
