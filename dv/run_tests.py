@@ -45,6 +45,8 @@ MODULES = [
     ("test_smoke", 1, "large"),
     ("test_image", 1, "large"),
     ("test_bursts", 1, "default"),
+    ("test_lock_refusal", 1, "default"),
+    ("test_error_reports", 1, "default"),
 ]
 
 TOP = "imc_top"
