@@ -248,3 +248,33 @@ async def refused_lock_steps(env, rng, failures):
     for line in range(16):
         await bounded(env.up.read(line_address(VICTIM, line), LINE_BYTES), f"read of page {VICTIM}")
     await env.regs.write(reg.ERR_STATUS, 0x1FF)
+
+
+@cocotb.test()
+async def test_refused_lock_without_traffic(dut):
+    """The smallest case: PAGE_OP on a page whose every fill fails, with nothing else running, ends with CMD_ERROR."""
+    rng = random.Random(SEED + 1)
+    env = Env(dut, EnvConfig(seed=SEED + 1, page_count=PAGE_COUNT))
+    await env.reset()
+    await env.bring_up()
+    failures = []
+    victim_entry = entry_address(env, VICTIM)
+    for line in range(4):
+        await env.up.write(line_address(VICTIM, line), random_line(rng))
+    await drop_cached_entries(env)
+    env.dram.fail_always("read", victim_entry)
+    env.memory.fail_fills(VICTIM)
+    try:
+        for kind in (reg.OP_UNPACK, reg.OP_REPACK):
+            started = env.cycle()
+            result = await page_op(env, VICTIM, kind)
+            fills = sum(1 for entry in env.dram.error_log if entry[2] == victim_entry)
+            env.note(f"PAGE_OP kind {kind} on page {VICTIM}: {result} after {env.cycle() - started} cycles, "
+                     f"{fills} failed fills so far")
+            if result != "error":
+                failures.append(f"PAGE_OP kind {kind} on page {VICTIM} whose fill fails ended with {result}")
+    except Hang as hang:
+        fills = sum(1 for entry in env.dram.error_log if entry[2] == victim_entry)
+        failures.append(f"hang: {hang}")
+        env.note(f"stopped: {hang}; {fills} fills of page {VICTIM}'s entry failed so far")
+    assert not failures, "; ".join(failures)
