@@ -76,3 +76,27 @@ flag, the write count, the AR and AW registers and the write burst owner)
 agrees with the reference. Note that the progress bound counts grants, not
 cycles: fills, free-ring traffic and write-backs go first and are not bounded
 by it, and MIG_SHARE 8 gives page operations every contended grant.
+
+Error registers
+---------------
+
+The proof in ``formal/regs/`` drives the register block from a free APB
+requester, which keeps each transfer stable from its setup phase to its
+access phase, and from three error sources that may report in any cycle.
+A reference model written from the Errors section computes ERR_STATUS and
+ERR_COUNT, including writes to either register in the cycle of a report,
+byte strobes and saturation. ERR_ADDR is checked to hold the address of one
+of the reports of a cycle that found ERR_STATUS clear, or cleared to 0 by a
+write, and to stay unchanged otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Engine
+     - Concurrent assertions
+   * - ERR_STATUS and ERR_COUNT equal the reference in every cycle, so no
+       report is lost, and ERR_ADDR follows the first-report rule
+     - k-induction, depth 8
+     - ``a_err_counted``, ``a_err_bits``, ``a_err_addr_first`` and
+       ``a_err_recorded`` in ``imc_regs``

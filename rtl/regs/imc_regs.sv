@@ -584,6 +584,34 @@ module imc_regs
   a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     err_any |=> err_status_r != '0 && err_count_r != '0)
     else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
+
+  // Every report is counted and sets its bit, and ERR_ADDR takes the address of a report of
+  // the cycle that found ERR_STATUS clear
+  logic [ERR_SOURCES-1:0] err_valid;
+  err_report_t [ERR_SOURCES-1:0] err_past_r;
+  logic [ERR_SOURCES-1:0] err_addr_hit;
+
+  always_ff @(posedge i_clk) err_past_r <= i_err;
+
+  always_comb begin
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      err_valid[source] = i_err[source].valid;
+      err_addr_hit[source] = err_past_r[source].valid && err_past_r[source].addr == err_addr_r;
+    end
+  end
+
+  a_err_counted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(write && addr_r == REG_ERR_COUNT)
+    |=> err_count_r == ((33'($past(err_count_r)) + 33'($countones($past(err_valid)))
+                         > 33'(32'hFFFF_FFFF))
+                        ? '1 : $past(err_count_r) + 32'($countones($past(err_valid)))))
+    else $error("ERR_COUNT %0d does not add the reports of the last cycle", err_count_r);
+  a_err_bits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_any |=> (err_status_r & $past(err_seen)) == $past(err_seen))
+    else $error("a reported error kind has no bit in ERR_STATUS");
+  a_err_addr_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_any && (err_status_r & ~err_clear) == '0 |=> |err_addr_hit)
+    else $error("ERR_ADDR does not hold the address of a first report");
 `endif
   // verilog_format: on
 
