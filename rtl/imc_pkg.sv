@@ -369,6 +369,9 @@ package imc_pkg;
   localparam int unsigned DN_REPORT_R = 0;
   localparam int unsigned DN_REPORT_B = 1;
 
+  // Reports the metadata cache can make in one cycle
+  localparam int unsigned META_ERR_REPORTS = 4;
+
   // Configuration held in the registers
   typedef struct packed {
     logic enable;

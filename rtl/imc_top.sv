@@ -118,7 +118,7 @@ module imc_top
   logic [DN_ERR_REPORTS-1:0] dn_dropped;
 
   // Error reports of each unit, one element per report, gathered for the registers
-  err_report_t meta_err;
+  err_report_t [META_ERR_REPORTS-1:0] meta_err;
   err_report_t alloc_err;
   err_report_t mig_err;
   err_report_t [DN_ERR_REPORTS-1:0] dn_err;
@@ -446,6 +446,7 @@ module imc_top
     .o_lock_req_ready(lock_req_ready),
     .o_lock_gnt_valid(lock_gnt_valid),
     .o_lock_gnt_slot(lock_gnt_slot),
+    .o_lock_gnt_error(lock_gnt_error),
     .o_lock_gnt_entry(lock_gnt_entry),
     .i_unlock_valid(unlock_valid),
     .i_unlock_slot(unlock_slot),
@@ -472,9 +473,6 @@ module imc_top
     .o_miss(cnt_pulse[CNT_META_MISS]),
     .o_grow(cnt_pulse[CNT_GROW])
   );
-
-  // Lock grants of the metadata cache refuse no lock yet
-  assign lock_gnt_error = 1'b0;
 
   // Compressor input: page operations take turns with foreground writes
   imc_comp_arb u_comp_arb (

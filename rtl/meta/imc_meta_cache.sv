@@ -65,6 +65,7 @@ module imc_meta_cache
   output logic   o_lock_req_ready,
   output logic   o_lock_gnt_valid,
   output logic   o_lock_gnt_slot,
+  output logic   o_lock_gnt_error,
   output entry_t o_lock_gnt_entry,
   input  logic   i_unlock_valid,
   input  logic   i_unlock_slot,
@@ -91,7 +92,7 @@ module imc_meta_cache
   input  logic i_flush_req,
   output logic o_flush_done,
 
-  output err_report_t o_err,
+  output err_report_t [META_ERR_REPORTS-1:0] o_err,
   output logic o_hit,
   output logic o_miss,
   output logic o_grow
@@ -101,7 +102,6 @@ module imc_meta_cache
   localparam int unsigned SETS = META_ENTRIES / WAYS;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned ROW_W = $clog2(META_ENTRIES);
-  localparam int unsigned PTAG_W = PAGE_BITS - SET_W;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = (PAGE_LINES / BANKS) * FIELD_BITS;
   localparam int unsigned MSHRS = 8;
@@ -114,17 +114,6 @@ module imc_meta_cache
     FL_WALK,
     FL_DRAIN
   } flush_state_e;
-
-  // Entry state in flops
-  logic [PTAG_W-1:0] tag_r[META_ENTRIES];
-  header_t hdr_r[META_ENTRIES];
-  logic [ACCESS_W-1:0] access_r[META_ENTRIES];
-  logic [META_ENTRIES-1:0] valid_r;
-  logic [META_ENTRIES-1:0] dirty_r;
-  logic [META_ENTRIES-1:0] lock_r;
-  logic [META_ENTRIES-1:0] claim_r;
-  logic [META_ENTRIES-1:0] pinned_r;
-  logic [2:0] plru_r[SETS];
 
   // Lookup stage 0
   logic l0_open;
@@ -163,6 +152,8 @@ module imc_meta_cache
   logic [1:0] l1_way_r;
   logic [SET_W-1:0] l1_set_r;
   header_t l1_hdr;
+  logic l1_lock;
+  logic [ACCESS_W-1:0] l1_access;
   logic l1_fix_valid_r;
   logic [2:0] l1_fix_idx_r;
   chunk_t l1_fix_chunk_r;
@@ -172,6 +163,7 @@ module imc_meta_cache
   logic l1_stall;
   logic l1_locked;
   logic l1_served;
+  logic lock_set;
 
   // RAM outputs
   chunk_t [PAGE_CHUNKS-1:0] ram_ptr;
@@ -206,11 +198,13 @@ module imc_meta_cache
   logic [MSHR_W-1:0] mshr_hit_idx;
   logic mshr_free_found;
   logic [MSHR_W-1:0] mshr_free_idx;
-  logic [WAYS-1:0] victim_cand;
   logic victim_found;
-  logic [1:0] victim_way;
   logic [ROW_W-1:0] victim_row;
   page_t victim_page;
+  logic victim_valid;
+  logic victim_dirty;
+  header_t victim_hdr;
+  logic [ACCESS_W-1:0] victim_access;
   logic alloc;
 
   // Miss unit
@@ -246,6 +240,7 @@ module imc_meta_cache
   logic unlock_write_r;
   logic unlock_go;
   logic unlock_we;
+  logic unlock_done;
   logic [ROW_W-1:0] unlock_row;
   logic whole_open;
   logic whole_victim;
@@ -258,7 +253,7 @@ module imc_meta_cache
   logic rd_pending_r;
   logic rd_to_lock_r;
   logic rd_lock_slot_r;
-  header_t rd_hdr_r;
+  header_t rd_hdr;
   entry_t rd_entry;
   logic ram_whole_en;
   logic ram_whole_we;
@@ -290,19 +285,6 @@ module imc_meta_cache
   line_t commit_line;
   logic upd_busy;
   logic upd_urgent;
-  logic commit_hdr_we;
-  header_t commit_hdr;
-  header_t commit_hdr_old;
-
-  // Header writes of placements and failed commits, taken a cycle late
-  logic hdr_place_we_r;
-  logic [ROW_W-1:0] hdr_place_row_r;
-  header_t hdr_place_r;
-  logic hdr_commit_we_r;
-  logic [ROW_W-1:0] hdr_commit_row_r;
-  header_t hdr_commit_r;
-  header_t whole_read_hdr;
-  header_t victim_hdr;
   logic b_fg;
   logic unused_bits;
 
@@ -312,82 +294,29 @@ module imc_meta_cache
   logic [LOCK_SLOTS-1:0] ls_pins_clear;
   logic [LOCK_SLOTS-1:0] ls_held;
   logic lock_result;
+  logic lock_refuse;
+  logic lock_refuse_slot;
+  page_t lock_refuse_page;
+  logic refuse_take;
   logic wake_any;
   flush_state_e fl_state_r;
   logic [ROW_W-1:0] fl_row_r;
   logic fl_need;
+  logic fl_need_r;
+  logic fl_advance;
+  logic [ROW_W-1:0] fl_check_row;
+  page_t fl_page;
+  logic fl_end;
   logic inval_pend_r;
   logic inval_now;
-
-  // Registered outputs
-  logic unpack_valid_r;
-  page_t unpack_page_r;
   logic unpack_stall;
-  logic mrsp_valid_r;
-  meta_rsp_t mrsp_r;
-  logic wdone_valid_r;
-  meta_wdone_t wdone_r;
-  wake_t wake_r;
-  logic evict_valid_r;
-  page_t evict_page_r;
-  header_t evict_header_r;
-  logic [ACCESS_W-1:0] evict_access_r;
-  logic hot_valid_r;
-  page_t hot_page_r;
-  logic gnt_valid_r;
-  logic gnt_slot_r;
-  entry_t gnt_entry_r;
-  logic hit_r;
-  logic miss_r;
-  logic grow_r;
-  logic inval_done_r;
-  logic flush_done_r;
-  logic [3:0] err_set;
-  err_report_t [3:0] err_new;
-
-  // Saturating access count
-  function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
-    count_up = (&count) ? count : count + 1'b1;
-  endfunction
-
-  // Pseudo-LRU after an access to a way
-  function automatic logic [2:0] plru_touch(logic [2:0] bits, logic [1:0] way);
-    plru_touch = bits;
-    plru_touch[0] = !way[1];
-    if (!way[1]) plru_touch[1] = !way[0];
-    else plru_touch[2] = !way[0];
-  endfunction
 
   assign l1_row = {l1_set_r, l1_way_r};
 
-  // Bits with no use here: the page above PAGE_BITS, the set bits of a filled page, the write source
-  assign unused_bits = ^{i_wr.src, upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS],
-                         inst_page[PAGE_W-1:PAGE_BITS], inst_page[SET_W-1:0],
-                         i_probe_page[PAGE_W-1:PAGE_BITS]};
+  // Bits with no use here: the page above PAGE_BITS and the write source
+  assign unused_bits = ^{i_wr.src, upd_cur_valid, l0_page[PAGE_W-1:PAGE_BITS]};
 
   assign l1_hit = l1_hit_r;
-
-  // Read a header through the late writes of the previous cycle
-  function automatic header_t header_at(logic [ROW_W-1:0] row, header_t stored, logic place_we,
-                                        logic [ROW_W-1:0] place_row, header_t place_value,
-                                        logic commit_we, logic [ROW_W-1:0] commit_row_held,
-                                        header_t commit_value);
-    header_at = stored;
-    if (place_we && (place_row == row)) header_at = place_value;
-    if (commit_we && (commit_row_held == row)) header_at = commit_value;
-  endfunction
-
-  // Headers are read in stage 1, where the placement of the previous cycle shows through the bypass
-  assign l1_hdr = header_at(
-      l1_row,
-      hdr_r[l1_row],
-      hdr_place_we_r,
-      hdr_place_row_r,
-      hdr_place_r,
-      hdr_commit_we_r,
-      hdr_commit_row_r,
-      hdr_commit_r
-  );
   assign install = inst_valid;
 
   //--------------------------------------------------------------------------
@@ -402,23 +331,10 @@ module imc_meta_cache
   assign sel_lk = o_lk_ready && i_lk_valid;
   assign l0_go = sel_lock || sel_wr || sel_lk;
 
-  // Compare the tags for the read side and the write side at once, so the arbitration
+  // Compare the tags of the read side and the write side at once, so the arbitration
   // only picks a result and stays off the compare
-  always_comb begin
-    cand_page[0] = lock_lookup ? lock_lookup_page : i_lk.page;
-    cand_page[1] = i_wr.page;
-    for (int side = 0; side < 2; side++) begin
-      cand_hit[side] = 1'b0;
-      cand_way[side] = '0;
-      for (int way = 0; way < WAYS; way++) begin
-        if (valid_r[{cand_page[side][SET_W-1:0], 2'(way)}]
-            && (tag_r[{cand_page[side][SET_W-1:0], 2'(way)}] == cand_page[side][PAGE_BITS-1:SET_W])) begin
-          cand_hit[side] = 1'b1;
-          cand_way[side] = 2'(way);
-        end
-      end
-    end
-  end
+  assign cand_page[0] = lock_lookup ? lock_lookup_page : i_lk.page;
+  assign cand_page[1] = i_wr.page;
 
   always_comb begin
     if (sel_lock) begin
@@ -484,7 +400,7 @@ module imc_meta_cache
     l1_ptr = ram_ptr;
     if (l1_fix_valid_r) l1_ptr[l1_fix_idx_r] = l1_fix_chunk_r;
     l1_field  = ram_bank[l1_line_r[1:0]][l1_line_r[5:2]*FIELD_BITS+:FIELD_BITS];
-    l1_locked = l1_hit && lock_r[l1_row];
+    l1_locked = l1_hit && l1_lock;
   end
 
   // Decode the field of a read
@@ -579,31 +495,6 @@ module imc_meta_cache
         mshr_free_idx   = MSHR_W'(m);
       end
     end
-
-    for (int way = 0; way < WAYS; way++) begin
-      victim_cand[way] = !claim_r[{l1_set_r, 2'(way)}] && !lock_r[{l1_set_r, 2'(way)}]
-                         && !pinned_r[{l1_set_r, 2'(way)}];
-    end
-    victim_found = |victim_cand;
-    victim_way   = '0;
-    if (|(victim_cand & ~{valid_r[{l1_set_r, 2'd3}], valid_r[{l1_set_r, 2'd2}],
-                          valid_r[{l1_set_r, 2'd1}], valid_r[{l1_set_r, 2'd0}]})) begin
-      // Prefer an empty way
-      for (int way = WAYS - 1; way >= 0; way--) begin
-        if (victim_cand[way] && !valid_r[{l1_set_r, 2'(way)}]) victim_way = 2'(way);
-      end
-    end else begin
-      // Walk the pseudo-LRU tree towards a half that has a candidate
-      victim_way[1] = plru_r[l1_set_r][0] ? (victim_cand[2] || victim_cand[3])
-                                          : !(victim_cand[0] || victim_cand[1]);
-      if (victim_way[1]) begin
-        victim_way[0] = plru_r[l1_set_r][2] ? victim_cand[3] : !victim_cand[2];
-      end else begin
-        victim_way[0] = plru_r[l1_set_r][1] ? victim_cand[1] : !victim_cand[0];
-      end
-    end
-    victim_row  = {l1_set_r, victim_way};
-    victim_page = page_t'({tag_r[victim_row], l1_set_r});
   end
 
   assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_found;
@@ -611,11 +502,74 @@ module imc_meta_cache
   // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
   // unpack. The conditions leave out the field decode and the placement to keep them off the
   // ready path. A miss never stalls, because a fill could install its page meanwhile.
-  assign unpack_stall = unpack_valid_r && !i_unpack_ready;
+  assign unpack_stall = o_unpack_valid && !i_unpack_ready;
   assign l1_stall = l1_hit_r && (((l1_src_r == LSRC_LK) && !i_fg_ar_ready)
                                  || ((l1_src_r == LSRC_WR) && (!w_ready || unpack_stall || pw_hold)));
   assign l1_fire = l1_valid_r && !l1_stall;
   assign l1_served = l1_fire && l1_hit && !l1_locked && (l1_src_r != LSRC_LOCK);
+  assign lock_set = l1_fire && (l1_src_r == LSRC_LOCK) && l1_hit && !l1_locked;
+
+  //--------------------------------------------------------------------------
+  // Entry state
+
+  assign inval_now = inval_pend_r && !(|mshr_valid) && !l1_valid_r && !upd_busy;
+
+  imc_meta_entries #(
+    .META_ENTRIES(META_ENTRIES),
+    .PAGE_BITS(PAGE_BITS)
+  ) u_entries (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cand_page(cand_page),
+    .o_cand_hit(cand_hit),
+    .o_cand_way(cand_way),
+    .i_l1_row(l1_row),
+    .o_l1_hdr(l1_hdr),
+    .o_l1_lock(l1_lock),
+    .o_l1_access(l1_access),
+    .i_served(l1_served),
+    .i_lock_set(lock_set),
+    .o_victim_found(victim_found),
+    .o_victim_row(victim_row),
+    .o_victim_page(victim_page),
+    .o_victim_valid(victim_valid),
+    .o_victim_dirty(victim_dirty),
+    .o_victim_hdr(victim_hdr),
+    .o_victim_access(victim_access),
+    .i_alloc(alloc),
+    .i_place_fire(place_fire),
+    .i_place_hdr(place_hdr),
+    .i_commit(commit),
+    .i_commit_row(commit_row),
+    .i_commit_error(commit_error),
+    .i_commit_last(commit_last),
+    .i_commit_granules(commit_granules),
+    .i_whole_read(whole_read),
+    .i_whole_read_row(whole_read_row),
+    .i_whole_lock(whole_lock),
+    .o_rd_hdr(rd_hdr),
+    .i_flush_check_row(fl_check_row),
+    .i_flush_row(fl_row_r),
+    .i_flush_take(whole_flush),
+    .o_flush_need(fl_need),
+    .o_flush_page(fl_page),
+    .i_install(install),
+    .i_inst_error(inst_error),
+    .i_inst_row(inst_row),
+    .i_inst_page(inst_page),
+    .i_inst_hdr(inst_entry.header),
+    .i_unlock_clear(unlock_done),
+    .i_unlock_write(unlock_write_r),
+    .i_unlock_we(unlock_we),
+    .i_unlock_row(unlock_row),
+    .i_unlock_hdr(i_unlock_entry.header),
+    .i_lock_row(ls_row),
+    .o_lock_pins_clear(ls_pins_clear),
+    .i_inval(inval_now),
+    .i_probe_page(i_probe_page),
+    .o_probe_base_valid(o_probe_base_valid),
+    .o_probe_base_idx(o_probe_base_idx)
+  );
 
   //--------------------------------------------------------------------------
   // Whole-entry accesses, pointer writes and the RAMs
@@ -639,17 +593,18 @@ module imc_meta_cache
   assign o_unlock_ready = i_rst_n && unlock_go;
   assign unlock_take = i_unlock_valid && o_unlock_ready;
   assign unlock_we = unlock_go && unlock_write_r && ls_held[unlock_slot_r];
+  assign unlock_done = unlock_take && ls_held[unlock_slot_r];
   assign pw_write = pw_valid_r && !install;
 
   // A write waits while a pointer of a new chunk is still pending, so no take overwrites it
   assign pw_hold = pw_valid_r && !pw_write;
 
   always_comb begin
-    fl_need = (fl_state_r == FL_WALK) && valid_r[fl_row_r] && dirty_r[fl_row_r];
     whole_open = i_rst_n && !install && !pw_valid_r && !unlock_we && (!l1_valid_r || l1_fire);
     whole_victim = whole_open && miss_victim_valid;
     whole_lock = whole_open && !whole_victim && lock_read_req;
-    whole_flush = whole_open && !whole_victim && !whole_lock && fl_need && wb_ready;
+    whole_flush = whole_open && !whole_victim && !whole_lock && fl_need_r
+                  && (fl_state_r == FL_WALK) && wb_ready;
     whole_read = whole_victim || whole_lock || whole_flush;
     if (whole_victim) whole_read_row = miss_victim_row;
     else if (whole_lock) whole_read_row = ls_row[whole_lock_slot];
@@ -671,7 +626,7 @@ module imc_meta_cache
 
   // Assemble an entry read whole
   always_comb begin
-    rd_entry.header = rd_hdr_r;
+    rd_entry.header = rd_hdr;
     rd_entry.ptr = ram_ptr;
     for (int line = 0; line < PAGE_LINES; line++) begin
       rd_entry.field[line] = ram_bank[line%BANKS][(line/BANKS)*FIELD_BITS+:FIELD_BITS];
@@ -683,22 +638,10 @@ module imc_meta_cache
     else rd_pending_r <= whole_read;
   end
 
-  assign whole_read_hdr = header_at(
-      whole_read_row,
-      hdr_r[whole_read_row],
-      hdr_place_we_r,
-      hdr_place_row_r,
-      hdr_place_r,
-      hdr_commit_we_r,
-      hdr_commit_row_r,
-      hdr_commit_r
-  );
-
   always_ff @(posedge i_clk) begin
     if (whole_read) begin
-      rd_to_lock_r <= whole_lock;
+      rd_to_lock_r   <= whole_lock;
       rd_lock_slot_r <= whole_lock_slot;
-      rd_hdr_r <= whole_read_hdr;
     end
   end
 
@@ -802,24 +745,6 @@ module imc_meta_cache
     .o_urgent(upd_urgent)
   );
 
-  // Add the slot of a failed write to the dead count
-  assign commit_hdr_old = header_at(
-      commit_row,
-      hdr_r[commit_row],
-      hdr_place_we_r,
-      hdr_place_row_r,
-      hdr_place_r,
-      hdr_commit_we_r,
-      hdr_commit_row_r,
-      hdr_commit_r
-  );
-
-  always_comb begin
-    commit_hdr = commit_hdr_old;
-    commit_hdr.dead = commit_hdr_old.dead + DEAD_W'(commit_granules);
-    commit_hdr_we = commit && commit_error && (commit_granules != '0);
-  end
-
   //--------------------------------------------------------------------------
   // Misses, fills and write-backs
 
@@ -835,7 +760,7 @@ module imc_meta_cache
     .i_alloc_idx(mshr_free_idx),
     .i_alloc_page(l1_page_r),
     .i_alloc_row(victim_row),
-    .i_alloc_dirty(valid_r[victim_row] && dirty_r[victim_row]),
+    .i_alloc_dirty(victim_dirty),
     .i_alloc_victim_page(victim_page),
     .o_victim_valid(miss_victim_valid),
     .o_victim_row(miss_victim_row),
@@ -843,8 +768,7 @@ module imc_meta_cache
     .i_victim_grant(whole_victim),
     .o_wb_ready(wb_ready),
     .i_wb_read(whole_victim || whole_flush),
-    .i_wb_read_page(whole_victim ? miss_victim_page
-                                 : page_t'({tag_r[fl_row_r], fl_row_r[ROW_W-1:2]})),
+    .i_wb_read_page(whole_victim ? miss_victim_page : fl_page),
     .i_wb_load(rd_pending_r && !rd_to_lock_r),
     .i_wb_entry(rd_entry),
     .o_wb_idle(wb_idle),
@@ -871,112 +795,13 @@ module imc_meta_cache
   );
 
   //--------------------------------------------------------------------------
-  // Entry state
-
-  assign inval_now = inval_pend_r && !(|mshr_valid) && !l1_valid_r && !upd_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r  <= '0;
-      dirty_r  <= '0;
-      lock_r   <= '0;
-      claim_r  <= '0;
-      pinned_r <= '0;
-      for (int set = 0; set < SETS; set++) plru_r[set] <= '0;
-    end else begin
-      // Update recency, pins and dirty state
-      if (l1_served) plru_r[l1_set_r] <= plru_touch(plru_r[l1_set_r], l1_way_r);
-      if (place_fire) begin
-        pinned_r[l1_row] <= 1'b1;
-        dirty_r[l1_row]  <= 1'b1;
-      end
-      if (commit) begin
-        pinned_r[commit_row] <= !commit_last;
-        dirty_r[commit_row]  <= 1'b1;
-      end
-
-      // Set the lock of a lock lookup
-      if (l1_fire && (l1_src_r == LSRC_LOCK) && l1_hit && !l1_locked) lock_r[l1_row] <= 1'b1;
-
-      // Claim the victim way of a new miss
-      if (alloc) begin
-        claim_r[victim_row] <= 1'b1;
-        valid_r[victim_row] <= 1'b0;
-        dirty_r[victim_row] <= 1'b0;
-      end
-
-      // Leave a flushed entry clean unless it is written in the same cycle
-      if (whole_flush && !(place_fire && (l1_row == fl_row_r))
-          && !(commit && (commit_row == fl_row_r))) begin
-        dirty_r[fl_row_r] <= 1'b0;
-      end
-
-      // Install a fill
-      if (install) begin
-        claim_r[inst_row] <= 1'b0;
-        if (!inst_error) begin
-          valid_r[inst_row] <= 1'b1;
-          dirty_r[inst_row] <= 1'b0;
-        end
-      end
-
-      // Unlock, with or without a new entry
-      if (unlock_take && ls_held[unlock_slot_r]) begin
-        lock_r[unlock_row] <= 1'b0;
-        if (unlock_write_r) dirty_r[unlock_row] <= 1'b1;
-      end
-
-      if (inval_now) begin
-        valid_r <= '0;
-        dirty_r <= '0;
-      end
-    end
-  end
-
-  // Hold the header writes of placements and commits for a cycle. Their enables settle late,
-  // and fanning them out to every header at once missed the clock.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hdr_place_we_r  <= 1'b0;
-      hdr_commit_we_r <= 1'b0;
-    end else begin
-      hdr_place_we_r  <= place_fire;
-      hdr_commit_we_r <= commit_hdr_we;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hdr_place_row_r  <= l1_row;
-    hdr_place_r      <= place_hdr;
-    hdr_commit_row_r <= commit_row;
-    hdr_commit_r     <= commit_hdr;
-  end
-
-  // Tags, headers and access counts; a fill or an unlock overrides a held write to its row
-  always_ff @(posedge i_clk) begin
-    if (hdr_place_we_r) hdr_r[hdr_place_row_r] <= hdr_place_r;
-    if (hdr_commit_we_r) hdr_r[hdr_commit_row_r] <= hdr_commit_r;
-    if (l1_served) access_r[l1_row] <= count_up(access_r[l1_row]);
-    if (install && !inst_error) begin
-      tag_r[inst_row] <= inst_page[PAGE_BITS-1:SET_W];
-      hdr_r[inst_row] <= inst_entry.header;
-      access_r[inst_row] <= '0;
-    end
-    if (unlock_we) begin
-      hdr_r[unlock_row] <= i_unlock_entry.header;
-      access_r[unlock_row] <= '0;
-    end
-  end
-
-  //--------------------------------------------------------------------------
   // Lock slots
 
-  assign wake_any = wake_r.fill || wake_r.mshr_free || wake_r.way_free || wake_r.unlock;
   assign lock_result = l1_fire && (l1_src_r == LSRC_LOCK);
 
-  always_comb begin
-    for (int slot = 0; slot < LOCK_SLOTS; slot++) ls_pins_clear[slot] = !pinned_r[ls_row[slot]];
-  end
+  // A refusal takes the grant port in a cycle without a grant, and the unlock event in a
+  // cycle without an unlock, so that operations parked on the page look it up again
+  assign refuse_take = lock_refuse && !(rd_pending_r && rd_to_lock_r) && !unlock_done;
 
   imc_meta_lock #(
     .META_ENTRIES(META_ENTRIES)
@@ -996,11 +821,17 @@ module imc_meta_cache
     .i_result_row(l1_row),
     .i_result_locked(l1_hit && !l1_locked),
     .i_retry(wake_any),
+    .i_fill_fail(install && inst_error),
+    .i_fill_page(inst_page),
     .o_row(ls_row),
     .i_pins_clear(ls_pins_clear),
     .o_read_valid(lock_read_req),
     .o_read_slot(whole_lock_slot),
     .i_read_take(whole_lock),
+    .o_refuse_valid(lock_refuse),
+    .o_refuse_slot(lock_refuse_slot),
+    .o_refuse_page(lock_refuse_page),
+    .i_refuse_take(refuse_take),
     .o_held(ls_held),
     .i_unlock_take(unlock_take),
     .i_unlock_slot(unlock_slot_r)
@@ -1008,6 +839,22 @@ module imc_meta_cache
 
   //--------------------------------------------------------------------------
   // Flush and invalidate
+
+  assign fl_end = (fl_state_r == FL_DRAIN) && wb_idle && !rd_pending_r;
+  assign fl_advance = (fl_state_r == FL_WALK) && (!fl_need_r || whole_flush);
+  assign fl_check_row = (fl_state_r == FL_IDLE) ? '0 : fl_row_r + 1'b1;
+
+  // Check the next row a cycle ahead, so the flag mux stays off the entry access choice. Only
+  // a miss that claims the row can clean it in between.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fl_need_r <= 1'b0;
+    end else if (((fl_state_r == FL_IDLE) && i_flush_req) || fl_advance) begin
+      fl_need_r <= fl_need && !(alloc && (victim_row == fl_check_row)) && !inval_now;
+    end else if ((alloc && (victim_row == fl_row_r)) || inval_now) begin
+      fl_need_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1023,12 +870,12 @@ module imc_meta_cache
           end
         end
         FL_WALK: begin
-          if (!fl_need || whole_flush) begin
+          if (fl_advance) begin
             fl_row_r <= fl_row_r + 1'b1;
             if (fl_row_r == ROW_W'(META_ENTRIES - 1)) fl_state_r <= FL_DRAIN;
           end
         end
-        FL_DRAIN: if (wb_idle && !rd_pending_r) fl_state_r <= FL_IDLE;
+        FL_DRAIN: if (fl_end) fl_state_r <= FL_IDLE;
         default:  fl_state_r <= FL_IDLE;
       endcase
       if (i_inval_req) inval_pend_r <= 1'b1;
@@ -1039,213 +886,91 @@ module imc_meta_cache
   //--------------------------------------------------------------------------
   // Answers, events and reports
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mrsp_valid_r <= 1'b0;
-      wdone_valid_r <= 1'b0;
-      wake_r.fill <= 1'b0;
-      wake_r.fill_error <= 1'b0;
-      wake_r.mshr_free <= 1'b0;
-      wake_r.way_free <= 1'b0;
-      wake_r.unlock <= 1'b0;
-      evict_valid_r <= 1'b0;
-      hot_valid_r <= 1'b0;
-      gnt_valid_r <= 1'b0;
-      hit_r <= 1'b0;
-      miss_r <= 1'b0;
-      grow_r <= 1'b0;
-      inval_done_r <= 1'b0;
-      flush_done_r <= 1'b0;
-      unpack_valid_r <= 1'b0;
-    end else begin
-      mrsp_valid_r <= (l1_fire && (l1_src_r != LSRC_LOCK) && !(place_fire && (place == PL_ZERO)))
-                      || (commit && commit_zero);
-      wdone_valid_r <= commit && !commit_zero;
-      wake_r.fill <= install;
-      wake_r.fill_error <= install && inst_error;
-      wake_r.mshr_free <= mshr_freed;
-      wake_r.way_free <= install || (unlock_take && ls_held[unlock_slot_r])
-                         || (commit && commit_last);
-      wake_r.unlock <= unlock_take && ls_held[unlock_slot_r];
-      evict_valid_r <= alloc && valid_r[victim_row];
-      hot_valid_r <= l1_served && (l1_hdr.state == PAGE_PACKED) && (count_up(
-          access_r[l1_row]
-      ) == i_hot_threshold) && (access_r[l1_row] != i_hot_threshold);
-      gnt_valid_r <= rd_pending_r && rd_to_lock_r;
-      hit_r <= l1_fire && (l1_src_r != LSRC_LOCK) && l1_hit;
-      miss_r <= l1_fire && (l1_src_r != LSRC_LOCK) && !l1_hit;
-      grow_r <= o_chunk_take;
-      inval_done_r <= inval_now;
-      flush_done_r <= (fl_state_r == FL_DRAIN) && wb_idle && !rd_pending_r;
-      if (unpack_valid_r && i_unpack_ready) unpack_valid_r <= 1'b0;
-      if (l1_fire && place_write && (place == PL_UNPACK)
-          && !(unpack_valid_r && !i_unpack_ready)) begin
-        unpack_valid_r <= 1'b1;
-      end
-    end
-  end
-
-  // Answer of the lookup in stage 1, or of a zero-code write once its field is written
-  always_ff @(posedge i_clk) begin
-    if (commit && commit_zero) begin
-      mrsp_r <= '{
-          kind: 2'(LK_WRITE),
-          tag: tag_t'(commit_wtag),
-          status: 3'(MRSP_DONE),
-          reason: '0,
-          mshr: '0,
-          code: CODE_ZERO,
-          gran: '0
-      };
-    end else begin
-      mrsp_r.kind <= l1_kind_r;
-      mrsp_r.tag <= l1_tag_r;
-      mrsp_r.reason <= '0;
-      mrsp_r.mshr <= '0;
-      mrsp_r.code <= l1_field.code;
-      mrsp_r.gran <= l1_field.offset[1:0];
-      if (!l1_hit) begin
-        mrsp_r.status <= 3'(MRSP_PARK);
-        if (mshr_hit) begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr   <= mshr_hit_idx;
-        end else if (!mshr_free_found) begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FREE);
-        end else if (!victim_found) begin
-          mrsp_r.reason <= 3'(PARK_WAY_FREE);
-        end else begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr   <= mshr_free_idx;
-        end
-      end else if (l1_locked) begin
-        mrsp_r.status <= 3'(MRSP_PARK);
-        mrsp_r.reason <= 3'(PARK_LOCK);
-      end else if (l1_src_r == LSRC_WR) begin
-        mrsp_r.code <= l1_code_r;
-        mrsp_r.gran <= place_gran;
-        unique case (place)
-          PL_ISSUE: mrsp_r.status <= 3'(MRSP_ISSUED);
-          PL_REPLAY: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_REPLAY);
-          end
-          PL_CHUNK: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_CHUNK);
-          end
-          PL_UNPACK: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_LOCK);
-          end
-          default:  mrsp_r.status <= 3'(MRSP_DONE);
-        endcase
-      end else if (rd_zero) begin
-        mrsp_r.status <= 3'(MRSP_ZERO);
-      end else if (rd_error) begin
-        mrsp_r.status <= 3'(MRSP_ERROR);
-      end else begin
-        mrsp_r.status <= 3'(MRSP_ISSUED);
-      end
-    end
-  end
-
-  assign victim_hdr = header_at(
-      victim_row,
-      hdr_r[victim_row],
-      hdr_place_we_r,
-      hdr_place_row_r,
-      hdr_place_r,
-      hdr_commit_we_r,
-      hdr_commit_row_r,
-      hdr_commit_r
-  );
-
-  // Event and report contents
-  always_ff @(posedge i_clk) begin
-    wdone_r <= '{wtag: commit_wtag, error: commit_error};
-    wake_r.fill_mshr <= inst_mshr;
-    wake_r.unlock_page <= i_unlock_page;
-    wake_r.chunk_refill <= 1'b0;
-    if (alloc) begin
-      evict_page_r   <= victim_page;
-      evict_header_r <= victim_hdr;
-      evict_access_r <= access_r[victim_row];
-    end
-    hot_page_r <= l1_page_r;
-    if (rd_pending_r && rd_to_lock_r) begin
-      gnt_slot_r  <= rd_lock_slot_r;
-      gnt_entry_r <= rd_entry;
-    end
-    if (l1_fire && place_write && (place == PL_UNPACK) && !(unpack_valid_r && !i_unpack_ready)) begin
-      unpack_page_r <= l1_page_r;
-    end
-  end
-
-  // Report errors
-  always_comb begin
-    err_set[0] = l1_fire && (l1_src_r == LSRC_LK) && l1_hit && !l1_locked && rd_bad_code;
-    err_new[0] = '{valid: 1'b1, kind: ERR_CODE, addr: addr_t'({l1_page_r, l1_line_r, 6'b0})};
-    err_set[1] = install && inst_error;
-    err_new[1] = '{valid: 1'b1, kind: ERR_FILL, addr: inst_addr};
-    err_set[2] = commit && commit_error;
-    err_new[2] = '{
-        valid: 1'b1,
-        kind: ERR_FG_WRITE,
-        addr: addr_t'({commit_page, commit_line, 6'b0})
-    };
-    err_set[3] = wb_err_valid;
-    err_new[3] = '{valid: 1'b1, kind: ERR_WRITEBACK, addr: wb_err_addr};
-  end
-
-  imc_meta_err #(
-    .SOURCES(4)
-  ) u_err (
+  imc_meta_answer u_answer (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_set(err_set),
-    .i_report(err_new),
-    .o_err(o_err)
+    .i_l1_fire(l1_fire),
+    .i_l1_src(l1_src_r),
+    .i_l1_hit(l1_hit),
+    .i_l1_locked(l1_locked),
+    .i_l1_kind(l1_kind_r),
+    .i_l1_tag(l1_tag_r),
+    .i_l1_page(l1_page_r),
+    .i_l1_line(l1_line_r),
+    .i_l1_code(l1_code_r),
+    .i_l1_field(l1_field),
+    .i_l1_packed(l1_hdr.state == PAGE_PACKED),
+    .i_l1_access(l1_access),
+    .i_served(l1_served),
+    .i_rd_zero(rd_zero),
+    .i_rd_error(rd_error),
+    .i_rd_bad_code(rd_bad_code),
+    .i_place(place),
+    .i_place_write(place_write),
+    .i_place_fire(place_fire),
+    .i_place_gran(place_gran),
+    .i_hot_threshold(i_hot_threshold),
+    .i_mshr_hit(mshr_hit),
+    .i_mshr_hit_idx(mshr_hit_idx),
+    .i_mshr_free_found(mshr_free_found),
+    .i_mshr_free_idx(mshr_free_idx),
+    .i_victim_found(victim_found),
+    .i_alloc(alloc),
+    .i_victim_valid(victim_valid),
+    .i_victim_page(victim_page),
+    .i_victim_hdr(victim_hdr),
+    .i_victim_access(victim_access),
+    .i_commit(commit),
+    .i_commit_zero(commit_zero),
+    .i_commit_wtag(commit_wtag),
+    .i_commit_error(commit_error),
+    .i_commit_last(commit_last),
+    .i_commit_page(commit_page),
+    .i_commit_line(commit_line),
+    .i_install(install),
+    .i_inst_error(inst_error),
+    .i_inst_mshr(inst_mshr),
+    .i_inst_addr(inst_addr),
+    .i_mshr_freed(mshr_freed),
+    .i_wb_err_valid(wb_err_valid),
+    .i_wb_err_addr(wb_err_addr),
+    .i_unlock_done(unlock_done),
+    .i_unlock_page(i_unlock_page),
+    .i_lock_grant(rd_pending_r && rd_to_lock_r),
+    .i_lock_grant_slot(rd_lock_slot_r),
+    .i_lock_grant_entry(rd_entry),
+    .i_lock_refuse(refuse_take),
+    .i_lock_refuse_slot(lock_refuse_slot),
+    .i_lock_refuse_page(lock_refuse_page),
+    .i_unpack_ready(i_unpack_ready),
+    .i_chunk_take(o_chunk_take),
+    .i_inval_now(inval_now),
+    .i_flush_end(fl_end),
+    .o_mrsp_valid(o_mrsp_valid),
+    .o_mrsp(o_mrsp),
+    .o_wdone_valid(o_wdone_valid),
+    .o_wdone(o_wdone),
+    .o_wake(o_wake),
+    .o_wake_any(wake_any),
+    .o_lock_gnt_valid(o_lock_gnt_valid),
+    .o_lock_gnt_slot(o_lock_gnt_slot),
+    .o_lock_gnt_error(o_lock_gnt_error),
+    .o_lock_gnt_entry(o_lock_gnt_entry),
+    .o_unpack_valid(o_unpack_valid),
+    .o_unpack_page(o_unpack_page),
+    .o_evict_valid(o_evict_valid),
+    .o_evict_page(o_evict_page),
+    .o_evict_header(o_evict_header),
+    .o_evict_access(o_evict_access),
+    .o_hot_valid(o_hot_valid),
+    .o_hot_page(o_hot_page),
+    .o_inval_done(o_inval_done),
+    .o_flush_done(o_flush_done),
+    .o_err(o_err),
+    .o_hit(o_hit),
+    .o_miss(o_miss),
+    .o_grow(o_grow)
   );
-
-  //--------------------------------------------------------------------------
-  // Header probe
-
-  always_comb begin
-    o_probe_base_valid = 1'b0;
-    o_probe_base_idx   = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      if (valid_r[{i_probe_page[SET_W-1:0], 2'(way)}]
-          && (tag_r[{i_probe_page[SET_W-1:0], 2'(way)}] == i_probe_page[PAGE_BITS-1:SET_W])) begin
-        o_probe_base_valid = hdr_r[{i_probe_page[SET_W-1:0], 2'(way)}].base_valid;
-        o_probe_base_idx   = hdr_r[{i_probe_page[SET_W-1:0], 2'(way)}].base_idx;
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // Outputs
-
-  assign o_mrsp_valid = mrsp_valid_r;
-  assign o_mrsp = mrsp_r;
-  assign o_wdone_valid = wdone_valid_r;
-  assign o_wdone = wdone_r;
-  assign o_wake = wake_r;
-  assign o_lock_gnt_valid = gnt_valid_r;
-  assign o_lock_gnt_slot = gnt_slot_r;
-  assign o_lock_gnt_entry = gnt_entry_r;
-  assign o_unpack_valid = unpack_valid_r;
-  assign o_unpack_page = unpack_page_r;
-  assign o_evict_valid = evict_valid_r;
-  assign o_evict_page = evict_page_r;
-  assign o_evict_header = evict_header_r;
-  assign o_evict_access = evict_access_r;
-  assign o_hot_valid = hot_valid_r;
-  assign o_hot_page = hot_page_r;
-  assign o_inval_done = inval_done_r;
-  assign o_flush_done = flush_done_r;
-  assign o_hit = hit_r;
-  assign o_miss = miss_r;
-  assign o_grow = grow_r;
 
 `ifndef SYNTHESIS
   // An unpacked entry from a page operation holds raw lines at 4L
@@ -1261,10 +986,6 @@ module imc_meta_cache
     end
   end
 
-  a_victim_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc |-> !pinned_r[victim_row] && !lock_r[victim_row] && !claim_r[victim_row])
-  else $error("pinned, locked or claimed way chosen as victim");
   a_fg_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(
@@ -1283,12 +1004,14 @@ module imc_meta_cache
       i_unlock_page
   ))
   else $error("unlock request changed while stalled");
-  a_unpack_hold :
+  a_grant_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpack_valid && !i_unpack_ready |=> o_unpack_valid && $stable(
-      o_unpack_page
-  ))
-  else $error("unpack request changed while stalled");
+    o_lock_gnt_valid && !o_lock_gnt_error |-> ls_held[o_lock_gnt_slot])
+  else $error("lock granted to a slot that does not hold it");
+  a_refusal_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lock_gnt_valid && o_lock_gnt_error |-> !ls_held[o_lock_gnt_slot])
+  else $error("refused lock left its slot holding the page");
   a_slot_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire && (l1_hdr.state == PAGE_PACKED)
@@ -1298,21 +1021,6 @@ module imc_meta_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place_fire |-> place_hdr.bump <= BUMP_W'(place_hdr.chunks) * BUMP_W'(CHUNK_GRANULES))
   else $error("bump past the page's chunks");
-  a_pin_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> pinned_r[commit_row])
-  else $error("pin released twice");
-  a_late_rows_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_place_we_r && hdr_commit_we_r |-> hdr_place_row_r != hdr_commit_row_r)
-  else $error("two late header writes to one entry");
-  a_one_row_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    place_fire && commit |-> l1_row != commit_row)
-  else $error("placement and field commit on one entry");
-  a_lock_row_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    whole_lock |-> valid_r[whole_read_row] && lock_r[whole_read_row])
-  else $error("lock grant read of an entry that is not locked");
 `endif
 
 endmodule

@@ -27,12 +27,22 @@ module imc_meta_lock
   input logic i_result_locked,
   input logic i_retry,
 
+  // Failed fill of a page
+  input logic  i_fill_fail,
+  input page_t i_fill_page,
+
   // Pins drained, then the whole entry is read
   output logic [SLOTS-1:0][ROW_W-1:0] o_row,
   input logic [SLOTS-1:0] i_pins_clear,
   output logic o_read_valid,
   output logic o_read_slot,
   input logic i_read_take,
+
+  // Lock refused after a failed fill
+  output logic  o_refuse_valid,
+  output logic  o_refuse_slot,
+  output page_t o_refuse_page,
+  input  logic  i_refuse_take,
 
   // Unlock
   output logic [SLOTS-1:0] o_held,
@@ -42,7 +52,7 @@ module imc_meta_lock
 
   localparam int unsigned RETRY_W = 4;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     LS_IDLE,
     LS_LOOKUP,
     LS_PEND,
@@ -50,22 +60,29 @@ module imc_meta_lock
     LS_DRAIN,
     LS_READ,
     LS_GRANT,
-    LS_HELD
+    LS_HELD,
+    LS_REFUSE
   } lock_state_e;
 
   lock_state_e [SLOTS-1:0] state_r;
   page_t [SLOTS-1:0] page_r;
   logic [SLOTS-1:0][ROW_W-1:0] row_r;
   logic [RETRY_W-1:0] retry_r;
+  logic [SLOTS-1:0] owner;
+  logic [SLOTS-1:0] waiting;
+  logic [SLOTS-1:0] fill_failed;
+  logic [SLOTS-1:0] taken_elsewhere;
 
   assign o_req_ready = i_rst_n && (state_r[i_req_slot] == LS_IDLE);
 
-  // Lowest slot first for the lookup and the read
+  // Lowest slot first for the lookup, the read and the refusal
   always_comb begin
     o_lookup_valid = 1'b0;
     o_lookup_slot = 1'b0;
     o_read_valid = 1'b0;
     o_read_slot = 1'b0;
+    o_refuse_valid = 1'b0;
+    o_refuse_slot = 1'b0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (state_r[slot] == LS_LOOKUP) begin
         o_lookup_valid = 1'b1;
@@ -75,12 +92,33 @@ module imc_meta_lock
         o_read_valid = 1'b1;
         o_read_slot  = 1'(slot);
       end
+      if (state_r[slot] == LS_REFUSE) begin
+        o_refuse_valid = 1'b1;
+        o_refuse_slot  = 1'(slot);
+      end
     end
     o_lookup_page = page_r[o_lookup_slot];
+    o_refuse_page = page_r[o_refuse_slot];
     for (int slot = 0; slot < SLOTS; slot++) o_held[slot] = (state_r[slot] == LS_HELD);
   end
 
   assign o_row = row_r;
+
+  // Owners, and the slots that a failed fill of their page refuses
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      owner[slot] = (state_r[slot] == LS_DRAIN) || (state_r[slot] == LS_READ)
+                    || (state_r[slot] == LS_GRANT) || (state_r[slot] == LS_HELD);
+      waiting[slot] = (state_r[slot] == LS_LOOKUP) || (state_r[slot] == LS_PEND)
+                      || (state_r[slot] == LS_WAIT);
+      fill_failed[slot] = waiting[slot] && i_fill_fail && (i_fill_page == page_r[slot]);
+    end
+
+    // A slot never takes a page that the other slot owns, even if its lookup found the entry
+    // unlocked, so one owner per page holds without relying on the tags
+    taken_elsewhere[0] = owner[1] && (page_r[1] == page_r[0]);
+    taken_elsewhere[1] = owner[0] && (page_r[0] == page_r[1]);
+  end
 
   // Slot states
   always_ff @(posedge i_clk) begin
@@ -94,7 +132,7 @@ module imc_meta_lock
           LS_LOOKUP: if (i_lookup_take && (o_lookup_slot == 1'(slot))) state_r[slot] <= LS_PEND;
           LS_PEND: begin
             if (i_result_valid && (i_result_slot == 1'(slot))) begin
-              state_r[slot] <= i_result_locked ? LS_DRAIN : LS_WAIT;
+              state_r[slot] <= (i_result_locked && !taken_elsewhere[slot]) ? LS_DRAIN : LS_WAIT;
             end
           end
           // Retry on any event, and now and then without one
@@ -103,8 +141,15 @@ module imc_meta_lock
           LS_READ:   if (i_read_take && (o_read_slot == 1'(slot))) state_r[slot] <= LS_GRANT;
           LS_GRANT:  state_r[slot] <= LS_HELD;
           LS_HELD:   if (i_unlock_take && (i_unlock_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
+          LS_REFUSE: if (i_refuse_take && (o_refuse_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
           default:   ;
         endcase
+
+        // Refuse a waiting slot whose page failed to fill
+        if (fill_failed[slot] && !(i_result_valid && (i_result_slot == 1'(slot))
+                                   && i_result_locked)) begin
+          state_r[slot] <= LS_REFUSE;
+        end
       end
       if (i_req_valid && o_req_ready) state_r[i_req_slot] <= LS_LOOKUP;
     end
@@ -120,6 +165,17 @@ module imc_meta_lock
   a_grant_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_take |-> o_read_valid)
   else $error("lock read without a request");
+  a_refuse_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse_take |-> o_refuse_valid)
+  else $error("lock refusal without a request");
+  a_result_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_result_valid && i_result_locked |-> state_r[i_result_slot] == LS_PEND)
+  else $error("lock lookup result for a slot that did not ask");
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(owner[0] && owner[1] && (page_r[0] == page_r[1])))
+  else $error("two lock slots own one page");
   a_held_until_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r[0] == LS_HELD) && !(i_unlock_take && !i_unlock_slot) |=> (state_r[0] == LS_HELD))

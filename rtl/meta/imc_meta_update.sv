@@ -73,6 +73,15 @@ module imc_meta_update
     logic zero;
   } placed_t;
 
+  // A queued update carries the row and bank of its write, so the start of an update
+  // reads them from the queue and not through the table of placed writes
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [1:0] bank;
+    logic error;
+    logic [WTAG_W-1:0] wtag;
+  } queued_t;
+
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_MERGE,
@@ -97,17 +106,21 @@ module imc_meta_update
 
   logic bq_empty;
   logic bq_full;
-  logic [WTAG_W:0] bq_data;
+  queued_t bq_push;
+  queued_t bq_data;
   logic [QUEUE_CNT_W-1:0] bq_count;
   logic zq_empty;
   logic zq_full;
-  logic [WTAG_W-1:0] zq_data;
+  queued_t zq_push;
+  queued_t zq_data;
   logic [QUEUE_CNT_W-1:0] zq_count;
 
   logic head_valid;
   logic head_zero_queue;
   logic [WTAG_W-1:0] head_wtag;
   logic head_error;
+  logic [ROW_W-1:0] head_row;
+  logic [1:0] head_bank;
   placed_t head;
   logic head_bypass;
   logic start;
@@ -117,15 +130,28 @@ module imc_meta_update
   logic write_ok;
   logic unused_counts;
 
+  assign bq_push = '{
+          row: placed_r[i_b_wtag].row,
+          bank: placed_r[i_b_wtag].line[1:0],
+          error: i_b_error,
+          wtag: i_b_wtag
+      };
+  assign zq_push = '{
+          row: i_place_row,
+          bank: i_place_line[1:0],
+          error: 1'b0,
+          wtag: i_place_wtag
+      };
+
   // Responses and zero-code placements wait in arrival order
   imc_fifo #(
-    .WIDTH(WTAG_W + 1),
+    .WIDTH($bits(queued_t)),
     .DEPTH(WTAGS)
   ) u_b_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_b_valid),
-    .i_data ({i_b_error, i_b_wtag}),
+    .i_data (bq_push),
     .o_full (bq_full),
     .i_pop  (start && !head_zero_queue),
     .o_data (bq_data),
@@ -134,13 +160,13 @@ module imc_meta_update
   );
 
   imc_fifo #(
-    .WIDTH(WTAG_W),
+    .WIDTH($bits(queued_t)),
     .DEPTH(WTAGS)
   ) u_zero_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_place_valid && i_place_zero),
-    .i_data (i_place_wtag),
+    .i_data (zq_push),
     .o_full (zq_full),
     .i_pop  (start && head_zero_queue),
     .o_data (zq_data),
@@ -183,11 +209,13 @@ module imc_meta_update
   always_comb begin
     head_valid = !bq_empty || !zq_empty;
     head_zero_queue = !zq_empty && (bq_empty || pick_zero_r);
-    head_wtag = head_zero_queue ? zq_data : bq_data[WTAG_W-1:0];
-    head_error = head_zero_queue ? 1'b0 : bq_data[WTAG_W];
+    head_wtag = head_zero_queue ? zq_data.wtag : bq_data.wtag;
+    head_error = head_zero_queue ? zq_data.error : bq_data.error;
+    head_row = head_zero_queue ? zq_data.row : bq_data.row;
+    head_bank = head_zero_queue ? zq_data.bank : bq_data.bank;
     head = placed_r[head_wtag];
-    head_bypass = last_valid_r && (last_row_r == head.row) && (last_bank_r == head.line[1:0]);
-    start = (state_r == ST_IDLE) && head_valid && (head_bypass || i_bank_rd_free[head.line[1:0]]);
+    head_bypass = last_valid_r && (last_row_r == head_row) && (last_bank_r == head_bank);
+    start = (state_r == ST_IDLE) && head_valid && (head_bypass || i_bank_rd_free[head_bank]);
   end
 
   // Merge the new field into the bank row
@@ -249,8 +277,8 @@ module imc_meta_update
   assign unused_counts = ^{bq_count, zq_count};
 
   assign o_rd_en = start && !head_bypass;
-  assign o_rd_bank = head.line[1:0];
-  assign o_rd_row = head.row;
+  assign o_rd_bank = head_bank;
+  assign o_rd_row = head_row;
   assign o_wr_en = write_ok;
   assign o_wr_bank = cur_r.line[1:0];
   assign o_wr_row = cur_r.row;
@@ -288,6 +316,10 @@ module imc_meta_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_place_valid |-> !outstanding_r[i_place_wtag])
   else $error("write placed twice under one tag");
+  a_queued_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> (head_row == head.row) && (head_bank == head.line[1:0]))
+  else $error("queued update differs from its placed write");
   a_merge_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> !$isunknown(merged))
   else $error("field row written with unknown bits");

@@ -4,5 +4,6 @@ rtl/meta/imc_meta_place.sv
 rtl/meta/imc_meta_lock.sv
 rtl/meta/imc_meta_update.sv
 rtl/meta/imc_meta_miss.sv
-rtl/meta/imc_meta_err.sv
+rtl/meta/imc_meta_entries.sv
+rtl/meta/imc_meta_answer.sv
 rtl/meta/imc_meta_cache.sv

@@ -111,6 +111,7 @@ module tb_meta_body
   logic lock_req_ready;
   logic lock_gnt_valid;
   logic lock_gnt_slot;
+  logic lock_gnt_error;
   entry_t lock_gnt_entry;
   logic unlock_valid;
   logic unlock_slot;
@@ -132,7 +133,7 @@ module tb_meta_body
   logic inval_done;
   logic flush_req;
   logic flush_done;
-  err_report_t err;
+  err_report_t [META_ERR_REPORTS-1:0] err;
   logic hit;
   logic miss;
   logic grow;
@@ -185,6 +186,7 @@ module tb_meta_body
     .o_lock_req_ready(lock_req_ready),
     .o_lock_gnt_valid(lock_gnt_valid),
     .o_lock_gnt_slot(lock_gnt_slot),
+    .o_lock_gnt_error(lock_gnt_error),
     .o_lock_gnt_entry(lock_gnt_entry),
     .i_unlock_valid(unlock_valid),
     .i_unlock_slot(unlock_slot),
@@ -245,6 +247,7 @@ module tb_meta_body
   bit fill_active[int];
   bit fill_done_wait[int];
   bit fill_error_page[page_t];
+  bit fill_error_always[page_t];
   bit wb_error_next;
   bit fill_error_mark[int];
   int wait_by_tag[int];
@@ -283,6 +286,7 @@ module tb_meta_body
   int chunk_take_count;
   int park_count[8];
   int fill_errors_seen;
+  int fill_errors_at_request[2];
   int write_errors_seen;
   int wb_seen;
   int unpacks_seen;
@@ -302,9 +306,13 @@ module tb_meta_body
       "dirty victim",
       "lookup in the first cycle after reset",
       "read of a line poisoned by a failed write",
-      "hot page"
+      "hot page",
+      "lock refused",
+      "error reports of one source back to back",
+      "error reports of two sources in one cycle"
   };
   bit chunk_avail_prev;
+  bit err_valid_prev[META_ERR_REPORTS];
   wake_t wake_prev;
 
   // Lock ports
@@ -312,6 +320,8 @@ module tb_meta_body
   page_t lock_want_page;
   bit lock_want;
   bit lock_granted[2];
+  bit lock_refused[2];
+  int refusals;
   page_t lock_page_of[2];
   entry_t lock_entry_of[2];
   bit unlock_want;
@@ -1192,7 +1202,8 @@ module tb_meta_body
       fill_page[m]   = page;
       fill_active[m] = 1'b1;
       fill_queue.push_back('{due: cycle + $urandom_range(fill_lat_min, fill_lat_max), mshr: m,
-                           page: page, error: fill_error_page.exists(page)});
+                           page: page,
+                           error: fill_error_page.exists(page) || fill_error_always.exists(page)});
       if (fill_error_page.exists(page)) fill_error_page.delete(page);
     end
 
@@ -1267,7 +1278,19 @@ module tb_meta_body
     end
 
     // Write-back responses are dealt in drive(); unlocks and grants here
-    if (lock_gnt_valid) begin
+    if (lock_gnt_valid && lock_gnt_error) begin
+      // A refused lock: the fill of the page failed, and nothing is locked
+      page = lock_page_of[lock_gnt_slot];
+      check(lock_want_granted_check(lock_gnt_slot), "refusal for a slot that asked for no lock");
+      check(fill_error_always.exists(page), $sformatf(
+            "lock of page %0h refused without a failing fill", page));
+      check(!lock_refused[lock_gnt_slot], "second refusal of one lock request");
+      check(fill_errors_seen > fill_errors_at_request[lock_gnt_slot], $sformatf(
+            "lock of page %0h refused before a fill of it failed", page));
+      lock_active[page] = 1'b0;
+      lock_refused[lock_gnt_slot] = 1'b1;
+      refusals++;
+    end else if (lock_gnt_valid) begin
       check(lock_want_granted_check(lock_gnt_slot), "grant for a slot that asked for no lock");
       page = lock_page_of[lock_gnt_slot];
       check(lock_gnt_entry == get_model(page), $sformatf("locked entry of page %0h differs", page));
@@ -1289,6 +1312,8 @@ module tb_meta_body
     end
     if (lock_req_valid && lock_req_ready) begin
       lock_active[lock_req_page] = 1'b1;
+      lock_refused[lock_req_slot] = 1'b0;
+      fill_errors_at_request[lock_req_slot] = fill_errors_seen;
       lock_want = 1'b0;
     end
     if (unpack_valid && unpack_ready) begin
@@ -1299,16 +1324,28 @@ module tb_meta_body
       unpacks_seen++;
     end
 
-    // Error reports
-    if (err.valid) begin
-      m = -1;
-      foreach (err_expected[i]) begin
-        if ((m < 0) && (err_expected[i].kind == err.kind) && (err_expected[i].addr == err.addr))
-          m = i;
+    // Error reports, every element of every cycle
+    foreach (err[source]) begin
+      if (err[source].valid) begin
+        m = -1;
+        foreach (err_expected[i]) begin
+          if ((m < 0) && (err_expected[i].kind == err[source].kind)
+              && (err_expected[i].addr == err[source].addr)) begin
+            m = i;
+          end
+        end
+        if (m < 0) begin
+          fail($sformatf(
+               "unexpected error report kind %0d address %0h", err[source].kind, err[source].addr));
+        end else begin
+          err_expected.delete(m);
+        end
+        if (err_valid_prev[source]) cover_hit("error reports of one source back to back");
       end
-      if (m < 0)
-        fail($sformatf("unexpected error report kind %0d address %0h", err.kind, err.addr));
-      else err_expected.delete(m);
+      err_valid_prev[source] = err[source].valid;
+    end
+    if (($countones({err[3].valid, err[2].valid, err[1].valid, err[0].valid})) > 1) begin
+      cover_hit("error reports of two sources in one cycle");
     end
 
     // A hot page is a resident packed page
@@ -1584,7 +1621,7 @@ module tb_meta_body
     resets = reset_count;
     lock_want = 1'b1;
     while (lock_want && (resets == reset_count)) @(posedge clk);
-    while (!lock_granted[slot] && (resets == reset_count)) @(posedge clk);
+    while (!lock_granted[slot] && !lock_refused[slot] && (resets == reset_count)) @(posedge clk);
   endtask
 
   task automatic unlock_page_task(int slot, bit write, entry_t entry);
@@ -1608,6 +1645,10 @@ module tb_meta_body
         resets = reset_count;
         page   = unpack_jobs[0];
         lock_page(1, page);
+        if (lock_refused[1]) begin
+          void'(unpack_jobs.pop_front());
+          continue;
+        end
         if (resets == reset_count) begin
           entry = build_unpacked(lock_entry_of[1]);
           wait_cycles($urandom_range(1, 20));
@@ -1822,6 +1863,77 @@ module tb_meta_body
     quiesce("lock without write");
   endtask
 
+  // A lock whose fill fails every time is refused once per request, while other pages and the
+  // other lock slot go on working
+  task automatic scenario_lock_refused();
+    page_t page;
+    int refusals_before;
+    $display("%0d entries, cycle %0d: locks refused by a fill that always fails", META_ENTRIES,
+             cycle);
+    page = make_page(95, 23);
+    store_entry(page, build_packed(1'b0, '0, 50, 1'b0));
+    fill_error_always[page] = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      refusals_before = refusals;
+      lock_page(1, pages[3+round]);
+      check(lock_granted[1], "lock of a working page not granted");
+      for (int i = 0; i < 40; i++) begin
+        void'(issue_read(pages[$urandom_range(0, 11)], line_t'($urandom), 1'b0));
+      end
+      if (round == 1) begin
+        for (int i = 0; i < 4; i++) void'(issue_read(page, line_t'(i), 1'b0));
+      end
+      lock_page(0, page);
+      check(lock_refused[0] && !lock_granted[0], $sformatf(
+            "lock of page %0h, whose fill always fails, was not refused", page));
+      cover_hit("lock refused");
+      wait_cycles(60);
+      check(refusals == refusals_before + 1, $sformatf(
+            "one lock request answered by %0d refusals", refusals - refusals_before));
+      check(lock_granted[1], "lock of the other slot lost during a refusal");
+      unlock_page_task(1, 1'b0, '0);
+      quiesce($sformatf("refused lock, round %0d", round));
+    end
+
+    // Once the entry reads again, the lock is granted
+    fill_error_always.delete(page);
+    lock_page(0, page);
+    check(lock_granted[0], "lock not granted once the fill works");
+    unlock_page_task(0, 1'b0, '0);
+    quiesce("lock after the fill works");
+  endtask
+
+  // Reports of one source in consecutive cycles, and of several sources at once, all arrive
+  task automatic scenario_error_bursts();
+    page_t  bad_page;
+    page_t  fill_page_bad;
+    entry_t entry;
+    $display("%0d entries, cycle %0d: error reports in bursts", META_ENTRIES, cycle);
+    bad_page = make_page(96, 24);
+    entry = build_packed(1'b0, '0, 0, 1'b0);
+    for (int line = 0; line < PAGE_LINES; line++) entry.field[line] = '{code: 4'd13, offset: '0};
+    store_entry(bad_page, entry);
+    read_page(bad_page);
+    quiesce("page of invalid codes");
+    ready_pct = 100;
+    for (int round = 0; round < 6; round++) begin
+      fill_page_bad = make_page(97 + round, 25 + round);
+      store_entry(fill_page_bad, build_packed(1'b0, '0, 50, 1'b0));
+      fill_error_page[fill_page_bad] = 1'b1;
+      fill_lat_min = 2;
+      fill_lat_max = 4;
+      write_err_pct = 50;
+      for (int i = 0; i < 8; i++) void'(issue_write(pages[i], line_t'($urandom), CODE_RAW, 1'b0));
+      void'(issue_read(fill_page_bad, 6'd0, 1'b0));
+      read_page(bad_page);
+      quiesce($sformatf("error burst %0d", round));
+    end
+    write_err_pct = 0;
+    fill_lat_min = 5;
+    fill_lat_max = 40;
+    ready_pct = 80;
+  endtask
+
   // Random traffic with backpressure, errors and chunk shortages
   task automatic scenario_random(int count);
     page_t page;
@@ -1886,6 +1998,7 @@ module tb_meta_body
     lock_want = 1'b0;
     unlock_want = 1'b0;
     lock_granted = '{1'b0, 1'b0};
+    lock_refused = '{1'b0, 1'b0};
     wb_beat_index = 0;
     wake_prev = '0;
     answers = 0;
@@ -2008,6 +2121,8 @@ module tb_meta_body
     scenario_victims();
     scenario_errors();
     scenario_locks();
+    scenario_lock_refused();
+    scenario_error_bursts();
     scenario_random(3000);
     ready_pct = 50;
     scenario_random(2000);
