@@ -16,6 +16,27 @@ Upstream tracker ordering
 Page locks
 ----------
 
+``formal/lock/lock.sby`` proves at the ports of ``imc_meta_cache``, with
+META_ENTRIES of 8 and PAGE_BITS of 4, that a page is locked by one owner at a
+time. A lock grant without the error flag never goes to a slot that holds a
+lock, nor for a page that the other slot holds, until that slot unlocks. A
+refused grant (``o_lock_gnt_error``) locks nothing. The proof is unbounded, by
+k-induction of depth 4.
+
+The engine is modelled as the specification allows. The block starts in
+reset, an unlock names a slot that holds its lock, and a waiting unlock keeps
+its slot, page and write flag until it is taken. The outputs of the entry
+state, the RAMs, the placement, the field updates and the miss unit are left
+free, so they can take any value in any cycle. This only adds behaviours, so
+the proof holds for the real units too. It also means that the one-owner rule
+rests on the lock unit alone, which never lets a slot take a page that the
+other slot owns (from the pin drain to the unlock), whatever the tags say.
+
+The harness keeps the holder of each slot and ties it to the lock slots with
+invariants, which the induction needs. In simulation the same rules are the
+assertions ``a_one_owner`` in ``imc_meta_lock`` and ``a_grant_held`` and
+``a_refusal_not_held`` in ``imc_meta_cache``.
+
 Downstream responses
 --------------------
 
