@@ -26,6 +26,7 @@ set macro_names [env_or SYNTH_MACROS ""]
 set reset_port [env_or SYNTH_RESET i_rst_n]
 set memory_bits [env_or SYNTH_MEMORY_MAX_BITS 4096]
 set layout_figures [env_or SYNTH_FIGURES ""]
+set parameters [env_or SYNTH_PARAMS ""]
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "synth: FLOW_HOME is not set"
   exit 2
@@ -107,6 +108,9 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set read_words [list -top $top]
 foreach macro $macro_names {
   lappend read_words -blackbox $macro
+}
+foreach parameter $parameters {
+  lappend read_words -parameter $parameter
 }
 read_rtl {*}$read_words {*}$sources
 

@@ -1,0 +1,48 @@
+# Layout rules: synthesis of each layout run, then the router under the
+# OpenROAD flow scripts, then the check of its reports
+
+pnr_default_goal := $(.DEFAULT_GOAL)
+
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_THREADS ?= 4
+PNR_ROUTER ?= $(shell command -v laypnr)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_THREADS)
+
+.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS))
+
+pnr:
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS))
+	@$(MAKE) --no-print-directory pnr-summary
+
+# Synthesize, lay out and check one run; the macros are those the netlist uses
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* synthesis started"
+	@$(SYNTH_ENV) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_FIGURES= \
+	  SYNTH_PARAMS='$(PNR_PARAMS_$*)' \
+	  gatesyn $(SYNTH_SCRIPT) $(PNR_TOP_$*) $(PNR_DIR)/$*/synth $(PNR_SDC) \
+	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { echo "pnr: $* synthesis failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
+	@echo "pnr: $* layout started"
+	@macros="$$(grep -o -w -E 'fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
+	$(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(PNR_UTILIZATION_$*) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { echo "pnr: $* layout failed, see $(PNR_DIR)/$*/flow.log"; tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@python3 pnr/check_layout.py $* $(PNR_DIR)/$*/flow | tee $(PNR_DIR)/$*/check.txt; \
+	exit $${PIPESTATUS[0]}
+
+# Collect every run's check; a run without a passing check fails
+pnr-summary:
+	@failed=0; \
+	for run in $(PNR_RUNS); do \
+	  check=$(PNR_DIR)/$$run/check.txt; \
+	  if [ -f $$check ]; then head -n 1 $$check; else echo "layout $$run: no result"; fi; \
+	  grep -q ': PASS$$' $$check 2>/dev/null || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr: $$failed of $(words $(PNR_RUNS)) layouts failed"; \
+	[ $$failed -eq 0 ]
+
+.DEFAULT_GOAL := $(pnr_default_goal)
