@@ -5,6 +5,8 @@ SHELL := bash
 include tools/tools.mk
 -include tools/synth.mk
 -include tools/mutants.mk
+include pnr/runs.mk
+-include tools/pnr.mk
 
 TOP ?= imc_top
 RTL_LIST ?= rtl/imc.f
