@@ -21,7 +21,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr: $* synthesis started"
 	@$(SYNTH_ENV) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_FIGURES= \
-	  SYNTH_PARAMS='$(PNR_PARAMS_$*)' \
+	  SYNTH_PARAMS='$(PNR_PARAMS_$*)' SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/eq/stages) \
 	  gatesyn $(SYNTH_SCRIPT) $(PNR_TOP_$*) $(PNR_DIR)/$*/synth $(PNR_SDC) \
 	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
 	  || { echo "pnr: $* synthesis failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
@@ -32,6 +32,11 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(PNR_UTILIZATION_$*) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { echo "pnr: $* layout failed, see $(PNR_DIR)/$*/flow.log"; tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@python3 pnr/check_layout.py $* $(PNR_DIR)/$*/flow | tee $(PNR_DIR)/$*/check.txt; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || exit 1
+	@echo "pnr: $* equivalence check started"
+	@tools/pnr_equiv.sh $(PNR_DIR)/$*/eq $(PNR_TOP_$*) \
+	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v '$(PNR_PARAMS_$*)' \
+	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
 	exit $${PIPESTATUS[0]}
 
 # Collect every run's check; a run without a passing check fails
@@ -40,7 +45,9 @@ pnr-summary:
 	for run in $(PNR_RUNS); do \
 	  check=$(PNR_DIR)/$$run/check.txt; \
 	  if [ -f $$check ]; then head -n 1 $$check; else echo "layout $$run: no result"; fi; \
-	  grep -q ': PASS$$' $$check 2>/dev/null || failed=$$((failed + 1)); \
+	  grep -h '^equiv:' $$check 2>/dev/null; \
+	  if ! grep -q ': PASS$$' $$check 2>/dev/null || ! grep -q '^equiv: .*(exit 0)$$' $$check; then \
+	    echo "layout $$run: failed"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "pnr: $$failed of $(words $(PNR_RUNS)) layouts failed"; \
 	[ $$failed -eq 0 ]

@@ -27,6 +27,7 @@ set reset_port [env_or SYNTH_RESET i_rst_n]
 set memory_bits [env_or SYNTH_MEMORY_MAX_BITS 4096]
 set layout_figures [env_or SYNTH_FIGURES ""]
 set parameters [env_or SYNTH_PARAMS ""]
+set stages_dir [env_or SYNTH_STAGES ""]
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "synth: FLOW_HOME is not set"
   exit 2
@@ -123,7 +124,11 @@ if {$layout_figures ne ""} {
 }
 
 read_sdc $sdc_file
-synthesize -effort $effort
+if {$stages_dir ne ""} {
+  synthesize -effort $effort -stages $stages_dir
+} else {
+  synthesize -effort $effort
+}
 
 file mkdir $out_dir
 write_netlist [file join $out_dir netlist.v]
