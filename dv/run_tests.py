@@ -159,6 +159,7 @@ def main():
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
     parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
+    parser.add_argument("--variant", choices=sorted(BUILDS), help="run only the modules of this build")
     parser.add_argument("--skip-model-tests", action="store_true", help="leave the model's own tests to the caller")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations run at once")
     parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
@@ -179,6 +180,8 @@ def main():
             print(f"unknown test modules: {', '.join(sorted(unknown))}")
             print("0 passed, 1 failed")
             return 1
+    if arguments.variant:
+        modules = [entry for entry in modules if entry[2] == arguments.variant]
     if arguments.seed is not None:
         modules = sorted({(module, arguments.seed, variant) for module, _, variant in modules})
 
