@@ -106,9 +106,10 @@ requester, which keeps each transfer stable from its setup phase to its
 access phase, and from three error sources that may report in any cycle.
 A reference model written from the Errors section computes ERR_STATUS and
 ERR_COUNT, including writes to either register in the cycle of a report,
-byte strobes and saturation. ERR_ADDR is checked to hold the address of one
-of the reports of a cycle that found ERR_STATUS clear, or cleared to 0 by a
-write, and to stay unchanged otherwise.
+writes that take the whole word whatever their strobes, and saturation.
+ERR_ADDR is checked to hold the address of one of the reports of a cycle that
+found ERR_STATUS clear, or cleared to 0 by a write, and to stay unchanged
+otherwise.
 
 .. list-table::
    :header-rows: 1

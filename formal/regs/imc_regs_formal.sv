@@ -113,12 +113,9 @@ module imc_regs_formal
 
   always_comb begin
     clear   = '0;
-    written = count_r;
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      if (i_apb_pstrb[lane]) written[lane*8+:8] = i_apb_pwdata[lane*8+:8];
-    end
+    written = i_apb_pwdata;
     for (int kind = 0; kind < ERR_KINDS; kind++) begin
-      clear[kind] = write_status && i_apb_pstrb[kind/8] && i_apb_pwdata[kind];
+      clear[kind] = write_status && i_apb_pwdata[kind];
     end
     seen = '0;
     reports = '0;

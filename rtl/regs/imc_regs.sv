@@ -20,9 +20,9 @@ module imc_regs
   input logic i_apb_pwrite,
   input logic [APB_ADDR_W-1:0] i_apb_paddr,
   input logic [APB_DATA_W-1:0] i_apb_pwdata,
-  input logic [APB_DATA_W/8-1:0] i_apb_pstrb,
-  // Protection attributes do not restrict any register
+  // Writes take the whole word whatever the strobes, and protection restricts no register
   // verilator lint_off UNUSEDSIGNAL
+  input logic [APB_DATA_W/8-1:0] i_apb_pstrb,
   input logic [2:0] i_apb_pprot,
   // verilator lint_on UNUSEDSIGNAL
   output logic [APB_DATA_W-1:0] o_apb_prdata,
@@ -97,7 +97,6 @@ module imc_regs
   logic write;
   logic [11:0] addr;
   logic [11:0] addr_r;
-  logic [WORD_W-1:0] write_mask;
   logic [ERR_KINDS-1:0] write_bits;
   logic mapped;
   logic [WORD_W-1:0] read_data;
@@ -161,7 +160,6 @@ module imc_regs
   addr_t err_addr_r;
   logic [31:0] err_count_r;
   logic [WORD_W-1:0] setup_data_r;
-  logic [WORD_W-1:0] setup_mask_r;
   logic [31:0] err_count_written;
   logic [32:0] err_count_kept_sum;
   logic [32:0] err_count_written_sum;
@@ -177,11 +175,6 @@ module imc_regs
   logic [CNT_COUNT-1:0][STEP_W-1:0] cnt_step;
   region_t [REGIONS-1:0] shadow_r;
   region_t [REGIONS-1:0] active_r;
-
-  // Merge the strobed bytes of a write into a register value
-  function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old_value);
-    merge = (old_value & ~write_mask) | (i_apb_pwdata & write_mask);
-  endfunction
 
   // Decode the address in the setup phase
   assign setup = i_apb_psel && !i_apb_penable;
@@ -210,9 +203,6 @@ module imc_regs
   always_ff @(posedge i_clk) begin
     if (setup) begin
       setup_data_r <= i_apb_pwdata;
-      for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-        setup_mask_r[lane*8+:8] <= {8{i_apb_pstrb[lane]}};
-      end
     end
   end
 
@@ -220,12 +210,7 @@ module imc_regs
   assign access = i_apb_psel && i_apb_penable && i_rst_n;
   assign write = access && i_apb_pwrite && mapped;
   assign o_apb_pready = i_rst_n;
-  always_comb begin
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      write_mask[lane*8+:8] = {8{i_apb_pstrb[lane]}};
-    end
-  end
-  assign write_bits = ERR_KINDS'(i_apb_pwdata & write_mask);
+  assign write_bits = ERR_KINDS'(i_apb_pwdata);
 
   // Split the held address into fields
   assign base_word = addr_r[2+:$clog2(BASE_WORDS)];
@@ -324,7 +309,6 @@ module imc_regs
 
   // Configuration and argument writes
   always_ff @(posedge i_clk) begin
-    logic [WORD_W-1:0] value;
     if (!i_rst_n) begin
       enable_r <= 1'b0;
       meta_base_lo_r <= '0;
@@ -349,47 +333,30 @@ module imc_regs
       base_index_r <= '0;
       base_data_r <= '0;
     end else if (write) begin
-      if (in_base_data_r) base_data_r[base_word] <= merge(base_data_r[base_word]);
+      if (in_base_data_r) base_data_r[base_word] <= i_apb_pwdata;
       case (addr_r)
-        REG_CTRL: begin
-          value = merge(32'(enable_r));
-          enable_r <= value[0];
-        end
-        REG_META_BASE_LO: begin
-          value = merge({meta_base_lo_r, META_ALIGN_BITS'(0)});
-          meta_base_lo_r <= value[31:META_ALIGN_BITS];
-        end
-        REG_META_BASE_HI: meta_base_hi_r <= ADDR_HI_W'(merge(32'(meta_base_hi_r)));
-        REG_RING_BASE_LO: begin
-          value = merge({ring_base_lo_r, RING_ALIGN_BITS'(0)});
-          ring_base_lo_r <= value[31:RING_ALIGN_BITS];
-        end
-        REG_RING_BASE_HI: ring_base_hi_r <= ADDR_HI_W'(merge(32'(ring_base_hi_r)));
-        REG_RING_ENTRIES: begin
-          value = merge({ring_entries_r, RING_ENTRY_ALIGN_BITS'(0)});
-          ring_entries_r <= value[31:RING_ENTRY_ALIGN_BITS];
-        end
-        REG_PAGE_COUNT: page_count_r <= merge(page_count_r);
-        REG_RESERVE: begin
-          value = merge(reserve_r);
-          reserve_r <= (value < RESERVE_MIN) ? RESERVE_MIN : value;
-        end
-        REG_MIG_SHARE: begin
-          value = merge(32'(mig_share_r));
-          mig_share_r <= (value > MIG_SHARE_MAX) ? 4'(MIG_SHARE_MAX) : value[3:0];
-        end
-        REG_HOT_THRESH: hot_threshold_r <= 16'(merge(32'(hot_threshold_r)));
-        REG_COLD_THRESH: cold_threshold_r <= 16'(merge(32'(cold_threshold_r)));
-        REG_DEAD_THRESH: dead_threshold_r <= DEAD_W'(merge(32'(dead_threshold_r)));
-        REG_INIT_FIRST: init_first_r <= PAGE_W'(merge(32'(init_first_r)));
-        REG_INIT_COUNT: init_count_r <= merge(init_count_r);
-        REG_POOL_BASE: pool_base_r <= CHUNK_W'(merge(32'(pool_base_r)));
-        REG_POOL_COUNT: pool_count_r <= merge(pool_count_r);
-        REG_WALK_FIRST: walk_first_r <= PAGE_W'(merge(32'(walk_first_r)));
-        REG_WALK_COUNT: walk_count_r <= merge(walk_count_r);
-        REG_PAGE_OP_PAGE: op_page_r <= PAGE_W'(merge(32'(op_page_r)));
-        REG_PAGE_OP_KIND: op_kind_r <= 3'(merge(32'(op_kind_r)));
-        REG_BASE_INDEX: base_index_r <= BASE_IDX_W'(merge(32'(base_index_r)));
+        REG_CTRL: enable_r <= i_apb_pwdata[0];
+        REG_META_BASE_LO: meta_base_lo_r <= i_apb_pwdata[31:META_ALIGN_BITS];
+        REG_META_BASE_HI: meta_base_hi_r <= ADDR_HI_W'(i_apb_pwdata);
+        REG_RING_BASE_LO: ring_base_lo_r <= i_apb_pwdata[31:RING_ALIGN_BITS];
+        REG_RING_BASE_HI: ring_base_hi_r <= ADDR_HI_W'(i_apb_pwdata);
+        REG_RING_ENTRIES: ring_entries_r <= i_apb_pwdata[31:RING_ENTRY_ALIGN_BITS];
+        REG_PAGE_COUNT: page_count_r <= i_apb_pwdata;
+        REG_RESERVE: reserve_r <= (i_apb_pwdata < RESERVE_MIN) ? RESERVE_MIN : i_apb_pwdata;
+        REG_MIG_SHARE:
+        mig_share_r <= (i_apb_pwdata > MIG_SHARE_MAX) ? 4'(MIG_SHARE_MAX) : i_apb_pwdata[3:0];
+        REG_HOT_THRESH: hot_threshold_r <= 16'(i_apb_pwdata);
+        REG_COLD_THRESH: cold_threshold_r <= 16'(i_apb_pwdata);
+        REG_DEAD_THRESH: dead_threshold_r <= DEAD_W'(i_apb_pwdata);
+        REG_INIT_FIRST: init_first_r <= PAGE_W'(i_apb_pwdata);
+        REG_INIT_COUNT: init_count_r <= i_apb_pwdata;
+        REG_POOL_BASE: pool_base_r <= CHUNK_W'(i_apb_pwdata);
+        REG_POOL_COUNT: pool_count_r <= i_apb_pwdata;
+        REG_WALK_FIRST: walk_first_r <= PAGE_W'(i_apb_pwdata);
+        REG_WALK_COUNT: walk_count_r <= i_apb_pwdata;
+        REG_PAGE_OP_PAGE: op_page_r <= PAGE_W'(i_apb_pwdata);
+        REG_PAGE_OP_KIND: op_kind_r <= 3'(i_apb_pwdata);
+        REG_BASE_INDEX: base_index_r <= BASE_IDX_W'(i_apb_pwdata);
         default: ;
       endcase
     end
@@ -425,12 +392,12 @@ module imc_regs
       for (int region = 0; region < REGIONS; region++) begin
         if (write && in_shadow_r && region_index == 4'(region)) begin
           case (region_word)
-            2'd0: shadow_r[region].first <= PAGE_W'(merge(32'(shadow_r[region].first)));
-            2'd1: shadow_r[region].count <= PAGE_W'(merge(32'(shadow_r[region].count)));
-            2'd2: shadow_r[region].mode <= 2'(merge(32'(shadow_r[region].mode)));
+            2'd0: shadow_r[region].first <= PAGE_W'(i_apb_pwdata);
+            2'd1: shadow_r[region].count <= PAGE_W'(i_apb_pwdata);
+            2'd2: shadow_r[region].mode <= 2'(i_apb_pwdata);
             default: begin
-              shadow_r[region].base_idx <= BASE_IDX_W'(merge(32'(shadow_r[region].base_idx)));
-              if (i_apb_pstrb[1]) shadow_r[region].base_enable <= i_apb_pwdata[8];
+              shadow_r[region].base_idx <= BASE_IDX_W'(i_apb_pwdata);
+              shadow_r[region].base_enable <= i_apb_pwdata[8];
             end
           endcase
         end
@@ -460,7 +427,7 @@ module imc_regs
   assign err_status_nxt = (err_status_r & ~err_clear) | err_seen;
 
   // Reports add on top of a value written in the same cycle, and the sum saturates
-  assign err_count_written = (err_count_r & ~setup_mask_r) | (setup_data_r & setup_mask_r);
+  assign err_count_written = setup_data_r;
   assign err_count_kept_sum = {1'b0, err_count_r} + 33'(err_reports);
   assign err_count_written_sum = {1'b0, err_count_written} + 33'(err_reports);
   assign err_count_sum = (write && addr_r == REG_ERR_COUNT) ? err_count_written_sum
@@ -482,7 +449,7 @@ module imc_regs
   // Interrupt status and the registered interrupt line
   always_comb begin
     irq_enable_nxt = irq_enable_r;
-    if (write && addr_r == REG_IRQ_ENABLE) irq_enable_nxt = IRQ_BITS'(merge(32'(irq_enable_r)));
+    if (write && addr_r == REG_IRQ_ENABLE) irq_enable_nxt = IRQ_BITS'(i_apb_pwdata);
     irq_status_nxt = irq_status_r;
     if (write && addr_r == REG_IRQ_STATUS)
       irq_status_nxt = irq_status_nxt & ~IRQ_POOL_LOW'(write_bits);

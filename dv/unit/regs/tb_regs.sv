@@ -97,16 +97,6 @@ module tb_regs;
   addr_t model_addr_choices[$];
   int model_reports;
 
-  // Byte-strobed value of a write in its access phase
-  function automatic logic [31:0] strobed(logic [31:0] old_value);
-    logic [31:0] value;
-    value = old_value;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (pstrb[lane]) value[lane*8+:8] = pwdata[lane*8+:8];
-    end
-    return value;
-  endfunction
-
   always @(posedge clk) begin
     logic access_write;
     logic [ERR_KINDS-1:0] cleared;
@@ -120,7 +110,7 @@ module tb_regs;
     end else begin
       arrived.delete();
       access_write = psel && penable && pwrite;
-      cleared = (access_write && paddr == REG_ERR_STATUS) ? ERR_KINDS'(strobed(32'd0)) : '0;
+      cleared = (access_write && paddr == REG_ERR_STATUS) ? ERR_KINDS'(pwdata) : '0;
       seen = '0;
       for (int source = 0; source < ERR_SOURCES; source++) begin
         if (err[source].valid) begin
@@ -131,7 +121,7 @@ module tb_regs;
       end
       if (arrived.size() != 0 && (model_status & ~cleared) == '0) model_addr_choices = arrived;
       model_status = (model_status & ~cleared) | seen;
-      total = (access_write && paddr == REG_ERR_COUNT) ? strobed(model_count) : model_count;
+      total = (access_write && paddr == REG_ERR_COUNT) ? pwdata : model_count;
       total += arrived.size();
       model_count = (total > COUNT_MAX) ? COUNT_MAX : 32'(total);
     end
@@ -309,9 +299,9 @@ module tb_regs;
       fail("threshold outputs");
     end
 
-    // Byte strobes
+    // A write takes the whole word whatever its strobes
     apb(1'b1, REG_PAGE_COUNT, 32'hAABB_CCDD, 4'b0101, value, error);
-    expect_reg(REG_PAGE_COUNT, 32'h00BB_40DD);
+    expect_reg(REG_PAGE_COUNT, 32'hAABB_CCDD);
 
     // Command arguments
     write_reg(REG_INIT_FIRST, 32'hFFFF_FFFF);
@@ -370,7 +360,7 @@ module tb_regs;
     expect_unmapped(REG_ACTIVE_BASE + 12'h10 * REGIONS);
     expect_unmapped(12'h3FC);
     expect_unmapped(REG_PAGE_COUNT + 1);
-    expect_reg(REG_PAGE_COUNT, 32'h00BB_40DD);
+    expect_reg(REG_PAGE_COUNT, 32'hAABB_CCDD);
   endtask
 
   // Commands: start, refusal, completion and error bits
@@ -710,9 +700,10 @@ module tb_regs;
     expect_error_registers("reports in the cycle of a count write");
     if (model_count != 80) fail("model count after the write is not 80");
 
-    // Byte strobes of a count write
+    // A count write takes the whole word whatever its strobes
     write_with_reports(REG_ERR_COUNT, 32'hAABB_CCDD, 4'b1010, '0);
-    expect_error_registers("count write with byte strobes");
+    expect_error_registers("count write with partial strobes");
+    if (model_count != 32'hAABB_CCDD) fail("model count did not take the whole word");
 
     // Saturation from a written value near the top, also with several reports at once
     write_reg(REG_ERR_COUNT, COUNT_MAX - 2);
