@@ -78,8 +78,6 @@ module imc_tracker_wr
   output logic o_wr_line
 );
 
-  localparam int unsigned B_DEPTH = 2;
-
   typedef enum logic [3:0] {
     WR_SETTLE = 4'd0,
     WR_DEPS   = 4'd1,
@@ -98,20 +96,14 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] valid_nxt;
   wr_state_e state_r[WRITE_TRACKERS];
   wr_state_e state_nxt[WRITE_TRACKERS];
-  logic [ID_W-1:0] id_r[WRITE_TRACKERS];
-  logic [ID_W-1:0] id_nxt[WRITE_TRACKERS];
   logic [LINE_ADDR_W-1:0] line_addr_r[WRITE_TRACKERS];
   logic [LINE_ADDR_W-1:0] line_addr_nxt[WRITE_TRACKERS];
-  logic [WRITE_TRACKERS-1:0] last_r;
-  logic [WRITE_TRACKERS-1:0] last_nxt;
   logic [WRITE_TRACKERS-1:0] err_r;
   logic [WRITE_TRACKERS-1:0] err_nxt;
   logic [WRITE_TRACKERS-1:0] partial_r;
   logic [WRITE_TRACKERS-1:0] partial_nxt;
   logic [1:0] resp_r[WRITE_TRACKERS];
   logic [1:0] resp_nxt[WRITE_TRACKERS];
-  logic [1:0] acc_r[WRITE_TRACKERS];
-  logic [1:0] acc_nxt[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] merged_r;
   logic [WRITE_TRACKERS-1:0] merged_nxt;
   logic [WRITE_TRACKERS-1:0] fail_r;
@@ -120,12 +112,6 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] old_zero_nxt;
   logic [WRITE_TRACKERS-1:0] old_bank_r;
   logic [WRITE_TRACKERS-1:0] old_bank_nxt;
-  logic [WRITE_TRACKERS-1:0] pred_valid_r;
-  logic [WRITE_TRACKERS-1:0] pred_valid_nxt;
-  logic [WIDX_W-1:0] pred_tag_r[WRITE_TRACKERS];
-  logic [WIDX_W-1:0] pred_tag_nxt[WRITE_TRACKERS];
-  logic [WRITE_TRACKERS-1:0] tail_r;
-  logic [WRITE_TRACKERS-1:0] tail_nxt;
   logic [WRITE_TRACKERS-1:0] ltail_r;
   logic [WRITE_TRACKERS-1:0] ltail_nxt;
   logic [WRITE_TRACKERS-1:0] prior_write_valid_r;
@@ -142,11 +128,7 @@ module imc_tracker_wr
   logic [2:0] mshr_nxt[WRITE_TRACKERS];
   logic [REF_W-1:0] refs_r[WRITE_TRACKERS];
   logic [REF_W-1:0] refs_nxt[WRITE_TRACKERS];
-
-  // Reads each write waits for, one row per read tracker
-  logic [WRITE_TRACKERS-1:0] read_wait_r[READ_TRACKERS];
-  logic [WRITE_TRACKERS-1:0] read_wait_nxt[READ_TRACKERS];
-  logic [WRITE_TRACKERS-1:0] blocked;
+  logic [PAGE_BITS-1:0] page[WRITE_TRACKERS];
 
   // Settle stage
   logic settle_valid_r;
@@ -154,22 +136,18 @@ module imc_tracker_wr
 
   logic [WRITE_TRACKERS-1:0] free_onehot;
   logic [WRITE_TRACKERS-1:0] unused_free_above;
+  logic [WRITE_TRACKERS-1:0] blocked;
   logic [WRITE_TRACKERS-1:0] lk_grant;
   logic [WRITE_TRACKERS-1:0] comp_grant;
-  logic [WRITE_TRACKERS-1:0] retire_grant;
-  logic [1:0] pred_resp[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] done;
+  logic [WRITE_TRACKERS-1:0] finished;
   logic [WRITE_TRACKERS-1:0] wake_hit;
-  logic [WRITE_TRACKERS-1:0] unlock_now;
-  logic [WRITE_TRACKERS-1:0] unlock_prev_r;
   logic [WRITE_TRACKERS-1:0] wake_fail;
-  logic [WRITE_TRACKERS-1:0] tail_hit;
   logic [WRITE_TRACKERS-1:0] prior_write_vec;
   logic [WRITE_TRACKERS-1:0] lk_req;
   logic [WRITE_TRACKERS-1:0] lk_replay_req;
   logic [WRITE_TRACKERS-1:0] comp_req;
   logic [WRITE_TRACKERS-1:0] comp_replay_req;
-  logic [WRITE_TRACKERS-1:0] retire_req;
   logic comp_replay;
   logic comp_any;
   logic [WIDX_W-1:0] comp_idx;
@@ -177,15 +155,10 @@ module imc_tracker_wr
   logic comp_pick_valid_r;
   logic [WIDX_W-1:0] comp_pick_tag_r;
   logic [LINE_ADDR_W-1:0] comp_pick_line_addr_r;
-  logic [WIDX_W-1:0] pred_hit_tag;
-  logic pred_hit;
+  logic [LINE_ADDR_W-1:0] comp_line_addr;
   logic mrsp_rmw;
   logic mrsp_wr;
   logic [WIDX_W-1:0] mrsp_tag;
-  logic park_hit_now;
-  logic park_fail_now;
-  logic park_hit_prev;
-  logic park_fail_prev;
   logic park_hit;
   logic park_fail;
   logic [1:0] rmw_ok;
@@ -194,18 +167,7 @@ module imc_tracker_wr
   logic [WIDX_W-1:0] wdone_tag;
   logic retire;
   logic [WIDX_W-1:0] retire_tag;
-  logic wr_line_r;
-  logic retire_any;
-  logic [WIDX_W-1:0] retire_idx;
-  logic [WRITE_TRACKERS-1:0] retire_pick;
-  logic retire_load;
-  logic retire_valid_r;
-  logic [WIDX_W-1:0] retire_tag_r;
-  logic [WRITE_TRACKERS-1:0] retire_grant_r;
-  logic [1:0] retire_resp;
-  logic b_full;
-  logic b_empty;
-  logic [1:0] unused_b_count;
+  logic [WRITE_TRACKERS-1:0] retire_grant;
 
   // Encode a write vector with at most one bit set
   function automatic logic [WIDX_W-1:0] write_index(logic [WRITE_TRACKERS-1:0] vector);
@@ -213,13 +175,6 @@ module imc_tracker_wr
     for (int i = 0; i < WRITE_TRACKERS; i++) begin
       if (vector[i]) write_index = write_index | WIDX_W'(i);
     end
-  endfunction
-
-  // Combine responses, DECERR over SLVERR over OKAY
-  function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);
-    if ((a == RESP_DECERR) || (b == RESP_DECERR)) worst = RESP_DECERR;
-    else if ((a == RESP_SLVERR) || (b == RESP_SLVERR)) worst = RESP_SLVERR;
-    else worst = RESP_OKAY;
   endfunction
 
   // Pick a free entry
@@ -239,6 +194,7 @@ module imc_tracker_wr
       done[w] = valid_r[w] && (state_r[w] == WR_DONE);
       o_line_addr[w] = line_addr_r[w];
       o_live[w] = valid_r[w] && !err_r[w];
+      page[w] = line_addr_r[w][LINE_ADDR_W-1:LINE_W];
     end
   end
 
@@ -252,69 +208,50 @@ module imc_tracker_wr
   // Find the youngest older write to the line
   assign prior_write_vec = i_match_w & ltail_r & valid_r & ~done;
 
-  // Collect the reads each write still waits for
-  always_comb begin
-    blocked = '0;
-    for (int r = 0; r < READ_TRACKERS; r++) begin
-      if (i_r_pending[r]) blocked = blocked | read_wait_r[r];
-    end
-  end
+  // Track the older reads each write waits for
+  imc_up_read_wait #(
+    .READ_TRACKERS (READ_TRACKERS),
+    .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_read_wait (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_settle_valid(settle_valid_r),
+    .i_settle_tag(settle_tag_r),
+    .i_match_r(i_match_r),
+    .i_r_pending(i_r_pending),
+    .o_blocked(blocked)
+  );
 
   // Ignore the code and slot size of an answer
   logic [5:0] unused_mrsp_code;
 
   assign unused_mrsp_code = {i_mrsp.code, i_mrsp.gran};
 
-  // Match the unlocked page against every entry, and keep last cycle's match
-  always_comb begin
-    for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      unlock_now[w] = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(line_addr_r[w][LINE_ADDR_W-1:LINE_W]));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) unlock_prev_r <= '0;
-    else unlock_prev_r <= unlock_now;
-  end
-
   // Decode metadata answers
   assign mrsp_rmw = i_mrsp_valid && (i_mrsp.kind == LK_RMW);
-  assign mrsp_wr  = i_mrsp_valid && (i_mrsp.kind == LK_WRITE);
+  assign mrsp_wr = i_mrsp_valid && (i_mrsp.kind == LK_WRITE);
   assign mrsp_tag = i_mrsp.tag[WIDX_W-1:0];
 
-  imc_up_wake u_park_now (
-    .i_reason(i_mrsp.reason),
-    .i_mshr(i_mrsp.mshr),
-    .i_unlock_match(unlock_now[mrsp_tag]),
+  // Match parked writes and answers against wake events
+  imc_up_park #(
+    .N(WRITE_TRACKERS),
+    .PAGE_BITS(PAGE_BITS)
+  ) u_park (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_page(page),
+    .i_reason(reason_r),
+    .i_mshr(mshr_r),
+    .i_mrsp_reason(i_mrsp.reason),
+    .i_mrsp_mshr(i_mrsp.mshr),
+    .i_mrsp_tag(mrsp_tag),
     .i_wake(i_wake),
-    .o_hit(park_hit_now),
-    .o_fail(park_fail_now)
+    .i_wake_prev(i_wake_prev),
+    .o_wake_hit(wake_hit),
+    .o_wake_fail(wake_fail),
+    .o_park_hit(park_hit),
+    .o_park_fail(park_fail)
   );
-
-  imc_up_wake u_park_prev (
-    .i_reason(i_mrsp.reason),
-    .i_mshr(i_mrsp.mshr),
-    .i_unlock_match(unlock_prev_r[mrsp_tag]),
-    .i_wake(i_wake_prev),
-    .o_hit(park_hit_prev),
-    .o_fail(park_fail_prev)
-  );
-
-  assign park_hit  = park_hit_now || park_hit_prev;
-
-  // Take the earlier of two matching events, since it is the one that woke the write
-  assign park_fail = park_hit_prev ? park_fail_prev : park_fail_now;
-
-  for (genvar w = 0; w < WRITE_TRACKERS; w++) begin : g_wake
-    imc_up_wake u_wake (
-      .i_reason(reason_r[w]),
-      .i_mshr(mshr_r[w]),
-      .i_unlock_match(unlock_now[w]),
-      .i_wake(i_wake),
-      .o_hit(wake_hit[w]),
-      .o_fail(wake_fail[w])
-    );
-  end
 
   // Match old lines and completions
   always_comb begin
@@ -387,10 +324,18 @@ module imc_tracker_wr
     end
   end
 
+  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
+  always_comb begin
+    comp_line_addr = '0;
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      if (comp_grant[w]) comp_line_addr = comp_line_addr | line_addr_r[w];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (comp_load) begin
       comp_pick_tag_r <= comp_idx;
-      comp_pick_line_addr_r <= line_addr_r[comp_idx];
+      comp_pick_line_addr_r <= comp_line_addr;
     end
   end
 
@@ -398,121 +343,48 @@ module imc_tracker_wr
   assign o_comp_tag = comp_pick_tag_r;
   assign o_comp_line_addr = comp_pick_line_addr_r;
 
-  // Retire finished writes in ID order; a beat other than the last waits for the next beat,
-  // which inherits the burst's response. The pick is registered and retires a cycle later,
-  // so the next beat of the same ID may be picked while it waits.
+  // Retire finished writes in ID order and queue their burst responses
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      retire_req[w] = done[w] && ((refs_r[w] == '0) || fail_r[w])
-                      && (last_r[w] ? !b_full : !tail_r[w])
-                      && !(retire_valid_r && retire_grant_r[w])
-                      && (!pred_valid_r[w] || (retire_valid_r && (pred_tag_r[w] == retire_tag_r)));
+      finished[w] = done[w] && ((refs_r[w] == '0) || fail_r[w]);
     end
   end
 
-  imc_up_arb #(
-    .N(WRITE_TRACKERS)
-  ) u_retire_arb (
+  imc_up_wr_order #(
+    .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_order (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(retire_req),
-    .i_advance(retire_load),
-    .o_any(retire_any),
-    .o_idx(retire_idx),
-    .o_grant(retire_pick)
+    .i_alloc(i_alloc),
+    .i_alloc_onehot(free_onehot),
+    .i_alloc_id(i_alloc_id),
+    .i_alloc_last(i_alloc_last),
+    .i_finished(finished),
+    .i_resp(resp_r),
+    .i_count(~err_r),
+    .o_retire(retire),
+    .o_retire_tag(retire_tag),
+    .o_retire_grant(retire_grant),
+    .o_bid(o_bid),
+    .o_bresp(o_bresp),
+    .o_bvalid(o_bvalid),
+    .i_bready(i_bready),
+    .o_wr_line(o_wr_line)
   );
-
-  // Retire the held pick; a last beat checks the B queue again, which may have filled since
-  assign retire = retire_valid_r && (!last_r[retire_tag_r] || !b_full);
-  assign retire_load = retire_any && (!retire_valid_r || retire);
-  assign retire_tag = retire_tag_r;
-  assign retire_grant = retire_grant_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_valid_r <= 1'b0;
-    end else if (retire_load) begin
-      retire_valid_r <= 1'b1;
-    end else if (retire) begin
-      retire_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (retire_load) begin
-      retire_tag_r   <= retire_idx;
-      retire_grant_r <= retire_pick;
-    end
-  end
-
-  assign retire_resp = worst(acc_r[retire_tag], resp_r[retire_tag]);
-
-  // Register the line count pulse, which the counters take a cycle late
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wr_line_r <= 1'b0;
-    else wr_line_r <= retire && !err_r[retire_tag];
-  end
-
-  assign o_wr_line = wr_line_r;
-
-  // Take the predecessor's burst response ahead of the retire pick
-  always_comb begin
-    for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      pred_resp[w] = worst(acc_r[pred_tag_r[w]], resp_r[pred_tag_r[w]]);
-    end
-  end
-
-  // Queue burst responses
-  imc_fifo #(
-    .WIDTH(ID_W + 2),
-    .DEPTH(B_DEPTH)
-  ) u_b_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (retire && last_r[retire_tag]),
-    .i_data ({id_r[retire_tag], retire_resp}),
-    .o_full (b_full),
-    .i_pop  (o_bvalid && i_bready),
-    .o_data ({o_bid, o_bresp}),
-    .o_empty(b_empty),
-    .o_count(unused_b_count)
-  );
-
-  assign o_bvalid = i_rst_n && !b_empty;
-
-  // Find the tail of the new operation's ID
-  always_comb begin
-    for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      tail_hit[w] = valid_r[w] && tail_r[w] && (id_r[w] == i_alloc_id);
-    end
-    pred_hit_tag = write_index(tail_hit);
-    pred_hit = (|tail_hit) && !(retire && (retire_tag == pred_hit_tag));
-  end
 
   // Update the entries
   always_comb begin
-    for (int r = 0; r < READ_TRACKERS; r++) begin
-      read_wait_nxt[r] = i_r_pending[r] ? read_wait_r[r] : '0;
-      if (settle_valid_r) read_wait_nxt[r][settle_tag_r] = i_match_r[r] && i_r_pending[r];
-    end
-
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
       valid_nxt[w] = valid_r[w];
       state_nxt[w] = state_r[w];
-      id_nxt[w] = id_r[w];
       line_addr_nxt[w] = line_addr_r[w];
-      last_nxt[w] = last_r[w];
       err_nxt[w] = err_r[w];
       partial_nxt[w] = partial_r[w];
       resp_nxt[w] = resp_r[w];
-      acc_nxt[w] = acc_r[w];
       merged_nxt[w] = merged_r[w];
       fail_nxt[w] = fail_r[w];
       old_zero_nxt[w] = old_zero_r[w];
       old_bank_nxt[w] = old_bank_r[w];
-      pred_valid_nxt[w] = pred_valid_r[w];
-      pred_tag_nxt[w] = pred_tag_r[w];
-      tail_nxt[w] = tail_r[w];
       ltail_nxt[w] = ltail_r[w];
       prior_write_valid_nxt[w] = prior_write_valid_r[w];
       prior_write_tag_nxt[w] = prior_write_tag_r[w];
@@ -525,12 +397,6 @@ module imc_tracker_wr
       // Count forwarding references
       if (i_attach && (i_attach_wtag == WIDX_W'(w))) refs_nxt[w] = refs_nxt[w] + 1'b1;
       if (i_fwd_release && (i_fwd_release_wtag == WIDX_W'(w))) refs_nxt[w] = refs_nxt[w] - 1'b1;
-
-      // Release the order link when the predecessor retires
-      if (pred_valid_r[w] && retire && retire_grant[pred_tag_r[w]]) begin
-        pred_valid_nxt[w] = 1'b0;
-        if (!last_r[pred_tag_r[w]]) acc_nxt[w] = pred_resp[w];
-      end
 
       // Drop the wait on an older write that finished
       if (prior_write_valid_r[w] && done[prior_write_tag_r[w]]) prior_write_valid_nxt[w] = 1'b0;
@@ -659,31 +525,21 @@ module imc_tracker_wr
       // Free a retiring entry
       if (retire && retire_grant[w]) begin
         valid_nxt[w] = 1'b0;
-        tail_nxt[w]  = 1'b0;
         ltail_nxt[w] = 1'b0;
       end
-
-      // Hand the ID tail to the new operation
-      if (i_alloc && tail_hit[w]) tail_nxt[w] = 1'b0;
 
       // Allocate
       if (i_alloc && free_onehot[w]) begin
         valid_nxt[w] = 1'b1;
         state_nxt[w] = (i_alloc_err != RESP_OKAY) ? WR_DONE : WR_SETTLE;
-        id_nxt[w] = i_alloc_id;
         line_addr_nxt[w] = i_alloc_line_addr;
-        last_nxt[w] = i_alloc_last;
         err_nxt[w] = (i_alloc_err != RESP_OKAY);
         partial_nxt[w] = i_alloc_partial;
         resp_nxt[w] = i_alloc_err;
-        acc_nxt[w] = RESP_OKAY;
         merged_nxt[w] = !i_alloc_partial;
         fail_nxt[w] = 1'b0;
         old_zero_nxt[w] = 1'b0;
         old_bank_nxt[w] = 1'b0;
-        pred_valid_nxt[w] = pred_hit;
-        pred_tag_nxt[w] = pred_hit_tag;
-        tail_nxt[w] = 1'b1;
         ltail_nxt[w] = (i_alloc_err == RESP_OKAY);
         prior_write_valid_nxt[w] = 1'b0;
         replay_nxt[w] = 1'b0;
@@ -696,8 +552,6 @@ module imc_tracker_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      pred_valid_r <= '0;
-      tail_r <= '0;
       ltail_r <= '0;
       prior_write_valid_r <= '0;
       replay_r <= '0;
@@ -708,11 +562,8 @@ module imc_tracker_wr
         state_r[w] <= WR_DONE;
         refs_r[w]  <= '0;
       end
-      for (int r = 0; r < READ_TRACKERS; r++) read_wait_r[r] <= '0;
     end else begin
       valid_r <= valid_nxt;
-      pred_valid_r <= pred_valid_nxt;
-      tail_r <= tail_nxt;
       ltail_r <= ltail_nxt;
       prior_write_valid_r <= prior_write_valid_nxt;
       replay_r <= replay_nxt;
@@ -723,25 +574,20 @@ module imc_tracker_wr
         state_r[w] <= state_nxt[w];
         refs_r[w]  <= refs_nxt[w];
       end
-      for (int r = 0; r < READ_TRACKERS; r++) read_wait_r[r] <= read_wait_nxt[r];
     end
   end
 
   // Register entry fields
   always_ff @(posedge i_clk) begin
     settle_tag_r <= o_free_tag;
-    last_r <= last_nxt;
     err_r <= err_nxt;
     partial_r <= partial_nxt;
     old_zero_r <= old_zero_nxt;
     old_bank_r <= old_bank_nxt;
     park_comp_r <= park_comp_nxt;
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      id_r[w] <= id_nxt[w];
       line_addr_r[w] <= line_addr_nxt[w];
       resp_r[w] <= resp_nxt[w];
-      acc_r[w] <= acc_nxt[w];
-      pred_tag_r[w] <= pred_tag_nxt[w];
       prior_write_tag_r[w] <= prior_write_tag_nxt[w];
       reason_r[w] <= reason_nxt[w];
       mshr_r[w] <= mshr_nxt[w];
@@ -787,16 +633,6 @@ module imc_tracker_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     comp_load |-> !prior_write_valid_r[comp_idx] || done[prior_write_tag_r[comp_idx]])
   else $error("write entered the compressor ahead of an older write to its line");
-  a_retire_hands_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire && !last_r[retire_tag] |-> !tail_r[retire_tag])
-  else $error("burst response dropped by a retiring beat");
-  a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid && !i_bready |=> o_bvalid && $stable(
-      {o_bid, o_bresp}
-  ))
-  else $error("B changed while stalled");
 `endif
 
 endmodule

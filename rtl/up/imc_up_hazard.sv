@@ -28,14 +28,16 @@ module imc_up_hazard
   logic [WRITE_TRACKERS-1:0] wr_match_w;
   logic [ READ_TRACKERS-1:0] wr_match_r;
 
-  // Compare against the registered table; the trackers settle the result next cycle
+  // Compare against the registered table; the trackers settle the result next cycle. The
+  // vectors leave out whether an operation was created, which arrives late from the address
+  // decode, because a tracker reads them only in its settle cycle.
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      rd_match_w[w] = i_rd_new && i_wr_live[w] && (i_wr_table[w] == i_rd_line_addr);
-      wr_match_w[w] = i_wr_new && i_wr_live[w] && (i_wr_table[w] == i_wr_line_addr);
+      rd_match_w[w] = i_wr_live[w] && (i_wr_table[w] == i_rd_line_addr);
+      wr_match_w[w] = i_wr_live[w] && (i_wr_table[w] == i_wr_line_addr);
     end
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      wr_match_r[r] = i_wr_new && i_rd_live[r] && (i_rd_table[r] == i_wr_line_addr);
+      wr_match_r[r] = i_rd_live[r] && (i_rd_table[r] == i_wr_line_addr);
     end
   end
 

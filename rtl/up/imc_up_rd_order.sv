@@ -1,0 +1,222 @@
+// Read response order
+
+module imc_up_rd_order
+  import imc_pkg::*;
+#(
+  parameter int unsigned READ_TRACKERS = 96,
+  localparam int unsigned RIDX_W = $clog2(READ_TRACKERS)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Allocation
+  input logic i_alloc,
+  input logic [READ_TRACKERS-1:0] i_alloc_onehot,
+  input logic [ID_W-1:0] i_alloc_id,
+  input logic i_alloc_last,
+
+  // Entries with a buffered line, and lines returning on the decompressor ports
+  input logic [READ_TRACKERS-1:0] i_ready,
+  input logic i_rd_valid0,
+  input logic [1:0][RIDX_W-1:0] i_data_tag,
+  input logic [1:0][READ_TRACKERS-1:0] i_port_hit,
+
+  // R output stage
+  input logic [2:0] i_out_count,
+  input logic i_out_inflight,
+  output logic [1:0] o_bypass,
+  output logic [ID_W-1:0] o_bypass_id,
+  output logic o_bypass_last,
+  output logic o_sel,
+  output logic [RIDX_W-1:0] o_sel_tag,
+  output logic [ID_W-1:0] o_sel_id,
+  output logic o_sel_last,
+
+  // Entries that move to the R output this cycle
+  output logic [READ_TRACKERS-1:0] o_leaving
+);
+
+  localparam int unsigned OUT_DEPTH = 4;
+
+  // Per entry order state
+  logic [ID_W-1:0] id_r[READ_TRACKERS];
+  logic [ID_W-1:0] id_nxt[READ_TRACKERS];
+  logic [READ_TRACKERS-1:0] last_r;
+  logic [READ_TRACKERS-1:0] last_nxt;
+  logic [READ_TRACKERS-1:0] pred_valid_r;
+  logic [READ_TRACKERS-1:0] pred_valid_nxt;
+  logic [RIDX_W-1:0] pred_tag_r[READ_TRACKERS];
+  logic [RIDX_W-1:0] pred_tag_nxt[READ_TRACKERS];
+  logic [READ_TRACKERS-1:0] tail_r;
+  logic [READ_TRACKERS-1:0] tail_nxt;
+
+  logic [READ_TRACKERS-1:0] tail_hit;
+  logic [RIDX_W-1:0] pred_hit_tag;
+  logic pred_hit;
+  logic bypass_room;
+  logic [1:0][READ_TRACKERS-1:0] bypass_hit;
+  logic [READ_TRACKERS-1:0] bypass_vec;
+  logic [ID_W-1:0] port_id[2];
+  logic [1:0] port_last;
+  logic [READ_TRACKERS-1:0] sel_req;
+  logic [READ_TRACKERS-1:0] sel_grant;
+  logic sel_any;
+  logic [RIDX_W-1:0] sel_idx;
+  logic sel_room;
+  logic sel_load;
+  logic pick_valid_r;
+  logic [READ_TRACKERS-1:0] pick_grant_r;
+  logic [RIDX_W-1:0] pick_idx_r;
+
+  // Encode a read vector with at most one bit set
+  function automatic logic [RIDX_W-1:0] read_index(logic [READ_TRACKERS-1:0] vector);
+    read_index = '0;
+    for (int i = 0; i < READ_TRACKERS; i++) begin
+      if (vector[i]) read_index = read_index | RIDX_W'(i);
+    end
+  endfunction
+
+  // Bypass a returned line into the R output stage when it is next in its ID's order
+  always_comb begin
+    bypass_room = !i_out_inflight && (i_out_count < 3'(OUT_DEPTH));
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      bypass_hit[0][r] = bypass_room && i_port_hit[0][r] && !pred_valid_r[r];
+      bypass_hit[1][r] = bypass_room && !i_rd_valid0 && i_port_hit[1][r] && !pred_valid_r[r];
+    end
+    o_bypass[0] = |bypass_hit[0];
+    o_bypass[1] = |bypass_hit[1];
+    bypass_vec = bypass_hit[0] | bypass_hit[1];
+    port_id[0] = id_r[i_data_tag[0]];
+    port_id[1] = id_r[i_data_tag[1]];
+    port_last[0] = last_r[i_data_tag[0]];
+    port_last[1] = last_r[i_data_tag[1]];
+    o_bypass_id = i_rd_valid0 ? port_id[0] : port_id[1];
+    o_bypass_last = i_rd_valid0 ? port_last[0] : port_last[1];
+  end
+
+  // Pick a buffered line that is next in its ID's order. The pick is registered and sent a
+  // cycle later, so the line after it in the same ID may be picked while it waits.
+  always_comb begin
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      sel_req[r] = i_ready[r] && !(pick_valid_r && pick_grant_r[r])
+                   && (!pred_valid_r[r] || (pick_valid_r && (pred_tag_r[r] == pick_idx_r)));
+    end
+  end
+
+  // Leave room for a bypass next cycle, so the pick does not wait on this cycle's returns
+  assign sel_room = (i_out_count + 3'(i_out_inflight)) <= 3'(OUT_DEPTH - 2);
+
+  imc_up_arb #(
+    .N(READ_TRACKERS)
+  ) u_sel_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(sel_req),
+    .i_advance(sel_load),
+    .o_any(sel_any),
+    .o_idx(sel_idx),
+    .o_grant(sel_grant)
+  );
+
+  // Send the held pick, and load the next one as it leaves
+  assign o_sel = i_rst_n && pick_valid_r && sel_room;
+  assign sel_load = sel_any && (!pick_valid_r || o_sel);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (sel_load) begin
+      pick_valid_r <= 1'b1;
+    end else if (o_sel) begin
+      pick_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_load) begin
+      pick_grant_r <= sel_grant;
+      pick_idx_r   <= sel_idx;
+    end
+  end
+
+  // A picked entry stays ready with the same fields until it is sent
+  assign o_sel_tag  = pick_idx_r;
+  assign o_sel_id   = id_r[pick_idx_r];
+  assign o_sel_last = last_r[pick_idx_r];
+
+  // Mark the entries that move to the R output this cycle
+  assign o_leaving  = (o_sel ? pick_grant_r : '0) | bypass_vec;
+
+  // Find the tail of the new operation's ID
+  always_comb begin
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      tail_hit[r] = tail_r[r] && (id_r[r] == i_alloc_id);
+    end
+    pred_hit_tag = read_index(tail_hit);
+    pred_hit = (|tail_hit) && !(|(tail_hit & o_leaving));
+  end
+
+  // Update the entries
+  always_comb begin
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      id_nxt[r] = id_r[r];
+      last_nxt[r] = last_r[r];
+      pred_valid_nxt[r] = pred_valid_r[r];
+      pred_tag_nxt[r] = pred_tag_r[r];
+      tail_nxt[r] = tail_r[r];
+
+      // Release the order link when the predecessor moves to the R output
+      if ((o_sel && (pred_tag_r[r] == o_sel_tag)) || (o_bypass[0] && (pred_tag_r[r] == i_data_tag[0]))
+          || (o_bypass[1] && (pred_tag_r[r] == i_data_tag[1]))) begin
+        pred_valid_nxt[r] = 1'b0;
+      end
+
+      // Drop the tail of a leaving entry, and hand the ID tail to the new operation
+      if (o_leaving[r]) tail_nxt[r] = 1'b0;
+      if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
+
+      // Allocate
+      if (i_alloc && i_alloc_onehot[r]) begin
+        id_nxt[r] = i_alloc_id;
+        last_nxt[r] = i_alloc_last;
+        pred_valid_nxt[r] = pred_hit;
+        pred_tag_nxt[r] = pred_hit_tag;
+        tail_nxt[r] = 1'b1;
+      end
+    end
+  end
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= '0;
+      tail_r <= '0;
+    end else begin
+      pred_valid_r <= pred_valid_nxt;
+      tail_r <= tail_nxt;
+    end
+  end
+
+  // Register entry fields
+  always_ff @(posedge i_clk) begin
+    last_r <= last_nxt;
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      id_r[r] <= id_nxt[r];
+      pred_tag_r[r] <= pred_tag_nxt[r];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_sel_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sel |-> i_ready[o_sel_tag] && !pred_valid_r[o_sel_tag])
+  else $error("read line left out of ID order");
+  a_bypass_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(bypass_vec & pred_valid_r)))
+  else $error("bypassed read line left out of ID order");
+  a_one_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $countones(tail_hit) <= 1)
+  else $error("two tails for one ID");
+`endif
+
+endmodule
