@@ -88,12 +88,14 @@ module imc_up_axi
   logic [ID_W-1:0] rd_beat_id;
   logic [ADDR_W-1:0] rd_beat_addr;
   logic rd_beat_last;
+  logic rd_beat_over;
   logic rd_alloc;
   logic [1:0] rd_beat_resp;
   logic wr_beat_valid;
   logic [ID_W-1:0] wr_beat_id;
   logic [ADDR_W-1:0] wr_beat_addr;
   logic wr_beat_last;
+  logic wr_beat_over;
   logic wr_alloc;
   logic [1:0] wr_beat_resp;
 
@@ -173,13 +175,15 @@ module imc_up_axi
   logic sel_bank;
   logic sel_count;
 
-  // Classify a beat that touches nothing
-  function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr, logic enable,
+  // Classify a beat that touches nothing; a beat past the top of the address space is above
+  // every page
+  function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr, logic over, logic enable,
                                            logic [31:0] page_count);
     logic [ADDR_W-1:0] above;
     above = addr >> SPACE_BITS;
     if (!enable) beat_resp = RESP_SLVERR;
-    else if ((above != '0) || (32'(addr[12+:PAGE_W]) >= page_count)) beat_resp = RESP_DECERR;
+    else if (over || (above != '0) || (32'(addr[12+:PAGE_W]) >= page_count))
+      beat_resp = RESP_DECERR;
     else beat_resp = RESP_OKAY;
   endfunction
 
@@ -201,6 +205,7 @@ module imc_up_axi
     .o_beat_id(rd_beat_id),
     .o_beat_addr(rd_beat_addr),
     .o_beat_last(rd_beat_last),
+    .o_beat_over(rd_beat_over),
     .i_beat_take(rd_alloc)
   );
 
@@ -222,15 +227,16 @@ module imc_up_axi
     .o_beat_id(wr_beat_id),
     .o_beat_addr(wr_beat_addr),
     .o_beat_last(wr_beat_last),
+    .o_beat_over(wr_beat_over),
     .i_beat_take(wr_alloc)
   );
 
   // Create line operations
   assign rd_alloc = i_rst_n && rd_beat_valid && rd_free_avail;
-  assign rd_beat_resp = beat_resp(rd_beat_addr, i_enable, i_page_count);
+  assign rd_beat_resp = beat_resp(rd_beat_addr, rd_beat_over, i_enable, i_page_count);
   assign o_wready = i_rst_n && wr_beat_valid && wr_free_avail;
   assign wr_alloc = o_wready && i_wvalid;
-  assign wr_beat_resp = beat_resp(wr_beat_addr, i_enable, i_page_count);
+  assign wr_beat_resp = beat_resp(wr_beat_addr, wr_beat_over, i_enable, i_page_count);
 
   always_ff @(posedge i_clk) begin
     new_wtag_r <= wr_free_tag;

@@ -19,6 +19,7 @@ module imc_up_burst
   output logic [ID_W-1:0] o_beat_id,
   output logic [ADDR_W-1:0] o_beat_addr,
   output logic o_beat_last,
+  output logic o_beat_over,
   input logic i_beat_take
 );
 
@@ -35,6 +36,7 @@ module imc_up_burst
   logic [2:0] size_r;
   logic [1:0] burst_r;
   logic [WRAP_W-1:0] wrap_mask_r;
+  logic over_r;
 
   // Burst whose first beat is offered while the beat register is idle
   logic head_valid;
@@ -65,7 +67,8 @@ module imc_up_burst
   endfunction
 
   // Step to the next beat address; a wrapping burst stays inside 1 KiB, and the line
-  // number is incremented beside the in-line add so the carry does not ripple from the bytes
+  // number is incremented beside the in-line add so the carry does not ripple from the bytes.
+  // An INCR burst that passes the top of the address space wraps here and is flagged.
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr, logic [2:0] size,
                                                   logic [1:0] burst, logic [WRAP_W-1:0] mask);
     logic [WRAP_W-1:0] aligned;
@@ -84,6 +87,16 @@ module imc_up_burst
         in_line[LINE_STEP_W] ? line_up : addr[ADDR_W-1:LINE_STEP_W], in_line[LINE_STEP_W-1:0]
       };
     end
+  endfunction
+
+  // Flag a step of an INCR burst past the top of the address space
+  function automatic logic steps_over(logic [ADDR_W-1:0] addr, logic [2:0] size, logic [1:0] burst);
+    logic [LINE_STEP_W-1:0] aligned;
+    logic [  LINE_STEP_W:0] in_line;
+    aligned = addr[LINE_STEP_W-1:0] & ~((LINE_STEP_W'(1) << size) - LINE_STEP_W'(1));
+    in_line = {1'b0, aligned} + ((LINE_STEP_W + 1)'(1) << size);
+    steps_over = (burst != BURST_FIXED) && (burst != BURST_WRAP) && in_line[LINE_STEP_W]
+                 && (&addr[ADDR_W-1:LINE_STEP_W]);
   endfunction
 
   if (FIRST_FROM_INPUT) begin : g_direct
@@ -155,6 +168,7 @@ module imc_up_burst
   assign o_beat_id = active_r ? id_r : head_id;
   assign o_beat_addr = active_r ? addr_r : head_addr;
   assign o_beat_last = active_r ? (remain_r == '0) : (head_len == '0);
+  assign o_beat_over = active_r && over_r;
   assign head_take = !active_r && (FIRST_FROM_INPUT ? (i_valid && o_ready) : i_beat_take);
   assign head_wrap_mask = wrap_mask(head_len[3:0], head_size);
   assign step = active_r && i_beat_take;
@@ -178,9 +192,11 @@ module imc_up_burst
       size_r <= head_size;
       burst_r <= head_burst;
       wrap_mask_r <= head_wrap_mask;
+      over_r <= steps_over(head_addr, head_size, head_burst);
     end else if (step) begin
       addr_r   <= next_addr(addr_r, size_r, burst_r, wrap_mask_r);
       remain_r <= remain_r - 8'd1;
+      over_r   <= over_r || steps_over(addr_r, size_r, burst_r);
     end
   end
 

@@ -1359,6 +1359,71 @@ module tb_tracker;
     $display("phase %s: read of line %0h forwarded", phase_name, la);
   endtask
 
+  // Directed: bursts at the edges of pages and of the address space, every type and size.
+  // An INCR burst runs on into the next page, WRAP stays in its window and FIXED keeps its
+  // address, each beat answered for its own address.
+  task automatic directed_page_cross();
+    txn_t txn;
+    longint bytes;
+    longint page_end;
+    int count;
+    phase_name = "page crossing";
+    p_park = 10;
+    p_error = 0;
+    p_partial = 50;
+    p_zero_data = 10;
+    ready_pct = 80;
+    max_delay = 10;
+    count = 0;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int size = 0; size < 7; size++) begin
+        bytes = longint'(1) << size;
+        txn.write = dir[0];
+        txn.size = size;
+
+        // Cross from one page into the next, from an unaligned start
+        for (int edge_case = 0; edge_case < 3; edge_case++) begin
+          unique case (edge_case)
+            0: page_end = longint'(3) << 12;
+            1: page_end = longint'(PAGE_COUNT) << 12;
+            default: page_end = longint'(1) << ADDR_W;
+          endcase
+          txn.id = $urandom_range(IDS - 1);
+          txn.burst = 1;
+          txn.len = 3 + $urandom_range(4);
+          txn.addr = page_end - 2 * bytes + ((size > 0) ? 1 : 0);
+          if (size == 6) txn.len = 2 + $urandom_range(70);
+          script_q.push_back(txn);
+          count++;
+        end
+
+        // Wrap inside the last window of a page, starting in its middle
+        for (int wrap_len = 1; wrap_len < 16; wrap_len = 2 * wrap_len + 1) begin
+          txn.id = $urandom_range(IDS - 1);
+          txn.burst = 2;
+          txn.len = wrap_len;
+          txn.addr = (longint'(4) << 12) - bytes * (wrap_len + 1) + bytes * ((wrap_len + 1) / 2);
+          script_q.push_back(txn);
+          count++;
+        end
+
+        // Hold one unaligned address for several beats
+        txn.id = $urandom_range(IDS - 1);
+        txn.burst = 0;
+        txn.len = 1 + $urandom_range(6);
+        txn.addr = (longint'(5) << 12) + 64 * $urandom_range(63) + ((size < 6) ? bytes - 1 : 0);
+        script_q.push_back(txn);
+        count++;
+      end
+    end
+    $display("phase %s: %0d bursts", phase_name, count);
+    phase_txns  = count;
+    issued_txns = 0;
+    drain();
+    $display("phase %s: done at cycle %0d, %0d R beats, %0d B", phase_name, cycle, r_beats,
+             b_count);
+  endtask
+
   // Directed: a read and a write to one line created in the same cycle, write first
   task automatic directed_same_cycle(int rounds);
     txn_t txn;
@@ -1645,6 +1710,7 @@ module tb_tracker;
     measure_throughput();
     run_phase("partial writes", 600, 0, 0, 40, 60, 0, 80, 10, 7);
     run_phase("out of range", 300, 0, 0, 20, 40, 30, 80, 10, 15);
+    directed_page_cross();
     run_phase("parks and wakes", 800, 25, 0, 30, 60, 5, 70, 20, 7);
     run_phase("errors", 800, 10, 8, 30, 60, 5, 70, 20, 7);
     run_phase("backpressure", 600, 10, 2, 30, 70, 5, 30, 40, 15);
