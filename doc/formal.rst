@@ -13,6 +13,52 @@ Chunk allocator
 Upstream tracker ordering
 -------------------------
 
+The proof in ``formal/tracker`` takes the read and write trackers with the
+same-line compare between them, wired as in the upstream slave, and checks
+them with the order checker ``imc_up_order_check``. The checker records, for
+every new line operation, the older operations on its line that have not
+finished, and it asserts the following at the tracker ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_write_done_in_order``
+     - A write finishes only after every older write to its line.
+   * - ``a_write_after_older``
+     - A write enters the compressor only after every older write to its line
+       has finished and every older read of its line has its data.
+   * - ``a_old_line_after_writes``
+     - A partial write looks up its old line only after every older write to
+       the line has finished.
+   * - ``a_read_after_writes``
+     - A read looks up its line only after every older write to the line has
+       finished.
+   * - ``a_attach_newest``, ``a_forward_newest``
+     - A read that forwards takes the newest older write to its line, a write
+       created in the same cycle counting as older.
+
+The proof runs at two read and two write trackers with one page bit, and the
+harness limits new operations to two IDs and two lines so that they collide.
+It is unbounded (``abc pdr``) and took about three and a half minutes on one core.
+
+Every input of the harness is free apart from these assumptions, which stand
+for the neighbours' protocols:
+
+* The block is in reset in the first cycle and can be reset again at any time.
+* The lookup port grants at most one of a read lookup, a write lookup and a
+  direct read in a cycle, each only to a request on offer.
+* The metadata cache answers each lookup and each compressor request once, in
+  any order and after any delay, with any status.
+* A line or an old line returns on a decompressor port only after an issued
+  answer, for one operation per port, and a forward finishes only after it was
+  granted.
+* Wake events, the R output's state, backpressure and the error bits are free.
+
+The checker is also instantiated in the upstream slave, so every simulation
+checks the same assertions.
+
 Page locks
 ----------
 

@@ -101,7 +101,7 @@ module imc_up_axi
 
   // Tracker tables
   logic rd_free_avail;
-  logic [RIDX_W-1:0] unused_rd_free_tag;
+  logic [RIDX_W-1:0] rd_free_tag;
   logic wr_free_avail;
   logic [WIDX_W-1:0] wr_free_tag;
   logic [WIDX_W-1:0] new_wtag_r;
@@ -279,7 +279,7 @@ module imc_up_axi
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .o_free_avail(rd_free_avail),
-    .o_free_tag(unused_rd_free_tag),
+    .o_free_tag(rd_free_tag),
     .i_alloc(rd_alloc),
     .i_alloc_id(rd_beat_id),
     .i_alloc_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
@@ -503,6 +503,38 @@ module imc_up_axi
   );
 
 `ifndef SYNTHESIS
+  // Check same-line ordering at the tracker ports
+  imc_up_order_check #(
+    .READ_TRACKERS(READ_TRACKERS),
+    .WRITE_TRACKERS(WRITE_TRACKERS),
+    .PAGE_BITS(PAGE_BITS)
+  ) u_order_check (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_rd_new(rd_alloc && (rd_beat_resp == RESP_OKAY)),
+    .i_rd_tag(rd_free_tag),
+    .i_rd_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_wr_new(wr_alloc && (wr_beat_resp == RESP_OKAY)),
+    .i_wr_tag(wr_free_tag),
+    .i_wr_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_rd_live(rd_live),
+    .i_rd_pending(rd_pending),
+    .i_wr_live(wr_live),
+    .i_wr_done(w_done),
+    .i_rd_lookup(rd_lk_grant || direct_taken),
+    .i_rd_lookup_tag(rd_lk_grant ? rd_lk_tag : direct_tag),
+    .i_rd_attach(attach),
+    .i_rd_attach_tag(direct_tag),
+    .i_rd_attach_wtag(attach_wtag),
+    .i_fwd(fwd_any),
+    .i_fwd_rtag(fwd_rtag),
+    .i_fwd_wtag(fwd_wtag),
+    .i_wr_lookup(wr_lk_grant),
+    .i_wr_lookup_tag(wr_lk_tag),
+    .i_wr_comp(comp_any),
+    .i_wr_comp_tag(comp_wtag)
+  );
+
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> (i_wlast == wr_beat_last))
   else $error("WLAST does not match the burst length");

@@ -12,4 +12,5 @@ rtl/up/imc_tracker_rd.sv
 rtl/up/imc_tracker_wr.sv
 rtl/up/imc_up_wbuf.sv
 rtl/up/imc_up_rdata.sv
+rtl/up/imc_up_order_check.sv
 rtl/up/imc_up_axi.sv
