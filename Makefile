@@ -75,7 +75,7 @@ model-tests:
 # Record one result file for each top-level test, and a failure if the runner fails
 top:
 	@mkdir -p $(TEST_DIR)
-	@python3 dv/run_tests.py --skip-model-tests --build $(BUILD_DIR)/top $(addprefix --only ,$(ONLY)) $(if $(JOBS),--jobs $(JOBS)) 2>&1 | tee $(TEST_DIR)/top.log; status=$${PIPESTATUS[0]}; \
+	@python3 dv/run_tests.py --skip-model-tests --build $(BUILD_DIR)/top $(addprefix --only ,$(ONLY)) $(if $(JOBS),--jobs $(JOBS)) $(if $(SEED),--seed $(SEED)) $(if $(VARIANT),--variant $(VARIANT)) 2>&1 | tee $(TEST_DIR)/top.log; status=$${PIPESTATUS[0]}; \
 	awk -v dir=$(TEST_DIR) '($$1 == "PASS" || $$1 == "FAIL") && $$3 == "seed" { \
 	  seed = $$4; sub(/:$$/, "", seed); build = ($$6 ~ /^build/) ? "." $$5 : ""; \
 	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/top." $$2 ".s" seed build ".result") }' \
