@@ -121,7 +121,7 @@ class Registers:
         if asserted:
             # Tasks waiting on the abandoned access never resume, so the test ends them
             if apb._run_coroutine_obj is not None:
-                apb._run_coroutine_obj.kill()
+                apb._run_coroutine_obj.cancel()
                 apb._run_coroutine_obj = None
             apb.clear()
             bus = apb.bus

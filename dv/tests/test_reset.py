@@ -437,24 +437,39 @@ async def test_reset_with_neighbours(dut):
     pages = list(range(8))
     idents = list(range(8))
 
+    read_pages = list(range(10, 14))
+
     # Data and flushed metadata from before the reset, so a stale response would carry content
-    for page in pages:
+    for page in pages + read_pages:
         data, strobes = random_beats(rng, page * PAGE_BYTES, 6, 4, INCR, strobe_rate=1.0)
         await port.write(page * PAGE_BYTES, 6, 4, INCR, data, strobes)
     await env.flush()
 
-    # Full traffic on the IDs that the first accesses after the reset reuse, with W data held downstream
-    env.dram.hold_write_data = True
-    tasks = [cocotb.start_soon(random_job(port, rng, pages, idents[index % len(idents)])) for index in range(64)]
+    # An upstream write that owes its W beats, so the writes queued behind it owe theirs too
     data, strobes = random_beats(rng, 9 * PAGE_BYTES, 6, 2, INCR, strobe_rate=1.0)
     owed = port.issue_write(idents[0], 9 * PAGE_BYTES, 6, 2, INCR, data, strobes, hold_data=True)
+
+    # Full traffic on the IDs that the first accesses after the reset reuse, and register reads
+    tasks = [cocotb.start_soon(random_job(port, rng, pages, idents[index % len(idents)])) for index in range(64)]
+    poller = cocotb.start_soon(poll_registers(env))
+
+    # A page operation whose writes owe their W beats downstream
+    env.dram.hold_write_data = True
     await env.regs.write(reg.PAGE_OP_PAGE, 2)
     await env.regs.write(reg.PAGE_OP_KIND, reg.OP_UNPACK)
     await env.regs.start(reg.PAGE_OP)
-    poller = cocotb.start_soon(poll_registers(env))
-    for _ in range(3000):
+    for _ in range(6000):
         await RisingEdge(env.clock)
-        if owed.address_cycle is not None and env.dram.address_queue and env.dram.reads.outstanding >= 8:
+        if owed.address_cycle is not None and env.dram.address_queue:
+            break
+
+    # Reads of pages no write touches, whose responses the DRAM model holds at the reset
+    for index in range(16):
+        tasks.append(cocotb.start_soon(port.read(rng.choice(read_pages) * PAGE_BYTES + LINE_BYTES * rng.randrange(4),
+                                                 6, 1, INCR, ident=idents[index % len(idents)])))
+    for _ in range(2000):
+        await RisingEdge(env.clock)
+        if env.dram.reads.outstanding >= 4:
             break
     await env.cycles(rng.randrange(1, 20))
     state = (f"upstream AW with W owed taken: {owed.address_cycle is not None}, downstream AWs without W "
@@ -478,7 +493,7 @@ async def test_reset_with_neighbours(dut):
                             ("i_dn_bvalid", 1), ("i_dn_bid", 9), ("i_dn_bresp", 0)):
             getattr(dut, name).value = value
 
-    poller.kill()
+    poller.cancel()
     env.dram.hold_write_data = False
     reset_task = cocotb.start_soon(env.reset(neighbours=True, before_release=issue_first_accesses))
     await FallingEdge(env.reset_signal)
@@ -523,7 +538,7 @@ async def test_reset_with_neighbours(dut):
     # Every burst from before the reset ended with it
     results = [await task for task in tasks]
     answered = sum(1 for result in results if result is not None)
-    env.note(f"{port.aborted} bursts aborted by the reset, {answered} of the 64 in flight were answered before it")
+    env.note(f"{port.aborted} bursts aborted by the reset, {answered} of the {len(tasks)} in flight were answered before it")
     if not owed.aborted:
         failures.append("the write whose W was owed at the reset was not aborted")
 
