@@ -119,6 +119,7 @@ async def test_bursts_across_4k(dut):
         ("full lines into PAGE_COUNT", last + 0xF80, 6, 4, DECERR),
         ("narrow into PAGE_COUNT", last + 0xFF8, 0, 16, DECERR),
         ("halfwords from PAGE_COUNT into the next page", PAGE_COUNT * PAGE_BYTES + 0xFFC, 1, 8, DECERR),
+        ("full lines past the top of the address space", (1 << 40) - 0x80, 6, 4, DECERR),
     ]
     for what, address, size, beats, expected in cases:
         data, strobes = random_beats(rng, address, size, beats, INCR)
@@ -129,8 +130,8 @@ async def test_bursts_across_4k(dut):
         if response != expected or item.response != expected:
             failures.append(f"{what}: B {response} and R {item.response}, expected {expected}")
 
-    # The lines in range were written, read back with single-line bursts
-    for address in (3 * PAGE_BYTES + 0xF80, 4 * PAGE_BYTES + 0xFC0, 5 * PAGE_BYTES, last + 0xFC0, last + 0xF80):
+    # The lines in range were written, and a beat past the top of the address space did not wrap into page 0
+    for address in (3 * PAGE_BYTES + 0xF80, 4 * PAGE_BYTES + 0xFC0, 5 * PAGE_BYTES, last + 0xFC0, last + 0xF80, 0x0, 0x40):
         await port.read(address - address % 64, 6, 1, INCR, ident=5)
     await finish(env)
     assert not failures, "; ".join(failures)
