@@ -219,19 +219,20 @@ async def refused_lock_steps(env, rng, failures):
     # WALK over a range that holds the page, with another page to bring to target
     if await page_op(env, 1, reg.OP_UNPACK) != "done":
         failures.append("UNPACK of page 1 did not complete")
-    found = await entries(env, PAGES)
+    walked = list(range(len(PAGES) + 2))
+    found = await entries(env, walked)
     await env.regs.write(reg.WALK_FIRST, 0)
-    await env.regs.write(reg.WALK_COUNT, len(PAGES) + 2)
+    await env.regs.write(reg.WALK_COUNT, len(walked))
     tasks = cocotb.start_soon(traffic(env, rng, 30))
     result = await run_command(env, reg.WALK)
     await finish_traffic(env, tasks)
-    expected, states = pageops.walk(0, len(PAGES) + 2, PAGE_COUNT,
+    expected, states = pageops.walk(0, len(walked), PAGE_COUNT,
                                     lambda page: (pageops.COMPRESSED, None) if page < len(PAGES) else None,
                                     model_pages(found), refused={VICTIM})
-    env.note(f"WALK over pages 0 to {len(PAGES) + 1}: {result}, expected {expected}")
+    env.note(f"WALK over pages 0 to {len(walked) - 1}: {result}, expected {expected}")
     if result != expected:
         failures.append(f"WALK over the page ended with {result}, expected {expected}")
-    compare_states("after WALK", await entries(env, PAGES), states, failures)
+    compare_states("after WALK", await entries(env, walked), states, failures)
 
     # Foreground reads and writes of the page get SLVERR
     for line in (0, 1, 7):
