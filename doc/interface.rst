@@ -176,14 +176,17 @@ Downstream transactions
 The block issues single-beat 64-byte transfers (AxSIZE 6, INCR, AxLEN 0),
 except metadata fills and write-backs, which are two-beat bursts of 128 bytes
 (AxLEN 1). It uses IDs 0 to 255 and relies on the controller returning
-responses in order per ID only. Foreground traffic and page operations share each channel: page
-operations take at most MIG_SHARE of every eight grants on a channel while
+responses in order per ID only. Foreground traffic and page operations
+share each channel: page operations take at most MIG_SHARE of every eight grants on a channel while
 foreground requests wait, and idle slots go to whoever asks.
 
 For DN_QUIET_CYCLES cycles after reset the block issues nothing downstream
-and accepts and drops every response, without counting or reporting it. A response whose ID has nothing
-outstanding is accepted, dropped, counted in DN_DROPPED and reported in
-ERR_STATUS.
+and accepts and drops every response, without counting or reporting it.
+
+A request is outstanding from its AR or AW handshake until its last response
+beat. A response whose ID has nothing outstanding, including one that arrives
+before the handshake of the request it would answer, is accepted, dropped,
+counted in DN_DROPPED and reported in ERR_STATUS.
 
 DRAM layout
 -----------
