@@ -166,6 +166,7 @@ module imc_top
   logic meta_wr_ready;
   logic mig_comp_rsp_valid;
   logic mig_comp_rsp_ready;
+  logic comp_base_read;
   logic [BASE_IDX_W-1:0] comp_base_idx;
   data_t comp_base_data;
 
@@ -187,6 +188,7 @@ module imc_top
   data_t [1:0] dec_out_data;
   logic [1:0] dec_out_error;
   rd_ctx_t [1:0] dec_out_ctx;
+  logic dec_base_read;
   logic [BASE_IDX_W-1:0] dec_base_idx;
   data_t dec_base_data;
   logic [1:0] up_rd_valid;
@@ -496,6 +498,7 @@ module imc_top
     .i_valid(comp_in_valid),
     .i_req(comp_in),
     .o_ready(comp_in_ready),
+    .o_base_read(comp_base_read),
     .o_base_idx(comp_base_idx),
     .i_base_data(comp_base_data),
     .o_valid(comp_out_valid),
@@ -510,7 +513,8 @@ module imc_top
 
   // Base-line cache
   imc_base_cache #(
-    .BASE_ENTRIES(BASE_ENTRIES)
+    .BASE_ENTRIES(BASE_ENTRIES),
+    .PAGE_BITS(PAGE_BITS)
   ) u_base (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -525,8 +529,10 @@ module imc_top
     .o_retire_busy(cmd_busy[CMD_BASE_RETIRE]),
     .o_retire_done(cmd_done[CMD_BASE_RETIRE]),
     .o_retire_error(cmd_error[CMD_BASE_RETIRE]),
+    .i_comp_read(comp_base_read),
     .i_comp_idx(comp_base_idx),
     .o_comp_data(comp_base_data),
+    .i_decomp_read(dec_base_read),
     .i_decomp_idx(dec_base_idx),
     .o_decomp_data(dec_base_data),
     .i_ref_inc_valid(ref_inc_valid),
@@ -551,6 +557,7 @@ module imc_top
     .i_rst_n(i_rst_n),
     .i_valid(dec_in_valid),
     .i_r(dec_in),
+    .o_base_read(dec_base_read),
     .o_base_idx(dec_base_idx),
     .i_base_data(dec_base_data),
     .o_valid(dec_out_valid),

@@ -4,6 +4,8 @@ module imc_base_cache
   import imc_pkg::*;
 #(
   parameter int unsigned BASE_ENTRIES = 64,
+  parameter int unsigned PAGE_BITS = 24,
+  parameter int unsigned PAGE_OPERATIONS = 2,
   localparam int unsigned IDX_W = $clog2(BASE_ENTRIES)
 ) (
   input logic i_clk,
@@ -19,8 +21,10 @@ module imc_base_cache
   output logic o_retire_busy,
   output logic o_retire_done,
   output logic o_retire_error,
+  input logic i_comp_read,
   input logic [BASE_IDX_W-1:0] i_comp_idx,
   output data_t o_comp_data,
+  input logic i_decomp_read,
   input logic [BASE_IDX_W-1:0] i_decomp_idx,
   output data_t o_decomp_data,
   input logic i_ref_inc_valid,
@@ -33,19 +37,28 @@ module imc_base_cache
   input logic [3:0] i_epoch_gen
 );
 
-  localparam int unsigned REF_W = 32;
+  // A base is held once by every page entry that names it and once by every
+  // running page operation that has selected it.
+  localparam int unsigned REF_MAX = (2 ** PAGE_BITS) + PAGE_OPERATIONS;
+  localparam int unsigned REF_W = $clog2(REF_MAX + 1);
   localparam int unsigned EPOCH_W = 4;
   localparam int unsigned STEP_W = 3;
+  localparam int unsigned RELEASES = 2;
   localparam logic [EPOCH_W-1:0] GRACE_EPOCHS = EPOCH_W'(2);
 
   typedef logic [IDX_W-1:0] entry_t;
 
   // Entry state
-  data_t data_r[BASE_ENTRIES];
   logic [BASE_ENTRIES-1:0] valid_r;
   logic [BASE_ENTRIES-1:0] retiring_r;
   logic [REF_W-1:0] ref_count_r[BASE_ENTRIES];
   logic [BASE_ENTRIES-1:0] ref_zero;
+
+  // Reference changes, one cycle behind the ports
+  logic take_valid_r;
+  logic [BASE_IDX_W-1:0] take_idx_r;
+  logic [RELEASES-1:0] release_valid_r;
+  logic [RELEASES-1:0][BASE_IDX_W-1:0] release_idx_r;
 
   // Retirement in flight
   logic retire_busy_r;
@@ -53,9 +66,14 @@ module imc_base_cache
   logic drained_r;
   logic [EPOCH_W-1:0] stamp_r;
 
+  // Read ports
+  logic comp_hit_r;
+  logic decomp_hit_r;
+  data_t comp_rdata;
+  data_t decomp_rdata;
+
   logic load_start;
   entry_t load_entry;
-  logic [BASE_ENTRIES-1:0] data_write;
   logic load_free;
   logic load_accept;
   logic retire_start;
@@ -63,6 +81,7 @@ module imc_base_cache
   logic retire_valid;
   logic retire_allowed;
   logic retire_accept;
+  logic retire_taken;
   logic retire_zero;
   logic [EPOCH_W-1:0] grace_age;
   logic retire_complete;
@@ -106,17 +125,6 @@ module imc_base_cache
 
   assign o_retire_error = retire_start && !retire_allowed;
 
-  // Write the base bytes
-  for (genvar entry = 0; entry < BASE_ENTRIES; entry++) begin : g_data
-    assign data_write[entry] = load_accept && (load_entry == entry_t'(entry));
-
-    always_ff @(posedge i_clk) begin
-      if (data_write[entry]) begin
-        data_r[entry] <= i_load_data;
-      end
-    end
-  end
-
   // Update the valid and retiring flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -140,10 +148,29 @@ module imc_base_cache
   assign o_retiring = retiring_r;
   assign o_any_loaded = |(valid_r | retiring_r);
 
+  // Register the reference changes
+  // The counts take them a cycle late, so no request logic reaches the count
+  // adders. Only the drain check can see the lag, and it waits for a take in
+  // flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= 1'b0;
+      release_valid_r <= '0;
+    end else begin
+      take_valid_r <= i_ref_inc_valid;
+      release_valid_r <= i_ref_dec_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_idx_r <= i_ref_inc_idx;
+    release_idx_r <= i_ref_dec_idx;
+  end
+
   // Count references, one take and two releases a cycle
   for (genvar entry = 0; entry < BASE_ENTRIES; entry++) begin : g_ref
-    logic inc_hit;
-    logic [1:0] dec_hit;
+    logic take_hit;
+    logic [RELEASES-1:0] release_hit;
     logic signed [STEP_W-1:0] step;
     logic [REF_W-1:0] count;
     logic [REF_W-1:0] ones_below;
@@ -154,13 +181,15 @@ module imc_base_cache
     logic [REF_W-1:0] count_down_two;
     logic [REF_W-1:0] count_nxt;
 
-    assign inc_hit = i_ref_inc_valid && (i_ref_inc_idx == BASE_IDX_W'(entry));
-    assign dec_hit[0] = i_ref_dec_valid[0] && (i_ref_dec_idx[0] == BASE_IDX_W'(entry));
-    assign dec_hit[1] = i_ref_dec_valid[1] && (i_ref_dec_idx[1] == BASE_IDX_W'(entry));
-    assign step = STEP_W'(inc_hit) - STEP_W'(dec_hit[0]) - STEP_W'(dec_hit[1]);
+    assign take_hit = take_valid_r && (take_idx_r == BASE_IDX_W'(entry));
+    for (genvar port = 0; port < RELEASES; port++) begin : g_release
+      assign release_hit[port] = release_valid_r[port]
+          && (release_idx_r[port] == BASE_IDX_W'(entry));
+    end
+    assign step = STEP_W'(take_hit) - STEP_W'(release_hit[0]) - STEP_W'(release_hit[1]);
 
-    // Build every step from the flops alone, so only the final select waits on the
-    // request ports. A plain add of the step put two ripple adders behind the ports.
+    // Build every step from the count alone, so only the final select waits on
+    // the requests
     assign count = ref_count_r[entry];
 
     assign ones_below = below_all_set(count);
@@ -193,7 +222,10 @@ module imc_base_cache
   end
 
   // Wait for the count to drain, then for two closed read epochs
-  assign retire_zero = ref_zero[retire_entry_r];
+  // A release in flight only delays the drain by a cycle, but a take in flight
+  // on a zero count would let the entry drain under a reference.
+  assign retire_taken = take_valid_r && (take_idx_r == BASE_IDX_W'(retire_entry_r));
+  assign retire_zero = ref_zero[retire_entry_r] && !retire_taken;
   assign grace_age = i_epoch_gen - stamp_r;
   assign retire_complete = i_rst_n && retire_busy_r && drained_r && (grace_age >= GRACE_EPOCHS);
 
@@ -219,14 +251,54 @@ module imc_base_cache
   assign o_retire_busy = retire_busy_r;
   assign o_retire_done = retire_complete;
 
-  // Read ports, zero for an index out of range or an empty entry
+  // Base lines, one copy for each reader, both written by BASE_LOAD
+  imc_ram_1r1w #(
+    .WIDTH(DATA_W),
+    .DEPTH(BASE_ENTRIES)
+  ) u_comp_lines (
+    .i_clk(i_clk),
+    .i_re(i_comp_read),
+    .i_raddr(comp_entry),
+    .o_rdata(comp_rdata),
+    .i_we(load_accept),
+    .i_waddr(load_entry),
+    .i_wdata(i_load_data)
+  );
+
+  imc_ram_1r1w #(
+    .WIDTH(DATA_W),
+    .DEPTH(BASE_ENTRIES)
+  ) u_decomp_lines (
+    .i_clk(i_clk),
+    .i_re(i_decomp_read),
+    .i_raddr(decomp_entry),
+    .o_rdata(decomp_rdata),
+    .i_we(load_accept),
+    .i_waddr(load_entry),
+    .i_wdata(i_load_data)
+  );
+
+  // Check each read against the entry's state when it is presented
+  // An entry loaded in the cycle of the read is not valid yet, so the read
+  // gives zero whatever the RAM does with a read of the row it writes.
   assign comp_entry = entry_t'(i_comp_idx);
   assign comp_hit = in_range(i_comp_idx) && valid_r[comp_entry];
-  assign o_comp_data = comp_hit ? data_r[comp_entry] : '0;
-
   assign decomp_entry = entry_t'(i_decomp_idx);
   assign decomp_hit = in_range(i_decomp_idx) && valid_r[decomp_entry];
-  assign o_decomp_data = decomp_hit ? data_r[decomp_entry] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_hit_r   <= 1'b0;
+      decomp_hit_r <= 1'b0;
+    end else begin
+      if (i_comp_read) comp_hit_r <= comp_hit;
+      if (i_decomp_read) decomp_hit_r <= decomp_hit;
+    end
+  end
+
+  // Read ports, zero for an index out of range or an empty entry
+  assign o_comp_data   = comp_hit_r ? comp_rdata : '0;
+  assign o_decomp_data = decomp_hit_r ? decomp_rdata : '0;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -242,6 +314,9 @@ module imc_base_cache
   a_load_over_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_accept |-> !(retire_busy_r && (retire_entry_r == load_entry)))
     else $error("load over base %0d during its retirement", load_entry);
+  a_load_no_refs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_accept |-> ref_zero[load_entry])
+    else $error("base %0d loaded while its count is not zero", load_entry);
   a_retiring_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (retiring_r & ~valid_r) == '0)
     else $error("base retiring without being valid");
@@ -260,24 +335,30 @@ module imc_base_cache
   a_epoch_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ##1 EPOCH_W'(i_epoch_gen - $past(i_epoch_gen)) <= EPOCH_W'(1))
     else $error("read epoch advanced by more than one in a cycle");
+  a_read_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({i_comp_read, i_decomp_read}))
+    else $error("read enable unknown");
 
   // Per-entry checks
   for (genvar entry = 0; entry < BASE_ENTRIES; entry++) begin : g_ref_check
-    logic inc_hit;
-    logic [1:0] dec_hit;
+    logic take_hit;
+    logic [RELEASES-1:0] release_hit;
     logic [REF_W-1:0] count;
 
-    assign inc_hit = g_ref[entry].inc_hit;
-    assign dec_hit = g_ref[entry].dec_hit;
+    assign take_hit = g_ref[entry].take_hit;
+    assign release_hit = g_ref[entry].release_hit;
     assign count = g_ref[entry].count;
 
     a_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (dec_hit != 2'b00)
-      |-> (REF_W + 1)'(count) + (REF_W + 1)'(inc_hit)
-          >= (REF_W + 1)'(dec_hit[0]) + (REF_W + 1)'(dec_hit[1]))
+      (release_hit != '0)
+      |-> (REF_W + 1)'(count) + (REF_W + 1)'(take_hit)
+          >= (REF_W + 1)'(release_hit[0]) + (REF_W + 1)'(release_hit[1]))
       else $error("reference count of base %0d goes below zero", entry);
+    a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_hit |-> 32'(count) < REF_MAX)
+      else $error("reference count of base %0d past the pages and operations", entry);
     a_no_load_over_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_write[entry] |-> !valid_r[entry] && !retiring_r[entry])
+      load_accept && (load_entry == entry_t'(entry)) |-> !valid_r[entry] && !retiring_r[entry])
       else $error("base %0d rewritten while valid", entry);
   end
 `endif

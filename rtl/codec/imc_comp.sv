@@ -8,6 +8,7 @@ module imc_comp
   input logic i_valid,
   input comp_req_t i_req,
   output logic o_ready,
+  output logic o_base_read,
   output logic [BASE_IDX_W-1:0] o_base_idx,
   input data_t i_base_data,
   output logic o_valid,
@@ -105,8 +106,11 @@ module imc_comp
   assign advance = !s4_valid_r || i_ready;
   assign o_ready = i_rst_n && advance;
 
-  // The base line is read for the line in stage 1 and used by the mask compare.
-  assign o_base_idx = s1_req_r.base_idx;
+  // Read the base line as a line enters stage 1, and again while it waits there
+  // The store gives a line only in the cycle after its read, so a stalled line
+  // reads its base again rather than let the waiting input line take the port.
+  assign o_base_read = advance ? i_valid && i_req.base_valid : s1_valid_r && s1_req_r.base_valid;
+  assign o_base_idx = advance ? i_req.base_idx : s1_req_r.base_idx;
 
   // Valid bits
   always_ff @(posedge i_clk) begin

@@ -7,6 +7,7 @@ module imc_decomp
   input logic i_rst_n,
   input logic i_valid,
   input dn_r_t i_r,
+  output logic o_base_read,
   output logic [BASE_IDX_W-1:0] o_base_idx,
   input data_t i_base_data,
   output logic [1:0] o_valid,
@@ -105,6 +106,11 @@ module imc_decomp
     end
   end
 
+  // Read the base line with the beat, for the expansion in stage 1
+  assign o_base_read = i_valid && i_r.ctx.base_valid
+      && (code inside {CODE_BASE1, CODE_BASE2, CODE_BASE3});
+  assign o_base_idx = i_r.ctx.base_idx;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
     else s1_valid_r <= i_valid && !bypass;
@@ -120,9 +126,6 @@ module imc_decomp
       s1_within_r <= candidate_within[i_r.ctx.gran];
     end
   end
-
-  // The base line is read for the line in stage 1 and used by the expansion.
-  assign o_base_idx = s1_ctx_r.base_idx;
 
   // Expand the base-plus-delta codes
   for (genvar variant = 0; variant < DELTA_VARIANTS; variant++) begin : g_delta

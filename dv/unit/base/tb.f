@@ -1,3 +1,4 @@
+-f rtl/macros/macros.f
 rtl/imc_pkg.sv
 -f rtl/common/common.f
 -f rtl/base/base.f

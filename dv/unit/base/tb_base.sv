@@ -7,16 +7,18 @@ module tb_base;
   logic large_done;
   int   large_errors;
 
-  // The smallest and the largest cache of the specification's range
+  // The smallest and the largest cache and page space of the specification's ranges
   tb_base_body #(
-    .BASE_ENTRIES(16)
+    .BASE_ENTRIES(16),
+    .PAGE_BITS(12)
   ) u_small (
     .o_done  (small_done),
     .o_errors(small_errors)
   );
 
   tb_base_body #(
-    .BASE_ENTRIES(64)
+    .BASE_ENTRIES(64),
+    .PAGE_BITS(28)
   ) u_large (
     .o_done  (large_done),
     .o_errors(large_errors)

@@ -4,6 +4,7 @@ module tb_base_body
   import imc_pkg::*;
 #(
   parameter int unsigned BASE_ENTRIES  = 64,
+  parameter int unsigned PAGE_BITS     = 24,
   parameter int unsigned RANDOM_CYCLES = 50000
 ) (
   output logic o_done,
@@ -14,6 +15,7 @@ module tb_base_body
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned GRACE_EPOCHS = 2;
   localparam int unsigned INDEX_COUNT = 2 ** BASE_IDX_W;
+  localparam longint COUNT_MAX = (longint'(1) << PAGE_BITS) + 2;
 
   typedef enum logic [1:0] {
     FREE,
@@ -36,8 +38,10 @@ module tb_base_body
   logic retire_busy;
   logic retire_done;
   logic retire_error;
+  logic comp_read = 1'b0;
   logic [BASE_IDX_W-1:0] comp_idx = '0;
   data_t comp_data;
+  logic decomp_read = 1'b0;
   logic [BASE_IDX_W-1:0] decomp_idx = '0;
   data_t decomp_data;
   logic inc_valid = 1'b0;
@@ -49,7 +53,8 @@ module tb_base_body
   logic [3:0] epoch = '0;
 
   imc_base_cache #(
-    .BASE_ENTRIES(BASE_ENTRIES)
+    .BASE_ENTRIES(BASE_ENTRIES),
+    .PAGE_BITS(PAGE_BITS)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -64,8 +69,10 @@ module tb_base_body
     .o_retire_busy(retire_busy),
     .o_retire_done(retire_done),
     .o_retire_error(retire_error),
+    .i_comp_read(comp_read),
     .i_comp_idx(comp_idx),
     .o_comp_data(comp_data),
+    .i_decomp_read(decomp_read),
     .i_decomp_idx(decomp_idx),
     .o_decomp_data(decomp_data),
     .i_ref_inc_valid(inc_valid),
@@ -85,6 +92,17 @@ module tb_base_body
   data_t model_data[BASE_ENTRIES];
   logic [3:0] model_stamp[BASE_ENTRIES];
   logic [BASE_ENTRIES-1:0] model_retired;
+
+  // Counts as the cache holds them, a cycle behind the requests
+  longint model_lagged[BASE_ENTRIES];
+  bit take_prev;
+  int take_prev_idx;
+
+  // Reads presented in the last cycle, answered in this one
+  bit comp_pending;
+  data_t comp_expected;
+  bit decomp_pending;
+  data_t decomp_expected;
 
   longint cycle = 0;
   int errors = 0;
@@ -110,6 +128,9 @@ module tb_base_body
   int seen_double_dec;
   int seen_double_dec_same;
   int seen_read_retiring;
+  int seen_read_in_load;
+  int seen_read_after_load;
+  int seen_read_other_in_load;
   int seen_reset_busy;
 
   assign o_errors = errors;
@@ -144,10 +165,14 @@ module tb_base_body
 
   function automatic void model_reset();
     for (int entry = 0; entry < BASE_ENTRIES; entry++) begin
-      model_state[entry] = FREE;
-      model_count[entry] = 0;
-      model_stamp[entry] = '0;
+      model_state[entry]  = FREE;
+      model_count[entry]  = 0;
+      model_lagged[entry] = 0;
+      model_stamp[entry]  = '0;
     end
+    take_prev = 1'b0;
+    comp_pending = 1'b0;
+    decomp_pending = 1'b0;
   endfunction
 
   // Compare outputs and step the model
@@ -170,14 +195,14 @@ module tb_base_body
       if (retirement_open()) seen_reset_busy++;
       model_reset();
     end else begin
-      // Check every reference count inside the cache
+      // Check every reference count inside the cache, which takes requests a cycle late
       for (int entry = 0; entry < BASE_ENTRIES; entry++) begin
-        if (longint'(u_dut.ref_count_r[entry]) != model_count[entry]) begin
+        if (longint'(u_dut.ref_count_r[entry]) != model_lagged[entry]) begin
           fail($sformatf(
                "reference count of base %0d is %0d, expected %0d",
                entry,
                u_dut.ref_count_r[entry],
-               model_count[entry]
+               model_lagged[entry]
                ));
         end
       end
@@ -250,14 +275,25 @@ module tb_base_body
       if (any_loaded !== loaded_expected) begin
         fail($sformatf("any loaded %b, expected %b", any_loaded, loaded_expected));
       end
-      if (comp_data !== expected_read(comp_idx)) begin
-        fail($sformatf("compressor read of base %0d wrong", comp_idx));
+      // Check the reads of the last cycle, and take the reads of this one
+      if (comp_pending && (comp_data !== comp_expected)) begin
+        fail("compressor read wrong");
       end
-      if (decomp_data !== expected_read(decomp_idx)) begin
-        fail($sformatf("decompressor read of base %0d wrong", decomp_idx));
+      if (decomp_pending && (decomp_data !== decomp_expected)) begin
+        fail("decompressor read wrong");
       end
-      if (in_range(decomp_idx) && (model_state[decomp_idx] inside {DRAINING, GRACE})) begin
+      comp_pending = comp_read;
+      comp_expected = expected_read(comp_idx);
+      decomp_pending = decomp_read;
+      decomp_expected = expected_read(decomp_idx);
+      if (decomp_read && in_range(
+              decomp_idx
+          ) && (model_state[decomp_idx] inside {DRAINING, GRACE})) begin
         seen_read_retiring++;
+      end
+      if (load_start && load_ok && ((comp_read && (comp_idx == load_idx))
+          || (decomp_read && (decomp_idx == load_idx)))) begin
+        seen_read_in_load++;
       end
 
       // Free the entry whose grace has passed
@@ -269,13 +305,19 @@ module tb_base_body
         seen_retire_done++;
       end
 
-      // Stamp a retiring entry in the first cycle its count is zero
+      // Stamp a retiring entry in the first cycle its held count is zero with no take in flight
       for (int entry = 0; entry < BASE_ENTRIES; entry++) begin
-        if ((model_state[entry] == DRAINING) && (model_count[entry] == 0)) begin
+        if ((model_state[entry] == DRAINING) && (model_lagged[entry] == 0)
+            && !(take_prev && (take_prev_idx == entry))) begin
           model_state[entry] = GRACE;
           model_stamp[entry] = epoch;
         end
       end
+
+      // Hold this cycle's counts for the cache's lag
+      for (int entry = 0; entry < BASE_ENTRIES; entry++) model_lagged[entry] = model_count[entry];
+      take_prev = inc_valid;
+      take_prev_idx = inc_idx;
 
       // Apply the reference changes
       if (inc_valid) begin
@@ -385,12 +427,18 @@ module tb_base_body
     dec_idx[port]   = BASE_IDX_W'(index);
   endtask
 
+  // Present an index on both read ports and check the answer in the next cycle
   task automatic expect_read(input int index, input data_t expected);
-    comp_idx   = BASE_IDX_W'(index);
+    comp_read = 1'b1;
+    decomp_read = 1'b1;
+    comp_idx = BASE_IDX_W'(index);
     decomp_idx = BASE_IDX_W'(index);
+    next_cycle();
     settle();
     if (comp_data !== expected) fail($sformatf("compressor port reads base %0d wrong", index));
     if (decomp_data !== expected) fail($sformatf("decompressor port reads base %0d wrong", index));
+    comp_read   = 1'b0;
+    decomp_read = 1'b0;
   endtask
 
   // Hold the epoch for a while and check that the retirement stays open
@@ -518,6 +566,7 @@ module tb_base_body
     expect_no_completion(5, entry);
     release_ref(1, entry);
     next_cycle();
+    next_cycle();
     wait_completion(entry, 2);
   endtask
 
@@ -571,6 +620,7 @@ module tb_base_body
     if (!usable[second]) fail("base with references not usable");
     release_ref(1, second);
     retire(second, 1'b1);
+    next_cycle();
     wait_completion(second, 2);
   endtask
 
@@ -609,27 +659,41 @@ module tb_base_body
     // Check the cleared state, and take a load in the first cycle
     settle();
     if (any_loaded || (usable != '0) || retire_busy) fail("state left after reset");
-    if (comp_data !== expected_read(comp_idx)) fail("read after reset not zero");
+    if ((comp_data !== '0) || (decomp_data !== '0)) fail("read after reset not zero");
     load(entry, random_data(), 1'b1);
     retire(entry, 1'b1);
     wait_completion(entry, 2);
   endtask
 
-  // Place a count in the cache and in the model, between clock edges
+  // Place a count in the cache and in the model, between clock edges with no request in flight
   task automatic place_count(input int entry, input longint value);
-    u_dut.ref_count_r[entry] = 32'(value);
+    u_dut.ref_count_r[entry] = value;
     model_count[entry] = value;
+    model_lagged[entry] = value;
   endtask
 
-  // Carry and borrow into every bit of a count
+  task automatic expect_count(input int entry, input longint value);
+    settle();
+    if (longint'(u_dut.ref_count_r[entry]) != value) begin
+      fail($sformatf(
+           "count of base %0d ends at %0h, expected %0h", entry, u_dut.ref_count_r[entry], value));
+    end
+  endtask
+
+  // Carry and borrow into every bit of a count, and reach the largest count
   task automatic test_wide_counts();
     int entry;
+    int count_bits;
     longint start;
 
     $display("%0d entries: carries and borrows across the count", BASE_ENTRIES);
     entry = 7;
+    count_bits = $bits(u_dut.ref_count_r[entry]);
+    if (count_bits != $clog2(COUNT_MAX + 1)) begin
+      fail($sformatf("count of %0d bits, expected %0d", count_bits, $clog2(COUNT_MAX + 1)));
+    end
     load(entry, random_data(), 1'b1);
-    for (int bit_index = 1; bit_index < 32; bit_index++) begin
+    for (int bit_index = 1; bit_index < count_bits; bit_index++) begin
       start = (longint'(1) << bit_index) - 1;
       place_count(entry, start);
       take(entry);
@@ -650,17 +714,88 @@ module tb_base_body
       release_ref(1, entry);
       release_ref(0, entry);
       next_cycle();
-      settle();
-      if (u_dut.ref_count_r[entry] !== 32'(start)) begin
-        fail($sformatf(
-             "count of base %0d ends at %0h, expected %0h", entry, u_dut.ref_count_r[entry], start
-             ));
-      end
+      next_cycle();
+      expect_count(entry, start);
     end
+
+    // Every page and both page operations hold the base
+    place_count(entry, COUNT_MAX - 1);
+    take(entry);
+    next_cycle();
+    next_cycle();
+    expect_count(entry, COUNT_MAX);
+    release_ref(0, entry);
+    release_ref(1, entry);
+    next_cycle();
+    next_cycle();
+    expect_count(entry, COUNT_MAX - 2);
     place_count(entry, 0);
     next_cycle();
     retire(entry, 1'b1);
     wait_completion(entry, 2);
+  endtask
+
+  // A reader presents an index in the cycle BASE_LOAD writes that entry
+  task automatic test_read_in_load_cycle();
+    data_t first;
+    data_t second;
+    data_t other_bytes;
+    data_t expected;
+    int entry;
+    int other;
+
+    $display("%0d entries: reads in the cycle of a load", BASE_ENTRIES);
+    entry = 8;
+    other = 9;
+    first = random_data();
+    second = random_data();
+    other_bytes = random_data();
+    load(other, other_bytes, 1'b1);
+
+    // Read the entry on both ports while it is loaded, then in the next cycle
+    settle();
+    expected = expected_read(entry);
+    comp_read = 1'b1;
+    decomp_read = 1'b1;
+    comp_idx = BASE_IDX_W'(entry);
+    decomp_idx = BASE_IDX_W'(entry);
+    load(entry, first, 1'b1);
+    settle();
+    if ((comp_data !== expected) || (decomp_data !== expected)) begin
+      fail($sformatf("read of base %0d in its load cycle wrong", entry));
+    end
+    next_cycle();
+    settle();
+    if ((comp_data !== first) || (decomp_data !== first)) begin
+      fail($sformatf("read of base %0d after its load wrong", entry));
+    end
+    seen_read_after_load++;
+
+    // Reload after a retirement, one port in the load cycle and one just after
+    comp_read   = 1'b0;
+    decomp_read = 1'b0;
+    retire(entry, 1'b1);
+    wait_completion(entry, 2);
+    settle();
+    expected = expected_read(entry);
+    comp_read = 1'b1;
+    comp_idx = BASE_IDX_W'(entry);
+    decomp_read = 1'b1;
+    decomp_idx = BASE_IDX_W'(other);
+    load(entry, second, 1'b1);
+    settle();
+    if (comp_data !== expected)
+      fail($sformatf("read of base %0d in its reload cycle wrong", entry));
+    if (decomp_data !== other_bytes) fail("read of another base during a load wrong");
+    seen_read_other_in_load++;
+    comp_read  = 1'b0;
+    decomp_idx = BASE_IDX_W'(entry);
+    next_cycle();
+    settle();
+    if (decomp_data !== second) fail($sformatf("read of base %0d after its reload wrong", entry));
+    seen_read_after_load++;
+    decomp_read = 1'b0;
+    next_cycle();
   endtask
 
   // Random commands, references, reads and epochs against the model
@@ -729,13 +864,21 @@ module tb_base_body
         end
       end
 
-      // Read both ports anywhere in the index space
+      // Read both ports anywhere in the index space, mostly every cycle
+      comp_read = ($urandom_range(3) != 0);
+      decomp_read = ($urandom_range(3) != 0);
       comp_idx = BASE_IDX_W'($urandom());
       decomp_idx = ($urandom_range(1) == 0) ? BASE_IDX_W'(hot[$urandom_range(hot.size()-1)]) :
           BASE_IDX_W'($urandom());
+      if ((load_start == 1'b1) && ($urandom_range(3) == 0)) begin
+        comp_read = 1'b1;
+        comp_idx  = load_idx;
+      end
       next_cycle();
     end
-    epoch_auto = 1'b0;
+    epoch_auto  = 1'b0;
+    comp_read   = 1'b0;
+    decomp_read = 1'b0;
   endtask
 
   task automatic check_seen(input string name, input int count);
@@ -756,6 +899,7 @@ module tb_base_body
     test_draining();
     test_reset();
     test_wide_counts();
+    test_read_in_load_cycle();
     test_random();
 
     // Report the events seen
@@ -777,6 +921,9 @@ module tb_base_body
     check_seen("two releases in a cycle", seen_double_dec);
     check_seen("two releases of one base", seen_double_dec_same);
     check_seen("reads of a retiring base", seen_read_retiring);
+    check_seen("reads in the cycle of their load", seen_read_in_load);
+    check_seen("reads just after their load", seen_read_after_load);
+    check_seen("reads of another base in a load", seen_read_other_in_load);
     check_seen("resets during a retirement", seen_reset_busy);
     $display("%0d entries: %0d mismatches", BASE_ENTRIES, errors);
     o_done = 1'b1;

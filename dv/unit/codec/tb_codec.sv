@@ -48,6 +48,7 @@ module tb_codec;
   logic comp_valid;
   comp_req_t comp_req;
   logic comp_ready;
+  logic comp_base_read;
   logic [BASE_IDX_W-1:0] comp_base_idx;
   data_t comp_base_data;
   logic comp_out_valid;
@@ -57,6 +58,7 @@ module tb_codec;
   // Decompressor ports
   logic dec_valid;
   dn_r_t dec_r;
+  logic dec_base_read;
   logic [BASE_IDX_W-1:0] dec_base_idx;
   data_t dec_base_data;
   logic [1:0] dec_out_valid;
@@ -89,6 +91,7 @@ module tb_codec;
   int loop_pct;
   bit dec_from_loop;
   data_t dec_loop_line;
+  int stalled_base_reads;
   int code_count[16];
   int loop_count[16][LINE_GRANULES];
 
@@ -122,6 +125,7 @@ module tb_codec;
     .i_valid(comp_valid),
     .i_req(comp_req),
     .o_ready(comp_ready),
+    .o_base_read(comp_base_read),
     .o_base_idx(comp_base_idx),
     .i_base_data(comp_base_data),
     .o_valid(comp_out_valid),
@@ -134,6 +138,7 @@ module tb_codec;
     .i_rst_n(rst_n),
     .i_valid(dec_valid),
     .i_r(dec_r),
+    .o_base_read(dec_base_read),
     .o_base_idx(dec_base_idx),
     .i_base_data(dec_base_data),
     .o_valid(dec_out_valid),
@@ -143,9 +148,13 @@ module tb_codec;
     .o_ctx(dec_out_ctx)
   );
 
-  // Base-line store read by both units
-  assign comp_base_data = base_table[comp_base_idx];
-  assign dec_base_data  = base_table[dec_base_idx];
+  // Base-line store read by both units. A read answers in the next cycle, and
+  // a cycle after no read gives random bytes, so a reader must read again
+  // whenever it needs the line.
+  always @(posedge clk) begin
+    comp_base_data <= comp_base_read ? base_table[comp_base_idx] : random_data();
+    dec_base_data  <= dec_base_read ? base_table[dec_base_idx] : random_data();
+  end
 
   initial begin
     clk = 1'b0;
@@ -843,6 +852,67 @@ module tb_codec;
     end
   endtask
 
+  // Copy a base line with a few bytes changed, so it takes a BASE code
+  function automatic comp_req_t base_coded_req(int base);
+    comp_req_t req;
+    req = random_comp_req();
+    req.base_valid = 1'b1;
+    req.base_idx = BASE_IDX_W'(base);
+    req.data = base_table[base];
+    for (int change = 0; change < 1 + $urandom_range(BASE_CAPACITY[BASE1] - 1); change++) begin
+      req.data[$urandom_range(LINE_BYTES-1)*8+:8] ^= 8'($urandom_range(255, 1));
+    end
+    return req;
+  endfunction
+
+  // Stall the pipeline while a line's base read is in flight, with a line on
+  // another base waiting at the input
+  task automatic stall_during_base_read(int stall_cycles);
+    comp_req_t line_req;
+    comp_req_t waiting_req;
+    comp_rsp_t line_rsp;
+    int line_base;
+    int waiting_base;
+
+    line_base = $urandom_range(BASE_LINES - 1);
+    waiting_base = (line_base + 1 + $urandom_range(BASE_LINES - 2)) % BASE_LINES;
+    line_req = base_coded_req(line_base);
+    waiting_req = base_coded_req(waiting_base);
+    line_rsp = comp_model(line_req);
+    if (!(line_rsp.code inside {BASE1, BASE2, BASE3})
+        || (base_table[line_base] == base_table[waiting_base])) begin
+      fail("stall case drew a line that does not depend on its base");
+    end
+
+    // Fill the three later stages, then send the line
+    drivers_paused = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      comp_valid = 1'b1;
+      comp_req = random_comp_req();
+      comp_out_ready = 1'b1;
+    end
+    @(negedge clk);
+    comp_req = line_req;
+
+    // Hold the output while the line waits for its base, with the next line offered
+    @(negedge clk);
+    comp_req = waiting_req;
+    comp_out_ready = 1'b0;
+    repeat (stall_cycles) begin
+      @(posedge clk);
+      #0.1;
+      if (comp_ready !== 1'b0 || comp_out_valid !== 1'b1) fail("stall case did not stall");
+      if (u_comp.s1_req_r !== line_req) fail("stall case line not in the first stage");
+    end
+    @(negedge clk);
+    comp_out_ready = 1'b1;
+    @(negedge clk);
+    comp_valid = 1'b0;
+    drivers_paused = 1'b0;
+    stalled_base_reads++;
+  endtask
+
   // Test sequence
   initial begin
     errors = 0;
@@ -861,6 +931,7 @@ module tb_codec;
     comp_sent = 0;
     comp_checked = 0;
     comp_exact_latency = 0;
+    stalled_base_reads = 0;
     dec_bypassed = 0;
     dec_expanded = 0;
     enables = 0;
@@ -920,6 +991,16 @@ module tb_codec;
     wait_lines(FULL_RATE_LINES);
     drain();
 
+    $display("codec: stalls while a base read is in flight");
+    phase = "stalled base read";
+    comp_full_rate = 1'b0;
+    comp_valid_pct = 0;
+    dec_valid_pct = 0;
+    for (int stall_cycles = 1; stall_cycles <= 4; stall_cycles++) begin
+      repeat (4) stall_during_base_read(stall_cycles);
+    end
+    drain();
+
     $display("codec: heavy stalls");
     phase = "stalls";
     comp_full_rate = 1'b0;
@@ -962,6 +1043,7 @@ module tb_codec;
       $display("codec: code %0d chosen for %0d lines", code, code_count[code]);
     end
     if (comp_exact_latency < LATENCY_LINES) fail("too few lines at the bare latency");
+    if (stalled_base_reads != 16) fail("stall cases during a base read not all run");
     check_coverage();
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
