@@ -41,16 +41,12 @@ SYNTH_LIST_regs := rtl/regs/regs.f
 SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
 
 # Largest array built from flops, in bits. The metadata cache keeps its tags
-# and its 512 page headers of 32 bits in flops by design, and the base-line
-# cache keeps its 64 lines in flops so both read ports answer in the same
-# cycle; runs that hold them take their size. Every other array past 4,096
-# bits must go to a macro.
+# and its 512 page headers of 32 bits in flops by design; runs that hold them
+# take its size. Every other array past 4,096 bits must go to a macro.
 SYNTH_MEMORY_MAX_BITS ?= 4096
 SYNTH_FLOP_ARRAY_BITS := 16384
-SYNTH_BASE_ARRAY_BITS := 32768
-SYNTH_MEMORY_top := $(SYNTH_BASE_ARRAY_BITS)
+SYNTH_MEMORY_top := $(SYNTH_FLOP_ARRAY_BITS)
 SYNTH_MEMORY_meta := $(SYNTH_FLOP_ARRAY_BITS)
-SYNTH_MEMORY_base := $(SYNTH_BASE_ARRAY_BITS)
 
 SYNTH_RUNS := top $(SYNTH_UNITS)
 
