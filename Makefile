@@ -20,7 +20,8 @@ FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=i
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
 
-.PHONY: all lint elab test unit model-tests top summary formal model format clean
+.PHONY: all lint elab test unit model-tests top summary formal model format clean \
+	coverage coverage-top coverage-report
 
 all: lint elab test
 
@@ -130,6 +131,43 @@ formal-%:
 	if [ $$status -ne 0 ] || [ $$failed -ne 0 ] || [ $$passed -eq 0 ]; then \
 	  echo "formal: $* FAILED (exit status $$status), see $(FORMAL_DIR)/$*.log"; \
 	  tail -n 5 $(abspath $(FORMAL_DIR))/$*.log; exit 1; fi
+
+# Line, branch and cover-point coverage under Verilator, merged over the chosen runs
+COV_DIR := $(BUILD_DIR)/coverage
+COV_SEED := 1
+COV_UNITS ?= $(UNITS)
+COV_TESTS ?= test_smoke test_image test_random test_reset test_errors test_corners test_latency \
+	test_review test_migration test_policy test_mig_corners test_encodings test_base
+COV_JOBS ?= 4
+COV_UNIT_RESULTS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit).s$(COV_SEED).result)
+
+coverage:
+	@rm -rf $(COV_DIR)/top $(COV_DIR)/top.result $(COV_DIR)/unit/*.result $(COV_DIR)/unit/*.dat
+	-@$(MAKE) --no-print-directory -k coverage-top $(COV_UNIT_RESULTS)
+	@$(MAKE) --no-print-directory coverage-report
+
+$(COV_DIR)/unit/%.result:
+	@dv/coverage/unit.sh $(firstword $(subst .s, ,$*)) $(lastword $(subst .s, ,$*)) $(COV_DIR)/unit
+
+coverage-top:
+	@mkdir -p $(COV_DIR)
+	@python3 dv/run_tests.py --simulator verilator --skip-model-tests --build $(COV_DIR)/top \
+	  --variant default --seed $(COV_SEED) $(addprefix --only ,$(COV_TESTS)) --jobs $(COV_JOBS) 2>&1 | tee $(COV_DIR)/top.log; \
+	status=$${PIPESTATUS[0]}; \
+	if [ $$status -eq 0 ]; then echo pass > $(COV_DIR)/top.result; else echo fail > $(COV_DIR)/top.result; fi; \
+	exit $$status
+
+# Merge every run that left coverage, then fail on a failed or missing run or a missed target
+coverage-report:
+	@echo "coverage: merging $$(ls $(COV_DIR)/unit/*.dat $(COV_DIR)/top/*/coverage.dat 2>/dev/null | wc -l) runs"
+	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DIR)/unit/*.dat $(COV_DIR)/top/*/coverage.dat
+	@status=0; \
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat --summary $(COV_DIR)/summary.txt || status=1; \
+	for result in $(COV_UNIT_RESULTS) $(COV_DIR)/top.result; do \
+	  if [ ! -f $$result ]; then echo "coverage: missing $$result"; status=1; \
+	  elif [ "$$(cat $$result)" != pass ]; then echo "coverage: failed run $$result"; status=1; fi; \
+	done; \
+	exit $$status
 
 # Protocol models, outside CI
 model:

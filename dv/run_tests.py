@@ -51,6 +51,14 @@ MODULES = [
 
 TOP = "imc_top"
 
+# Verilator build of the top for line, branch and cover-point coverage
+VERILATOR_FLAGS = [
+    "--cc", "--exe", "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", "Vtop",
+    "--timescale", "1ns/1ps", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+]
+VERILATOR_RUN_ARGUMENTS = "+verilator+seed+{seed} +verilator+rand+reset+0"
+
 
 def parse_results(path):
     """Return a list of (name, passed, reason) from a cocotb results file."""
@@ -66,6 +74,37 @@ def parse_results(path):
                 break
         outcomes.append((name, reason == "", reason))
     return outcomes
+
+
+def build_verilator(variant, build, filelist, jobs):
+    """Verilate and compile the top of one build with coverage; return the executable or None."""
+    folder = build / f"verilator.{variant}"
+    log = build / f"verilator.{variant}.log"
+    folder.mkdir(parents=True, exist_ok=True)
+    share = subprocess.run(["cocotb-config", "--share"], capture_output=True, text=True).stdout.strip()
+    libraries = subprocess.run(["cocotb-config", "--lib-dir"], capture_output=True, text=True).stdout.strip()
+    if not share or not libraries:
+        print(f"verilator {variant} build: cocotb-config gave no paths", flush=True)
+        return None
+    command = ["verilator"] + VERILATOR_FLAGS + [
+        "-Mdir", str(folder), "--top-module", TOP,
+        "-LDFLAGS", f"-Wl,-rpath,{libraries} -L{libraries} -lcocotbvpi_verilator",
+        "-f", str(filelist), "-f", str(DV / "coverage" / "cover.f"),
+        str(pathlib.Path(share) / "lib" / "verilator" / "verilator.cpp"),
+    ]
+    command += [f"-G{key}={value}" for key, value in BUILDS[variant].items()]
+    compile_command = ["make", "-C", str(folder), "-f", "Vtop.mk", f"-j{jobs}", "OPT_SLOW=-O0"]
+
+    print(f"verilator {variant} build: running", flush=True)
+    started = time.time()
+    with open(log, "w") as output:
+        for step in (command, compile_command):
+            status = subprocess.run(step, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT).returncode
+            if status != 0:
+                print(f"verilator {variant} build: FAIL (exit status {status}), log in {log}", flush=True)
+                return None
+    print(f"verilator {variant} build: finished in {time.time() - started:.0f} s", flush=True)
+    return folder / "Vtop"
 
 
 def run_module(module, seed, variant, build, time_limit, simulator, seed_arguments, filelist):
@@ -87,11 +126,17 @@ def run_module(module, seed, variant, build, time_limit, simulator, seed_argumen
         TOP_PARAMETERS=" ".join(f"{key}={value}" for key, value in parameters.items()),
         PYTHONPATH=os.pathsep.join([str(DV), str(DV / "tests"), environment.get("PYTHONPATH", "")]),
     )
-    command = shlex.split(simulator) + ["-f", str(filelist), "--top", TOP]
-    for key, value in parameters.items():
-        command += ["-G", f"{key}={value}"]
-    if seed_arguments:
-        command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
+    if isinstance(simulator, pathlib.Path):
+        # Verilator executable, with this build's parameters compiled in
+        environment["COCOTB_TRUST_INERTIAL_WRITES"] = "1"
+        command = [str(simulator)] + shlex.split(VERILATOR_RUN_ARGUMENTS.format(seed=seed))
+        command.append(f"+verilator+coverage+file+{folder / 'coverage.dat'}")
+    else:
+        command = shlex.split(simulator) + ["-f", str(filelist), "--top", TOP]
+        for key, value in parameters.items():
+            command += ["-G", f"{key}={value}"]
+        if seed_arguments:
+            command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
 
     print(f"{name}: running", flush=True)
     started = time.time()
@@ -163,10 +208,13 @@ def main():
     parser.add_argument("--skip-model-tests", action="store_true", help="leave the model's own tests to the caller")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations run at once")
     parser.add_argument("--time-limit", type=int, default=int(os.environ.get("TOP_TIME_LIMIT", "900")))
+    parser.add_argument("--simulator", choices=("default", "verilator"), default="default",
+                        help="default: the command in COCOTB_SIM; verilator: a coverage build of each build used")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each Verilator build")
     arguments = parser.parse_args()
 
     simulator = os.environ.get("COCOTB_SIM", "").strip()
-    if not simulator:
+    if arguments.simulator == "default" and not simulator:
         print("COCOTB_SIM is not set: run through make, which takes the simulator command from tools/")
         print("0 passed, 1 failed")
         return 1
@@ -197,12 +245,23 @@ def main():
                 failed += 1
                 print(f"  FAIL model.{name}: {reason}, log in {log}")
         print(f"model unit tests: {sum(ok for _, ok, _ in outcomes)} of {len(outcomes)} passed", flush=True)
+    filelist = pathlib.Path(arguments.filelist).resolve()
+    simulators = {variant: simulator for _, _, variant in modules}
+    if arguments.simulator == "verilator":
+        variants = sorted(simulators)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(variants), arguments.jobs)) as pool:
+            executables = pool.map(build_verilator, variants, [build] * len(variants),
+                                   [filelist] * len(variants), [arguments.build_jobs] * len(variants))
+        simulators = dict(zip(variants, executables))
+        if None in simulators.values():
+            print("0 passed, 1 failed")
+            return 1
     known = load_known_failures()
     known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [
-            pool.submit(run_module, module, seed, variant, build, arguments.time_limit, simulator,
-                        seed_arguments, pathlib.Path(arguments.filelist).resolve())
+            pool.submit(run_module, module, seed, variant, build, arguments.time_limit, simulators[variant],
+                        seed_arguments, filelist)
             for module, seed, variant in modules
         ]
         for (module, seed, variant), future in zip(modules, futures):

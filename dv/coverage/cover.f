@@ -1,0 +1,2 @@
+dv/coverage/imc_cover.sv
+dv/coverage/imc_cover_bind.sv
