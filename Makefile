@@ -137,7 +137,7 @@ COV_DIR := $(BUILD_DIR)/coverage
 COV_SEED := 1
 COV_UNITS ?= $(UNITS)
 COV_TESTS ?= test_smoke test_image test_random test_reset test_errors test_corners test_latency \
-	test_review test_migration test_policy test_mig_corners test_encodings test_base
+	test_review test_migration test_policy test_mig_corners test_encodings test_base test_cover_commands
 COV_JOBS ?= 4
 COV_UNIT_RESULTS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit).s$(COV_SEED).result)
 

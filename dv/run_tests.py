@@ -39,6 +39,7 @@ MODULES = [
     ("test_base", 1, "default"),
     ("test_base", 1, "small"),
     ("test_perf", 1, "default"),
+    ("test_cover_commands", 1, "default"),
     ("test_smoke", 1, "small"),
     ("test_image", 1, "small"),
     ("test_random", 3, "small"),
