@@ -135,7 +135,8 @@ formal-%:
 # Line, branch and cover-point coverage under Verilator, merged over the chosen runs
 COV_DIR := $(BUILD_DIR)/coverage
 COV_SEED := 1
-COV_UNITS ?= $(UNITS)
+# The registers' testbench uses ++ inside a conditional operator, which Verilator does not build
+COV_UNITS ?= $(filter-out regs,$(UNITS))
 COV_TESTS ?= test_smoke test_image test_random test_reset test_errors test_corners test_latency \
 	test_review test_migration test_policy test_mig_corners test_encodings test_base test_cover_commands
 COV_JOBS ?= 4

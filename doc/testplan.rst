@@ -70,16 +70,19 @@ leaves out what adds time but little coverage.
      - Under coverage
      - Reason
    * - Top-level tests of the default build
-     - every module except ``test_perf``
+     - every module except ``test_perf``, seed 1 only
      - ``test_perf`` measures throughput over long random traffic that the
-       other modules already reach
+       other modules already reach. The second seed of ``test_random`` adds
+       little and costs as much as the first.
    * - Top-level tests of the small and large builds
      - no
      - Each build costs a second Verilator compile of the top. The builds
        change sizes and RAM shapes, not control paths.
    * - Unit testbenches
-     - every unit, seed 1
-     - They reach error and stall paths that the ports cannot force
+     - every unit but ``regs``, seed 1
+     - They reach error and stall paths that the ports cannot force. The
+       registers' testbench increments a counter inside a conditional
+       operator, which Verilator refuses to build.
 
 You can choose other runs with ``COV_TESTS`` and ``COV_UNITS``.
 
