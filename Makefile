@@ -137,8 +137,8 @@ COV_DIR := $(BUILD_DIR)/coverage
 COV_SEED := 1
 # The registers' testbench uses ++ inside a conditional operator, which Verilator does not build
 COV_UNITS ?= $(filter-out regs,$(UNITS))
-COV_TESTS ?= test_smoke test_image test_random test_reset test_errors test_corners test_latency \
-	test_review test_migration test_policy test_mig_corners test_encodings test_base test_cover_commands
+# Long throughput runs add time but no coverage the other modules miss
+COV_SKIP ?= test_perf
 COV_JOBS ?= 4
 COV_UNIT_RESULTS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit).s$(COV_SEED).result)
 
@@ -153,7 +153,8 @@ $(COV_DIR)/unit/%.result:
 coverage-top:
 	@mkdir -p $(COV_DIR)
 	@python3 dv/run_tests.py --simulator verilator --skip-model-tests --build $(COV_DIR)/top \
-	  --variant default --seed $(COV_SEED) $(addprefix --only ,$(COV_TESTS)) --jobs $(COV_JOBS) 2>&1 | tee $(COV_DIR)/top.log; \
+	  --variant default --seed $(COV_SEED) $(addprefix --only ,$(COV_TESTS)) $(addprefix --skip ,$(COV_SKIP)) \
+	  --jobs $(COV_JOBS) --build-jobs $(COV_JOBS) 2>&1 | tee $(COV_DIR)/top.log; \
 	status=$${PIPESTATUS[0]}; \
 	if [ $$status -eq 0 ]; then echo pass > $(COV_DIR)/top.result; else echo fail > $(COV_DIR)/top.result; fi; \
 	exit $$status

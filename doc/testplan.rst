@@ -29,7 +29,7 @@ Run it with:
    make -j8 coverage
 
 The target builds the top with Verilator and coverage, runs the top-level
-tests of ``COV_TESTS`` in the default build on their fixed seeds, runs every
+tests of the default build on seed 1, runs every
 unit testbench under Verilator on seed 1, merges all runs with
 ``verilator_coverage`` and reports the result. It fails when a run fails,
 when a run leaves no coverage file, when a line in the merged file cannot be
@@ -84,7 +84,8 @@ leaves out what adds time but little coverage.
        registers' testbench increments a counter inside a conditional
        operator, which Verilator refuses to build.
 
-You can choose other runs with ``COV_TESTS`` and ``COV_UNITS``.
+You can choose other runs with ``COV_TESTS`` (only these modules),
+``COV_SKIP`` (modules left out) and ``COV_UNITS``.
 
 Counting
 ~~~~~~~~

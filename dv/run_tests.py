@@ -212,6 +212,7 @@ def main():
     parser.add_argument("--simulator", choices=("default", "verilator"), default="default",
                         help="default: the command in COCOTB_SIM; verilator: a coverage build of each build used")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each Verilator build")
+    parser.add_argument("--skip", action="append", default=[], help="leave out this cocotb module (may be repeated)")
     arguments = parser.parse_args()
 
     simulator = os.environ.get("COCOTB_SIM", "").strip()
@@ -231,6 +232,7 @@ def main():
             return 1
     if arguments.variant:
         modules = [entry for entry in modules if entry[2] == arguments.variant]
+    modules = [entry for entry in modules if entry[0] not in arguments.skip]
     if arguments.seed is not None:
         modules = sorted({(module, arguments.seed, variant) for module, _, variant in modules})
 
