@@ -138,6 +138,7 @@ module imc_mig
   region_info_t [SLOTS-1:0] slot_region;
   logic [SLOTS-1:0] slot_claim_req;
   logic [SLOTS-1:0] slot_claim_turn;
+  logic [SLOTS-1:0] slot_claim_gnt;
   logic [SLOTS-1:0] slot_claim_valid;
   logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_count;
   logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_present;
@@ -159,6 +160,7 @@ module imc_mig
   logic [SLOTS-1:0] slot_ar_ready;
   logic [SLOTS-1:0][READ_ID_W-1:0] slot_next_id;
   logic [SLOTS-1:0] slot_taken;
+  logic [READ_ID_W-1:0] ret_id;
   logic [SLOTS-1:0] slot_ret_pack;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
@@ -168,6 +170,7 @@ module imc_mig
   logic [SLOTS-1:0] slot_base_valid;
   logic [SLOTS-1:0][BASE_IDX_W-1:0] slot_base_idx;
   logic [SLOTS-1:0] slot_rsp_valid;
+  mig_rsp_t rsp;
   logic [SLOTS-1:0] slot_rsp_ready;
   logic [SLOTS-1:0] slot_zero_valid;
   addr_t [SLOTS-1:0] slot_zero_addr;
@@ -178,6 +181,7 @@ module imc_mig
   strb_t [SLOTS-1:0] slot_blk_strb;
   logic [SLOTS-1:0] slot_blk_ready;
   logic [SLOTS-1:0] slot_b_valid;
+  logic b_error;
   line_t [SLOTS-1:0] slot_b_line;
   logic [SLOTS-1:0] slot_free_valid;
   chunk_t [SLOTS-1:0] slot_free_chunk;
@@ -230,66 +234,14 @@ module imc_mig
   logic init_w_valid;
   addr_t init_w_addr;
   logic init_w_ready;
+  logic init_b_valid;
   logic init_err_valid;
   addr_t init_err_addr;
 
-  // Shared ports
-  logic claim_owner_valid_r;
-  logic claim_owner_r;
-  logic lock_last_r;
-  logic unlock_last_r;
-  logic free_last_r;
-  logic take_last_r;
-  logic release_last_r;
-  logic ar_last_r;
-  logic zero_last_r;
-  logic blk_last_r;
-  logic lock_pick;
-  logic unlock_pick;
-  logic free_pick;
-  logic lock_held_r;
-  logic unlock_held_r;
-  logic free_held_r;
-  logic lock_held_pick_r;
-  logic unlock_held_pick_r;
-  logic free_held_pick_r;
-  logic take_pick;
-  logic release_pick;
-  logic ar_pick;
-  logic zero_pick;
-  logic blk_pick;
-  logic ar_valid_r;
-  dn_ar_t ar_r;
-  logic ar_load;
-  logic w_valid_r;
-  dn_w_t w_r;
-  logic w_load;
-  logic blk_write;
-  logic buf_valid;
-  logic buf_slot;
-  logic [READ_ID_W-1:0] buf_id;
-  logic buf_error;
-  data_t buf_data;
-  logic buf_pop;
-  logic buf_write;
-  logic buf_comp;
-  logic buf_drop;
-  logic rsp_valid;
-  logic rsp_skid_ready;
-  comp_rsp_t rsp;
-  logic rsp_slot;
-  logic b_slot;
-  logic b_error;
-  logic b_to_init;
-  err_report_t err_r;
+  // Completion counts
   logic [1:0] unpack_count_r;
   logic [1:0] pack_count_r;
   logic [1:0] repack_count_r;
-
-  // Pick between two requesters, turn about when both ask
-  function automatic logic pick_of_two(logic [1:0] request, logic last);
-    pick_of_two = request[1] && (!request[0] || !last);
-  endfunction
 
   // Keep the previous active table for commits, and the end page of every region
   // a cycle ahead of the range compares
@@ -309,6 +261,7 @@ module imc_mig
       end
     end
   end
+
 
   // Request queue, ahead of the policy requests
   imc_mig_queue #(
@@ -475,7 +428,7 @@ module imc_mig
     .o_w_valid(init_w_valid),
     .o_w_addr(init_w_addr),
     .i_w_ready(init_w_ready),
-    .i_b_valid(i_b_valid && b_to_init),
+    .i_b_valid(init_b_valid),
     .i_b_error(b_error),
     .o_err_valid(init_err_valid),
     .o_err_addr(init_err_addr)
@@ -538,7 +491,7 @@ module imc_mig
       .o_claim_count(slot_claim_count[slot]),
       .o_claim_present(slot_claim_present[slot]),
       .o_claim_full(slot_claim_full[slot]),
-      .i_claim_gnt(i_claim_gnt && slot_claim_turn[slot]),
+      .i_claim_gnt(slot_claim_gnt[slot]),
       .o_take(slot_take[slot]),
       .i_take_gnt(slot_take_gnt[slot]),
       .i_take_chunk(i_take_chunk),
@@ -559,7 +512,7 @@ module imc_mig
       .i_ar_ready(slot_ar_ready[slot]),
       .o_next_id(slot_next_id[slot]),
       .i_taken(slot_taken[slot]),
-      .i_ret_id(buf_id),
+      .i_ret_id(ret_id),
       .o_ret_pack(slot_ret_pack[slot]),
       .o_ret_line(slot_ret_line[slot]),
       .o_ret_addr(slot_ret_addr[slot]),
@@ -588,278 +541,128 @@ module imc_mig
     );
   end
 
-  // Base references: a take from the deciding slot, releases from the unlocking one. Lock
-  // grants come one a cycle and a slot decides in the cycle after its grant, so the two
-  // slots never take a reference in the same cycle.
-  assign o_ref_inc_valid = slot_ref_inc != '0;
-  assign o_ref_inc_idx   = slot_ref_inc[1] ? slot_ref_inc_idx[1] : slot_ref_inc_idx[0];
-  assign o_ref_dec_valid = slot_ref_dec[unlock_pick];
-  assign o_ref_dec_idx   = slot_ref_dec_idx[unlock_pick];
-
-  // One slot at a time claims its chunks. A write's unpack takes the turn from a claim
-  // that waits above the reserve, since only the unpack may use the reserve; the
-  // allocator then briefly sees the larger need, which is safe.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      claim_owner_valid_r <= 1'b0;
-      claim_owner_r <= 1'b0;
-    end else if (!claim_owner_valid_r || !slot_claim_req[claim_owner_r]) begin
-      claim_owner_valid_r <= (slot_claim_req != '0);
-      claim_owner_r <= pick_of_two(slot_claim_req, claim_owner_r);
-    end else if (!i_claim_gnt && !slot_claim_full[claim_owner_r]
-                 && slot_claim_req[!claim_owner_r] && slot_claim_full[!claim_owner_r]) begin
-      claim_owner_r <= !claim_owner_r;
-    end
-  end
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_turn
-    assign slot_claim_turn[slot] = claim_owner_valid_r && (claim_owner_r == 1'(slot))
-                                   && slot_claim_req[slot];
-  end
-
-  assign o_claim_valid = slot_claim_valid[claim_owner_r] && slot_claim_turn[claim_owner_r];
-  assign o_claim_count = slot_claim_count[claim_owner_r];
-  assign o_claim_present = slot_claim_present[claim_owner_r];
-  assign o_claim_full = slot_claim_full[claim_owner_r];
-
-  // Takes within each slot's claim, one a cycle
-  assign take_pick = pick_of_two(slot_take, take_last_r);
-  assign o_take = slot_take != '0;
-
-  // Claims never taken go back, one slot a cycle
-  assign release_pick = pick_of_two(slot_release_valid, release_last_r);
-  assign o_release_valid = slot_release_valid != '0;
-  assign o_release_count = slot_release_count[release_pick];
-
-  // Lock requests. A stalled request keeps its slot, as do unlocks and frees.
-  assign lock_pick = lock_held_r ? lock_held_pick_r : pick_of_two(slot_lock_req, lock_last_r);
-  assign o_lock_req_valid = slot_lock_req != '0;
-  assign o_lock_req_slot = lock_pick;
-  assign o_lock_req_page = slot_req[lock_pick].page;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lock
-    assign slot_take_gnt[slot] = i_take_valid && slot_take[slot] && (take_pick == 1'(slot));
-    assign slot_release_gnt[slot] = slot_release_valid[slot] && (release_pick == 1'(slot));
-    assign slot_lock_ready[slot] = i_lock_req_ready && slot_lock_req[slot]
-                                   && (lock_pick == 1'(slot));
-    assign slot_lock_gnt[slot] = i_lock_gnt_valid && (i_lock_gnt_slot == 1'(slot));
-    assign slot_unlock_ready[slot] = i_unlock_ready && slot_unlock_valid[slot]
-                                     && (unlock_pick == 1'(slot));
-    assign slot_free_ready[slot] = i_free_ready && slot_free_valid[slot] && (free_pick == 1'(slot));
-  end
-
-  // Unlocks
-  assign unlock_pick = unlock_held_r ? unlock_held_pick_r : pick_of_two(
-      slot_unlock_valid, unlock_last_r
-  );
-  assign o_unlock_valid = slot_unlock_valid != '0;
-  assign o_unlock_slot = unlock_pick;
-  assign o_unlock_page = slot_req[unlock_pick].page;
-  assign o_unlock_write = slot_unlock_write[unlock_pick];
-  assign o_unlock_entry = slot_unlock_entry[unlock_pick];
-
-  // Frees of old chunks
-  assign free_pick = free_held_r ? free_held_pick_r : pick_of_two(slot_free_valid, free_last_r);
-  assign o_free_valid = slot_free_valid != '0;
-  assign o_free_chunk = slot_free_chunk[free_pick];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_last_r <= 1'b0;
-      unlock_last_r <= 1'b0;
-      free_last_r <= 1'b0;
-      lock_held_r <= 1'b0;
-      unlock_held_r <= 1'b0;
-      free_held_r <= 1'b0;
-      lock_held_pick_r <= 1'b0;
-      unlock_held_pick_r <= 1'b0;
-      free_held_pick_r <= 1'b0;
-      take_last_r <= 1'b0;
-      release_last_r <= 1'b0;
-    end else begin
-      lock_held_r <= o_lock_req_valid && !i_lock_req_ready;
-      unlock_held_r <= o_unlock_valid && !i_unlock_ready;
-      free_held_r <= o_free_valid && !i_free_ready;
-      lock_held_pick_r <= lock_pick;
-      unlock_held_pick_r <= unlock_pick;
-      free_held_pick_r <= free_pick;
-      if (o_lock_req_valid && i_lock_req_ready) lock_last_r <= lock_pick;
-      if (o_unlock_valid && i_unlock_ready) unlock_last_r <= unlock_pick;
-      if (o_free_valid && i_free_ready) free_last_r <= free_pick;
-      if (o_take && i_take_valid) take_last_r <= take_pick;
-      if (o_release_valid) release_last_r <= release_pick;
-    end
-  end
-
-  // Line reads, through one output register
-  assign ar_load = !ar_valid_r || i_ar_ready;
-  assign ar_pick = pick_of_two(slot_ar_valid, ar_last_r);
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ar
-    assign slot_ar_ready[slot] = ar_load && slot_ar_valid[slot] && (ar_pick == 1'(slot));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      ar_r <= '0;
-      ar_last_r <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_r <= slot_ar_valid != '0;
-      ar_r <= slot_ar[ar_pick];
-      if (slot_ar_valid != '0) ar_last_r <= ar_pick;
-    end
-  end
-
-  assign o_ar_valid = ar_valid_r;
-  assign o_ar = ar_r;
-
-  // Returned lines wait in the line buffer until each slot takes them in order
-  imc_mig_linebuf u_linebuf (
+  // Shared allocator, lock, unlock and free ports
+  imc_mig_arbiter u_arbiter (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_r_valid),
-    .i_id(i_r_id),
-    .i_data(i_r_data),
-    .i_error(i_r_error),
-    .i_next_id(slot_next_id),
-    .o_taken(slot_taken),
-    .o_valid(buf_valid),
-    .o_slot(buf_slot),
-    .o_id(buf_id),
-    .o_error(buf_error),
-    .o_data(buf_data),
-    .i_pop(buf_pop)
+    .i_slot_req(slot_req),
+    .i_slot_claim_req(slot_claim_req),
+    .i_slot_claim_valid(slot_claim_valid),
+    .i_slot_claim_count(slot_claim_count),
+    .i_slot_claim_present(slot_claim_present),
+    .i_slot_claim_full(slot_claim_full),
+    .o_slot_claim_turn(slot_claim_turn),
+    .o_slot_claim_gnt(slot_claim_gnt),
+    .i_slot_take(slot_take),
+    .o_slot_take_gnt(slot_take_gnt),
+    .i_slot_release_valid(slot_release_valid),
+    .i_slot_release_count(slot_release_count),
+    .o_slot_release_gnt(slot_release_gnt),
+    .o_claim_valid(o_claim_valid),
+    .o_claim_count(o_claim_count),
+    .o_claim_present(o_claim_present),
+    .o_claim_full(o_claim_full),
+    .i_claim_gnt(i_claim_gnt),
+    .o_take(o_take),
+    .i_take_valid(i_take_valid),
+    .o_release_valid(o_release_valid),
+    .o_release_count(o_release_count),
+    .i_slot_lock_req(slot_lock_req),
+    .o_slot_lock_ready(slot_lock_ready),
+    .o_slot_lock_gnt(slot_lock_gnt),
+    .i_slot_unlock_valid(slot_unlock_valid),
+    .i_slot_unlock_write(slot_unlock_write),
+    .i_slot_unlock_entry(slot_unlock_entry),
+    .o_slot_unlock_ready(slot_unlock_ready),
+    .o_lock_req_valid(o_lock_req_valid),
+    .o_lock_req_slot(o_lock_req_slot),
+    .o_lock_req_page(o_lock_req_page),
+    .i_lock_req_ready(i_lock_req_ready),
+    .i_lock_gnt_valid(i_lock_gnt_valid),
+    .i_lock_gnt_slot(i_lock_gnt_slot),
+    .o_unlock_valid(o_unlock_valid),
+    .o_unlock_slot(o_unlock_slot),
+    .o_unlock_page(o_unlock_page),
+    .o_unlock_write(o_unlock_write),
+    .o_unlock_entry(o_unlock_entry),
+    .i_unlock_ready(i_unlock_ready),
+    .i_slot_free_valid(slot_free_valid),
+    .i_slot_free_chunk(slot_free_chunk),
+    .o_slot_free_ready(slot_free_ready),
+    .o_free_valid(o_free_valid),
+    .o_free_chunk(o_free_chunk),
+    .i_free_ready(i_free_ready),
+    .i_slot_ref_inc(slot_ref_inc),
+    .i_slot_ref_inc_idx(slot_ref_inc_idx),
+    .i_slot_ref_dec(slot_ref_dec),
+    .i_slot_ref_dec_idx(slot_ref_dec_idx),
+    .o_ref_inc_valid(o_ref_inc_valid),
+    .o_ref_inc_idx(o_ref_inc_idx),
+    .o_ref_dec_valid(o_ref_dec_valid),
+    .o_ref_dec_idx(o_ref_dec_idx)
   );
 
-  // A pack sends its lines to the compressor, an unpack writes them. A failed line is
-  // dropped and reported, but not in the cycle of a failed write.
-  assign w_load = !w_valid_r || i_w_ready;
-  assign blk_pick = pick_of_two(slot_blk_valid, blk_last_r);
-  assign blk_write = w_load && !init_busy && (slot_blk_valid != '0);
-  assign buf_drop = buf_valid && buf_error && !(i_b_valid && b_error);
-  assign buf_write = buf_valid && !buf_error && !slot_ret_pack[buf_slot] && w_load && !init_busy
-                     && !blk_write;
-  assign o_comp_valid = buf_valid && !buf_error && slot_ret_pack[buf_slot];
-  assign buf_comp = o_comp_valid && i_comp_ready;
-  assign buf_pop = buf_drop || buf_write || buf_comp;
-  assign zero_pick = pick_of_two(slot_zero_valid, zero_last_r);
-  assign init_w_ready = w_load && init_busy;
-
-  // Compressor request, tagged with the slot and line
-  always_comb begin
-    o_comp = '0;
-    o_comp.src = SRC_MIG;
-    o_comp.tag = {buf_slot, slot_ret_line[buf_slot]};
-    o_comp.page = slot_req[buf_slot].page;
-    o_comp.line = slot_ret_line[buf_slot];
-    o_comp.data = buf_data;
-    o_comp.base_valid = slot_base_valid[buf_slot];
-    o_comp.base_idx = slot_base_idx[buf_slot];
-  end
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ret
-    assign slot_ret_write[slot] = buf_write && (buf_slot == 1'(slot));
-    assign slot_ret_comp[slot] = buf_comp && (buf_slot == 1'(slot));
-    assign slot_ret_drop[slot] = buf_drop && (buf_slot == 1'(slot));
-    assign slot_blk_ready[slot] = blk_write && (blk_pick == 1'(slot));
-    assign slot_zero_ready[slot] = w_load && !init_busy && !blk_write && !buf_write
-                                   && slot_zero_valid[slot] && (zero_pick == 1'(slot));
-  end
-
-  // Compressed lines return through a skid buffer, so the compressor sees a registered ready
-  imc_skid #(
-    .WIDTH($bits(comp_rsp_t))
-  ) u_rsp_skid (
-    .i_clk  (i_clk),
+  // Downstream reads and writes, compressor traffic and error reports
+  imc_mig_lines u_lines (
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_comp_rsp_valid && i_rst_n),
-    .i_data (i_comp_rsp),
-    .o_ready(rsp_skid_ready),
-    .o_valid(rsp_valid),
-    .o_data (rsp),
-    .i_ready(slot_rsp_ready[rsp_slot])
+    .i_init_busy(init_busy),
+    .i_slot_req(slot_req),
+    .i_slot_base_valid(slot_base_valid),
+    .i_slot_base_idx(slot_base_idx),
+    .i_slot_ar_valid(slot_ar_valid),
+    .i_slot_ar(slot_ar),
+    .o_slot_ar_ready(slot_ar_ready),
+    .o_ar_valid(o_ar_valid),
+    .o_ar(o_ar),
+    .i_ar_ready(i_ar_ready),
+    .i_r_valid(i_r_valid),
+    .i_r_id(i_r_id),
+    .i_r_data(i_r_data),
+    .i_r_error(i_r_error),
+    .i_slot_next_id(slot_next_id),
+    .o_slot_taken(slot_taken),
+    .o_ret_id(ret_id),
+    .i_slot_ret_pack(slot_ret_pack),
+    .i_slot_ret_line(slot_ret_line),
+    .i_slot_ret_addr(slot_ret_addr),
+    .o_slot_ret_write(slot_ret_write),
+    .o_slot_ret_comp(slot_ret_comp),
+    .o_slot_ret_drop(slot_ret_drop),
+    .o_comp_valid(o_comp_valid),
+    .o_comp(o_comp),
+    .i_comp_ready(i_comp_ready),
+    .i_comp_rsp_valid(i_comp_rsp_valid),
+    .i_comp_rsp(i_comp_rsp),
+    .o_comp_rsp_ready(o_comp_rsp_ready),
+    .o_slot_rsp_valid(slot_rsp_valid),
+    .o_rsp(rsp),
+    .i_slot_rsp_ready(slot_rsp_ready),
+    .i_init_w_valid(init_w_valid),
+    .i_init_w_addr(init_w_addr),
+    .o_init_w_ready(init_w_ready),
+    .i_slot_zero_valid(slot_zero_valid),
+    .i_slot_zero_addr(slot_zero_addr),
+    .o_slot_zero_ready(slot_zero_ready),
+    .i_slot_blk_valid(slot_blk_valid),
+    .i_slot_blk_addr(slot_blk_addr),
+    .i_slot_blk_data(slot_blk_data),
+    .i_slot_blk_strb(slot_blk_strb),
+    .o_slot_blk_ready(slot_blk_ready),
+    .o_w_valid(o_w_valid),
+    .o_w(o_w),
+    .i_w_ready(i_w_ready),
+    .i_b_valid(i_b_valid),
+    .i_b(i_b),
+    .o_init_b_valid(init_b_valid),
+    .o_slot_b_valid(slot_b_valid),
+    .o_b_error(b_error),
+    .i_slot_b_line(slot_b_line),
+    .i_init_err_valid(init_err_valid),
+    .i_init_err_addr(init_err_addr),
+    .o_err(o_err)
   );
 
-  assign rsp_slot = rsp.tag[TAG_W-1];
-  assign o_comp_rsp_ready = i_rst_n && rsp_skid_ready;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rsp
-    assign slot_rsp_valid[slot] = rsp_valid && (rsp_slot == 1'(slot));
-  end
-
-  // Writes: INIT, then pack blocks, then returned lines, then zero lines
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_valid_r <= 1'b0;
-      w_r <= '0;
-      zero_last_r <= 1'b0;
-      blk_last_r <= 1'b0;
-    end else if (w_load) begin
-      w_valid_r <= 1'b0;
-      w_r.len   <= '0;
-      w_r.strb  <= '1;
-      w_r.last  <= 1'b1;
-      if (init_w_ready && init_w_valid) begin
-        w_valid_r <= 1'b1;
-        w_r.addr <= init_w_addr;
-        w_r.id <= DNID_MIG_WR_BASE;
-        w_r.data <= '0;
-      end else if (blk_write) begin
-        w_valid_r <= 1'b1;
-        w_r.addr <= slot_blk_addr[blk_pick];
-        w_r.id <= DNID_MIG_WR_BASE | id_t'(blk_pick);
-        w_r.data <= slot_blk_data[blk_pick];
-        w_r.strb <= slot_blk_strb[blk_pick];
-        blk_last_r <= blk_pick;
-      end else if (buf_write) begin
-        w_valid_r <= 1'b1;
-        w_r.addr <= slot_ret_addr[buf_slot];
-        w_r.id <= DNID_MIG_WR_BASE | id_t'(buf_slot);
-        w_r.data <= buf_data;
-      end else if (slot_zero_ready != '0) begin
-        w_valid_r <= 1'b1;
-        w_r.addr <= slot_zero_addr[zero_pick];
-        w_r.id <= DNID_MIG_WR_BASE | id_t'(zero_pick);
-        w_r.data <= '0;
-        zero_last_r <= zero_pick;
-      end
-    end
-  end
-
-  assign o_w_valid = w_valid_r;
-  assign o_w = w_r;
-
-  // Write responses go back to their slot by ID
-  assign b_slot = i_b.id[0];
-  assign b_error = i_b.resp[1];
-  assign b_to_init = init_busy && !b_slot;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_b
-    assign slot_b_valid[slot] = i_b_valid && !b_to_init && (b_slot == 1'(slot));
-  end
-
-  // Errors, one a cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r <= '0;
-    end else begin
-      err_r <= '0;
-      if (i_b_valid && b_error) begin
-        err_r.valid <= 1'b1;
-        err_r.kind <= ERR_MIG_WRITE;
-        err_r.addr <= init_err_valid ? init_err_addr : flat_addr(
-            slot_req[b_slot].page, slot_b_line[b_slot]
-        );
-      end else if (buf_drop) begin
-        err_r.valid <= 1'b1;
-        err_r.kind  <= ERR_MIG_READ;
-        err_r.addr  <= flat_addr(slot_req[buf_slot].page, slot_ret_line[buf_slot]);
-      end
-    end
-  end
-
-  assign o_err = err_r;
   // Count completions one a cycle, since both slots can finish together
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -878,68 +681,10 @@ module imc_mig
   assign o_repack = (repack_count_r != '0);
 
 `ifndef SYNTHESIS
-  a_one_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_claim_valid))
-  else $error("two slots claim at once");
   a_one_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_active == '1 |-> slot_req[0].page != slot_req[1].page)
   else $error("both slots work on one page");
-  a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
-      o_ar
-  ))
-  else $error("migration read changed while stalled");
-  a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w
-  ))
-  else $error("migration write changed while stalled");
-  a_w_strobes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> o_w.strb != '0)
-  else $error("migration write with no strobe set");
-  a_comp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_comp_valid && !i_comp_ready |=> o_comp_valid && $stable(
-      o_comp
-  ))
-  else $error("compressor request changed while stalled");
-  a_lock_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid && $stable(
-      o_lock_req_slot
-  ) && $stable(
-      o_lock_req_page
-  ))
-  else $error("lock request changed while stalled");
-  a_unlock_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unlock_valid && !i_unlock_ready |=> o_unlock_valid && $stable(
-      o_unlock_slot
-  ) && $stable(
-      o_unlock_page
-  ) && $stable(
-      o_unlock_write
-  ))
-  else $error("unlock changed while stalled");
-  a_free_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
-      o_free_chunk
-  ))
-  else $error("free changed while stalled");
-  a_one_ref_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_ref_inc))
-  else $error("both slots take a base reference at once");
-  a_ref_release_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_dec_valid != '0 |-> o_unlock_valid && i_unlock_ready)
-  else $error("base reference released outside an unlock");
-  a_ref_releases_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_ref_dec[!unlock_pick] == '0)
-  else $error("base reference released by a slot that is not unlocking");
   a_init_unloaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_start |-> !i_base_loaded)
   else $error("INIT started with a base line loaded");

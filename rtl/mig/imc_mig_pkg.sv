@@ -54,6 +54,17 @@ package imc_mig_pkg;
     logic [GRAN_W-1:0] granules;
   } write_rec_t;
 
+  // Compressed line with its slot size, decoded before the line is buffered
+  typedef struct packed {
+    logic [GRAN_W-1:0] granules;
+    comp_rsp_t rsp;
+  } mig_rsp_t;
+
+  // Pick between two requesters, turn about when both ask
+  function automatic logic pick_of_two(logic [1:0] request, logic last);
+    pick_of_two = request[1] && (!request[0] || !last);
+  endfunction
+
   // Kinds that firmware may force with PAGE_OP
   function automatic logic kind_supported(logic [2:0] kind);
     kind_supported = (kind == OP_PACK) || (kind == OP_UNPACK) || (kind == OP_REPACK);

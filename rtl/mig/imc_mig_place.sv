@@ -12,6 +12,7 @@ module imc_mig_place
   input logic i_valid,
   input line_t i_line,
   input logic [3:0] i_code,
+  input logic [GRAN_W-1:0] i_granules,
   input data_t i_data,
   output logic o_ready,
 
@@ -82,7 +83,7 @@ module imc_mig_place
   logic [LINE_GRANULES-1:0] mask;
 
   // Slot of the line under the bump rule
-  assign granules = code_granules(i_code);
+  assign granules = i_granules;
   assign fits = ({1'b0, bump_r[1:0]} + granules) <= GRAN_W'(LINE_GRANULES);
   assign place = fits ? bump_r : {bump_r[BUMP_W-1:2] + 1'b1, 2'b00};
   assign skipped = fits ? 2'd0 : 2'(3'd4 - {1'b0, bump_r[1:0]});
@@ -184,6 +185,11 @@ module imc_mig_place
   assign o_ptr = ptr_r;
 
 `ifndef SYNTHESIS
+  a_granules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_granules == code_granules(
+      i_code
+  ))
+  else $error("slot size does not match the code");
   a_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume && granules != '0 |-> 32'(place) + 32'(granules) <= PAGE_GRANULES)

@@ -85,7 +85,7 @@ module imc_mig_slot
   input logic i_rsp_valid,
   // Source, tag, page and base of a result are known to the slot
   /* verilator lint_off UNUSEDSIGNAL */
-  input comp_rsp_t i_rsp,
+  input mig_rsp_t i_rsp,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic o_rsp_ready,
 
@@ -142,12 +142,6 @@ module imc_mig_slot
   chunk_t [PAGE_CHUNKS-1:0] unpack_ptr_r;
   logic [COUNT_W-1:0] take_count_r;
   logic [LINE_CNT_W-1:0] line_r;
-  logic [PAGE_LINES-1:0] poison_r;
-  logic [PAGE_LINES-1:0] poison_nxt;
-  field_t [PAGE_LINES-1:0] field_r;
-  field_t [PAGE_LINES-1:0] field_nxt;
-  logic [DEAD_W-1:0] dead_r;
-  logic [DEAD_W-1:0] dead_nxt;
   logic [READ_ID_W-1:0] issue_id_r;
   logic [READ_ID_W-1:0] next_id_r;
   logic [FLIGHT_W-1:0] flight_r;
@@ -157,15 +151,8 @@ module imc_mig_slot
   logic [COUNT_W-1:0] free_total;
 
   // Decision under the lock
-  logic packed_page;
-  logic has_chunks;
-  logic base_retiring;
-  logic usable_base;
-  logic target_base;
-  logic base_differs;
   logic [2:0] decide_op;
   logic decide_run;
-  logic unpack_target;
   logic decide;
   logic select_base;
   logic unlock_fire;
@@ -187,10 +174,6 @@ module imc_mig_slot
   line_t place_field_line;
   field_t place_field;
   logic [1:0] place_skipped;
-  logic placed_valid_r;
-  line_t placed_line_r;
-  field_t placed_field_r;
-  logic [1:0] placed_skipped_r;
   logic place_empty;
   write_rec_t blk_rec;
   logic [BUMP_W-1:0] place_bump;
@@ -204,6 +187,7 @@ module imc_mig_slot
   logic write_push;
   write_rec_t write_rec;
   write_rec_t b_rec;
+  logic write_failed;
   entry_t unpack_entry;
   entry_t pack_entry;
 
@@ -235,54 +219,24 @@ module imc_mig_slot
   assign o_unlock_entry = is_unpack ? unpack_entry : pack_entry;
 
   // Decide under the lock against the region's current target
-  assign packed_page = (entry_r.header.state == PAGE_PACKED);
-  assign has_chunks = (entry_r.header.chunks != '0);
-  assign base_retiring = entry_r.header.base_valid && i_base_retiring[entry_r.header.base_idx];
-  assign usable_base = i_region.hit && i_region.base_enable && i_base_usable[i_region.base_idx];
-  assign target_base = usable_base && has_chunks;
-  assign base_differs = (entry_r.header.base_valid != target_base)
-                        || (target_base && (entry_r.header.base_idx != i_region.base_idx));
-
-  assign unpack_target = i_region.hit && ((i_region.mode == MODE_ADAPTIVE)
-                         || ((i_region.mode == MODE_UNCOMPRESSED) && has_chunks));
-
-  always_comb begin
-    decide_op  = req_r.kind;
-    decide_run = 1'b0;
-    unique case (req_r.kind)
-      OP_UNPACK: begin
-        decide_run = packed_page && (req_r.full || req_r.cmd || unpack_target);
-      end
-      OP_PACK: begin
-        decide_run = !packed_page && (req_r.cmd || (i_region.hit
-            && (i_region.mode != MODE_UNCOMPRESSED)));
-      end
-      OP_REPACK: begin
-        decide_run = packed_page && (req_r.cmd || base_retiring || (i_region.hit
-            && (i_region.mode != MODE_UNCOMPRESSED) && has_chunks));
-      end
-      default: begin
-        if (i_region.hit && (i_region.mode == MODE_COMPRESSED)) begin
-          decide_op  = packed_page ? OP_REPACK : OP_PACK;
-          decide_run = !packed_page || base_differs || base_retiring;
-        end else if (i_region.hit && (i_region.mode == MODE_UNCOMPRESSED) && has_chunks) begin
-          decide_op  = OP_UNPACK;
-          decide_run = packed_page;
-        end else begin
-          decide_op  = OP_REPACK;
-          decide_run = packed_page && base_retiring;
-        end
-      end
-    endcase
-  end
+  imc_mig_decide u_decide (
+    .i_kind(req_r.kind),
+    .i_full(req_r.full),
+    .i_cmd(req_r.cmd),
+    .i_header(entry_r.header),
+    .i_region(i_region),
+    .i_base_usable(i_base_usable),
+    .i_base_retiring(i_base_retiring),
+    .o_op(decide_op),
+    .o_run(decide_run),
+    .o_select_base(select_base)
+  );
 
   assign decide = (state_r == S_DECIDE) && i_region_valid;
 
   // Take the region's base in the cycle that checks it is usable. The reference then
   // keeps a retirement from completing while the lines are compressed against it.
-  assign select_base = decide && decide_run && usable_base
-                       && ((decide_op == OP_PACK) || (decide_op == OP_REPACK));
-  assign o_ref_inc_valid = select_base;
+  assign o_ref_inc_valid = decide && select_base;
   assign o_ref_inc_idx = i_region.base_idx;
 
   // Release the old entry's base and an unused selection as the new entry is written
@@ -337,9 +291,10 @@ module imc_mig_slot
     .i_rst_n(i_rst_n),
     .i_start(i_start),
     .i_valid(i_rsp_valid),
-    .i_line(i_rsp.line),
-    .i_code(i_rsp.code),
-    .i_data(i_rsp.data),
+    .i_line(i_rsp.rsp.line),
+    .i_code(i_rsp.rsp.code),
+    .i_granules(i_rsp.granules),
+    .i_data(i_rsp.rsp.data),
     .o_ready(place_ready),
     .i_flush(state_r == S_FLUSH),
     .o_empty(place_empty),
@@ -396,75 +351,35 @@ module imc_mig_slot
 
   assign o_b_line = b_rec.first;
 
-  // Lines of an unpack that end as POISON
-  always_comb begin
-    poison_nxt = poison_r;
-    if (pass_line) poison_nxt[line] = (field.code == CODE_POISON);
-    if (i_ret_drop) poison_nxt[o_ret_line] = 1'b1;
-    if (i_b_valid && i_b_error && !write_queue_empty) poison_nxt[b_rec.first] = 1'b1;
-  end
+  // Fields, poisoned lines and dead granules of the new entry
+  assign write_failed = i_b_valid && i_b_error && !write_queue_empty;
 
-  // Hold each placed field a cycle, which keeps the field array's wide enables off the
-  // placement path. A block's B always comes later than the fields of its lines.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      placed_valid_r   <= 1'b0;
-      placed_skipped_r <= '0;
-    end else begin
-      placed_valid_r   <= place_field_valid;
-      placed_skipped_r <= place_skipped;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    placed_line_r  <= place_field_line;
-    placed_field_r <= place_field;
-  end
-
-  // Fields of a pack: placed lines take their slot, failed lines become POISON and the
-  // granules they held become dead
-  always_comb begin
-    field_nxt = field_r;
-    dead_nxt  = dead_r + DEAD_W'(placed_skipped_r);
-    if (placed_valid_r) field_nxt[placed_line_r] = placed_field_r;
-    if (i_ret_drop) field_nxt[o_ret_line] = '{code: CODE_POISON, offset: '0};
-    if (i_b_valid && i_b_error && !write_queue_empty && b_rec.granules != '0) begin
-      dead_nxt = dead_nxt + DEAD_W'(b_rec.granules);
-      for (int index = 0; index < PAGE_LINES; index++) begin
-        if (LINE_W'(index) >= b_rec.first && LINE_W'(index) <= b_rec.last && code_granules(
-                field_r[index].code
-            ) != '0) begin
-          field_nxt[index] = '{code: CODE_POISON, offset: '0};
-        end
-      end
-    end
-  end
-
-  // Unpacked entry: every line RAW at granule 4L of the new chunks
-  always_comb begin
-    unpack_entry = '0;
-    for (int index = 0; index < PAGE_LINES; index++) begin
-      unpack_entry.field[index].code   = poison_r[index] ? CODE_POISON : CODE_RAW;
-      unpack_entry.field[index].offset = OFFSET_W'(4 * index);
-    end
-    unpack_entry.ptr = unpack_ptr_r;
-    unpack_entry.header.state = PAGE_UNPACKED;
-    unpack_entry.header.chunks = COUNT_W'(PAGE_CHUNKS);
-    unpack_entry.header.bump = BUMP_W'(PAGE_GRANULES);
-  end
-
-  // Packed entry: a page with no chunks holds no base
-  always_comb begin
-    pack_entry = '0;
-    pack_entry.field = field_r;
-    pack_entry.ptr = place_ptr;
-    pack_entry.header.state = PAGE_PACKED;
-    pack_entry.header.chunks = place_chunks;
-    pack_entry.header.bump = place_bump;
-    pack_entry.header.dead = dead_r;
-    pack_entry.header.base_valid = base_valid_r && (place_chunks != '0);
-    pack_entry.header.base_idx = (base_valid_r && (place_chunks != '0)) ? base_idx_r : '0;
-  end
+  imc_mig_entry u_entry (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(i_start),
+    .i_decide(state_r == S_DECIDE),
+    .i_old_field(entry_r.field),
+    .i_pass(pass_line),
+    .i_pass_line(line),
+    .i_pass_poison(field.code == CODE_POISON),
+    .i_drop(i_ret_drop),
+    .i_drop_line(o_ret_line),
+    .i_write_failed(write_failed),
+    .i_failed_rec(b_rec),
+    .i_place_valid(place_field_valid),
+    .i_place_line(place_field_line),
+    .i_place_field(place_field),
+    .i_place_skipped(place_skipped),
+    .i_unpack_ptr(unpack_ptr_r),
+    .i_pack_ptr(place_ptr),
+    .i_pack_chunks(place_chunks),
+    .i_pack_bump(place_bump),
+    .i_base_valid(base_valid_r),
+    .i_base_idx(base_idx_r),
+    .o_unpack_entry(unpack_entry),
+    .o_pack_entry(pack_entry)
+  );
 
   // Free the old chunks once the new entry is written
   assign free_total   = skip_r ? '0 : entry_r.header.chunks;
@@ -481,8 +396,6 @@ module imc_mig_slot
       refused_r <= 1'b0;
       take_count_r <= '0;
       line_r <= '0;
-      poison_r <= '0;
-      dead_r <= '0;
       issue_id_r <= '0;
       next_id_r <= '0;
       flight_r <= '0;
@@ -500,8 +413,6 @@ module imc_mig_slot
       o_unpacked <= 1'b0;
       o_packed <= 1'b0;
       o_repacked <= 1'b0;
-      poison_r <= poison_nxt;
-      dead_r <= dead_nxt;
       if (i_merge_full) req_r.full <= 1'b1;
       if (i_merge_cmd) req_r.cmd <= 1'b1;
       if (i_merge_walk) req_r.walk <= 1'b1;
@@ -524,8 +435,6 @@ module imc_mig_slot
             refused_r <= 1'b0;
             take_count_r <= '0;
             line_r <= '0;
-            poison_r <= '0;
-            dead_r <= '0;
             free_index_r <= '0;
           end
         end
@@ -604,20 +513,12 @@ module imc_mig_slot
     end
   end
 
-  // Entry, fields, chunks and read lines need no reset
+  // Entry, chunks and read lines need no reset
   always_ff @(posedge i_clk) begin
     if (take_fire) unpack_ptr_r[take_count_r[2:0]] <= i_take_chunk;
     if (state_r == S_LOCK_WAIT && i_lock_gnt_valid) entry_r <= i_lock_gnt_entry;
     if (ar_fire) rd_line_r[issue_id_r] <= line;
     if (decide) base_idx_r <= i_region.base_idx;
-    if (state_r == S_DECIDE) begin
-      for (int index = 0; index < PAGE_LINES; index++) begin
-        field_r[index].code <= (entry_r.field[index].code == CODE_POISON) ? CODE_POISON : CODE_ZERO;
-        field_r[index].offset <= '0;
-      end
-    end else begin
-      field_r <= field_nxt;
-    end
   end
 
 `ifndef SYNTHESIS

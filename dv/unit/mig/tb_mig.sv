@@ -2054,6 +2054,7 @@ module tb_mig;
     expect_commands("policy request and write unpack refused", 0, 0, 0, 0, 0, 0);
     expect_untouched(45, 1, "policy request");
     expect_untouched(47, 1, "write unpack");
+    fill_fails[45] = 1'b0;
     fill_fails[47] = 1'b0;
     request_unpack(47);
     wait_idle();
