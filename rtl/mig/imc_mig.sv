@@ -164,6 +164,7 @@ module imc_mig
   logic [SLOTS-1:0] slot_ret_pack;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
+  logic [SLOTS-1:0] slot_ret_code_valid;
   logic [SLOTS-1:0] slot_ret_write;
   logic [SLOTS-1:0] slot_ret_comp;
   logic [SLOTS-1:0] slot_ret_drop;
@@ -516,6 +517,7 @@ module imc_mig
       .o_ret_pack(slot_ret_pack[slot]),
       .o_ret_line(slot_ret_line[slot]),
       .o_ret_addr(slot_ret_addr[slot]),
+      .o_ret_code_valid(slot_ret_code_valid[slot]),
       .i_ret_write(slot_ret_write[slot]),
       .i_ret_comp(slot_ret_comp[slot]),
       .i_ret_drop(slot_ret_drop[slot]),
@@ -626,6 +628,7 @@ module imc_mig
     .i_slot_ret_pack(slot_ret_pack),
     .i_slot_ret_line(slot_ret_line),
     .i_slot_ret_addr(slot_ret_addr),
+    .i_slot_ret_code_valid(slot_ret_code_valid),
     .o_slot_ret_write(slot_ret_write),
     .o_slot_ret_comp(slot_ret_comp),
     .o_slot_ret_drop(slot_ret_drop),

@@ -75,6 +75,7 @@ module imc_mig_slot
   output logic o_ret_pack,
   output line_t o_ret_line,
   output addr_t o_ret_addr,
+  output logic o_ret_code_valid,
   input logic i_ret_write,
   input logic i_ret_comp,
   input logic i_ret_drop,
@@ -282,6 +283,7 @@ module imc_mig_slot
   assign o_ret_pack = !is_unpack;
   assign o_ret_line = rd_line_r[i_ret_id];
   assign o_ret_addr = unpacked_addr(unpack_ptr_r[o_ret_line[5:3]], o_ret_line[2:0]);
+  assign o_ret_code_valid = code_is_valid(entry_r.field[o_ret_line].code);
   assign o_base_valid = base_valid_r;
   assign o_base_idx = base_idx_r;
 

@@ -240,6 +240,7 @@ module tb_mig;
   bit base_race;
   int errors;
   int read_faults;
+  int code_faults;
   int write_faults;
   int reports_read;
   int reports_write;
@@ -987,6 +988,12 @@ module tb_mig;
           rsp.error = fail_read.exists(key) && inject_read_faults;
           if (rsp.error) begin
             read_faults++;
+            read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
+          end
+          // The decompressor fails a line with an invalid code and reports it itself
+          if (!code_is_valid(ar.ctx.code)) begin
+            if (!rsp.error) code_faults++;
+            rsp.error = 1'b1;
             read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
           end
           rsp.port = (ar.ctx.code == CODE_RAW || rsp.error) ? 0 : 1;
@@ -2082,6 +2089,25 @@ module tb_mig;
     expect_state(46, PAGE_UNPACKED, 1, "PAGE_OP after the fill works");
     if (refusals != 6) fail($sformatf("%0d locks refused, expected 6", refusals));
     $display("locks refused %0d", refusals);
+
+    $display("[%0d] invalid codes in an entry", cycle);
+    clear_visits();
+    earlier = code_faults;
+    for (int page = 44; page < 46; page++) begin
+      make_page(page, 0);
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        if (line % 5 == 3 && code_granules(meta[page].field[line].code) != 0) begin
+          meta[page].field[line].code = 4'(12 + line % 3);
+        end
+      end
+    end
+    page_op_wait(44, OP_REPACK);
+    page_op_wait(45, OP_UNPACK);
+    wait_idle();
+    expect_state(44, PAGE_PACKED, 1, "REPACK over invalid codes");
+    expect_state(45, PAGE_UNPACKED, 1, "UNPACK over invalid codes");
+    if (code_faults == earlier) fail("no page operation met an invalid code");
+    $display("lines with an invalid code %0d", code_faults - earlier);
 
     $display("[%0d] checks", cycle);
     check_refs();
