@@ -261,7 +261,9 @@ module tb_mig;
   int both_ports;
   int merges;
   int comp_stalls;
+  int held_reports;
   always @(posedge clk) begin
+    if (u_dut.u_lines.buf_valid && u_dut.u_lines.buf_error && b_valid && b.resp[1]) held_reports++;
     if (u_dut.slot_active == 2'b11) both_slots++;
     if (r_valid == 2'b11) both_ports++;
     if (u_dut.u_queue.in_accept && u_dut.u_queue.in_merge) merges++;
@@ -951,6 +953,9 @@ module tb_mig;
   read_rsp_t expand_second;
   logic [1:0] expand_valid;
   write_rsp_t writes[$];
+  bit align_errors;
+  int error_r_cycle;
+  int align_delay = 3;
   bit read_busy[id_t];
 
   always @(posedge clk) begin
@@ -1019,6 +1024,7 @@ module tb_mig;
             r_id[0] <= reads[index].id;
             r_data[0] <= reads[index].data;
             r_error[0] <= reads[index].error;
+            if (reads[index].error) error_r_cycle = cycle;
           end else begin
             expand_valid[0] <= 1'b1;
             expand_first <= reads[index];
@@ -1058,7 +1064,11 @@ module tb_mig;
         writes.push_back(rsp);
       end
       // Responses leave in order per ID, and here in issue order
-      if (writes.size() != 0 && writes[0].due <= cycle) begin
+      // Aligned failed writes answer a few cycles after a failed line, so that the two
+      // reports meet at the engine
+      if (writes.size() != 0 && writes[0].due <= cycle && (!align_errors || !writes[0].error
+          || (cycle - error_r_cycle) == align_delay || cycle > writes[0].due + 200)) begin
+        align_delay = $urandom_range(6, 2);
         b_valid <= 1'b1;
         b.id <= writes[0].id;
         b.resp <= writes[0].error ? RESP_SLVERR : RESP_OKAY;
@@ -2109,6 +2119,20 @@ module tb_mig;
     if (code_faults == earlier) fail("no page operation met an invalid code");
     $display("lines with an invalid code %0d", code_faults - earlier);
 
+    $display("[%0d] failed reads and writes reported in one cycle", cycle);
+    earlier = held_reports;
+    for (int page = 48; page < 56; page++) begin
+      make_page(page, 0);
+      mark_read_faults(page, 2);
+    end
+    inject_write_faults = 1;
+    align_errors = 1;
+    for (int page = 48; page < 56; page++) request_unpack(page);
+    wait_idle();
+    align_errors = 0;
+    inject_write_faults = 0;
+    if (held_reports == earlier) fail("no failed line met a failed write's report");
+
     $display("[%0d] checks", cycle);
     check_refs();
     if (u_dut.u_walker.state_r != 0 || claimed != 0) fail("claims or walks left open");
@@ -2156,6 +2180,7 @@ module tb_mig;
              both_slots, both_ports, merges);
     $display("compressor results held %0d cycles, lines poisoned by a failed block %0d",
              comp_stalls, poisoned_by_write);
+    $display("failed lines held behind a failed write's report %0d", held_reports);
 
     $display("[%0d] reset with page operations queued", cycle);
     hold_locks = 1;
