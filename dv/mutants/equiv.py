@@ -13,13 +13,12 @@ import table
 # Proof settings for each survivor argued equivalent. Nets of both copies are matched by
 # name, except the ones listed, so that the partition holding the fault also holds the
 # state that masks it. Reset faults need an invariant across cycles, so they use PDR from
-# one common start state; the others use k-induction to the given depth.
+# one common start state; the others use k-induction to the given depth. A miter proof
+# compares the outputs of a harness, read unmutated into both copies, that shows each value
+# only while its valid is high; it runs as one PDR proof from one common start state.
 PROOFS = {
-    "M02": {"top": "imc_mig", "engine": "pdr",
-            "nomatch": ["u_linebuf.head_tag_r", "u_linebuf.head_valid_r", "u_linebuf.o_valid",
-                        "u_linebuf.o_slot", "u_linebuf.o_id", "u_linebuf.o_error", "buf_valid",
-                        "buf_slot", "buf_id", "buf_error",
-                        r"/^g_slot\[\d+\]\.u_slot\.i_ret_id$/"]},
+    "M02": {"top": "imc_mig_linebuf_view", "engine": "miter",
+            "harness": ["dv/mutants/harness/imc_mig_linebuf_view.sv"]},
     "M21": {"top": "imc_meta_cache", "engine": "induction", "depth": 3,
             "nomatch": ["whole_lock_slot", "rd_lock_slot_r", "rd_to_lock_r", "u_lock.o_read_slot"]},
     "M22": {"top": "imc_tracker_wr", "engine": "pdr",
@@ -53,8 +52,8 @@ def design_files(tree, bench):
     return files
 
 
-def read_script(tree, files, top, common_start):
-    paths = " ".join(os.path.join(tree, name) for name in files)
+def read_script(tree, files, top, common_start, harness=()):
+    paths = " ".join([os.path.join(tree, name) for name in files] + list(harness))
     lines = [f"read_slang -DSYNTHESIS --best-effort-hierarchy --top {top} {paths}"]
     # Keep the RAM macros as black boxes, matched by instance, because no mutant lies in them
     if any(name.startswith("rtl/macros/") for name in files):
@@ -68,9 +67,10 @@ def read_script(tree, files, top, common_start):
 
 def write_config(path, tree, mutant, files, proof):
     pdr = proof["engine"] == "pdr"
+    harness = [os.path.join(tree, name) for name in proof.get("harness", [])]
     config = [
-        "[gold]", read_script(tree, files, proof["top"], pdr), "",
-        "[gate]", read_script(mutant, files, proof["top"], pdr), "",
+        "[gold]", read_script(tree, files, proof["top"], pdr, harness), "",
+        "[gate]", read_script(mutant, files, proof["top"], pdr, harness), "",
         "[collect *]", "", "[match *]",
     ]
     for pattern in proof.get("nomatch", []):
@@ -86,6 +86,22 @@ def write_config(path, tree, mutant, files, proof):
         handle.write("\n".join(config))
 
 
+def write_miter(path, tree, mutant, files, proof):
+    top = proof["top"]
+    harness = [os.path.join(tree, name) for name in proof.get("harness", [])]
+    script = []
+    for name, source in (("gold", tree), ("gate", mutant)):
+        # The harness leaves the RAM data unused, so the macro boxes go
+        script += [read_script(source, files, top, True, harness),
+                   "delete t:fakeram7_* t:fakeregfile_*", "opt_clean",
+                   f"rename {top} {name}", f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter"]
+    config = ["[options]", "mode prove", "", "[engines]", "abc pdr", "", "[script]"] + script
+    with open(path, "w") as handle:
+        handle.write("\n".join(config) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the equivalence proof of a survivor")
     parser.add_argument("ids", nargs="+")
@@ -95,6 +111,7 @@ def main():
     parser.add_argument("--top", help="prove at this module instead of the row's own cut")
     parser.add_argument("--budget", type=int, default=3600,
                         help="wall-clock seconds for one proof; an unfinished proof fails")
+    parser.add_argument("--jobs", type=int, default=4, help="partitions proved at once")
     args = parser.parse_args()
     tree = os.path.abspath(args.tree)
 
@@ -120,13 +137,18 @@ def main():
         if os.path.exists(folder):
             shutil.rmtree(folder)
         os.makedirs(folder)
-        write_config(os.path.join(folder, "proof.eqy"), tree, mutant,
-                     design_files(tree, row["test"]), proof)
+        files = design_files(tree, row["test"])
+        if proof["engine"] == "miter":
+            write_miter(os.path.join(folder, "proof.sby"), tree, mutant, files, proof)
+            command = ["sby", "-f", "proof.sby"]
+        else:
+            write_config(os.path.join(folder, "proof.eqy"), tree, mutant, files, proof)
+            command = ["eqy", "-j", str(args.jobs), "-f", "proof.eqy"]
         print(f"{ident}: proving at {proof['top']}, budget {args.budget} s", flush=True)
 
         # Stop the whole proof, solvers included, when the budget runs out
-        with open(os.path.join(folder, "eqy.log"), "w") as log:
-            job = subprocess.Popen(["eqy", "-j", "4", "-f", "proof.eqy"], cwd=folder, stdout=log,
+        with open(os.path.join(folder, "proof.log"), "w") as log:
+            job = subprocess.Popen(command, cwd=folder, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
             try:
                 status = job.wait(timeout=args.budget)
