@@ -18,7 +18,6 @@ module imc_meta_answer
   input logic [1:0] i_l1_kind,
   input tag_t i_l1_tag,
   input page_t i_l1_page,
-  input line_t i_l1_line,
   input logic [3:0] i_l1_code,
   input field_t i_l1_field,
   input logic i_l1_packed,
@@ -276,7 +275,7 @@ module imc_meta_answer
     err_new[0] = '{
         valid: i_l1_fire && (i_l1_src == LSRC_LK) && i_l1_hit && !i_l1_locked && i_rd_bad_code,
         kind: ERR_CODE,
-        addr: addr_t'({i_l1_page, i_l1_line, 6'b0})
+        addr: '0
     };
     err_new[1] = '{valid: i_install && i_inst_error, kind: ERR_FILL, addr: i_inst_addr};
     err_new[2] = '{

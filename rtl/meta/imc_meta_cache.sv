@@ -896,7 +896,6 @@ module imc_meta_cache
     .i_l1_kind(l1_kind_r),
     .i_l1_tag(l1_tag_r),
     .i_l1_page(l1_page_r),
-    .i_l1_line(l1_line_r),
     .i_l1_code(l1_code_r),
     .i_l1_field(l1_field),
     .i_l1_packed(l1_hdr.state == PAGE_PACKED),

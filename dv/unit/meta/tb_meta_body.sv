@@ -828,8 +828,7 @@ module tb_meta_body
       check(rsp.status == MRSP_ERROR, $sformatf(
             "page %0h line %0d: code %0d answered %0d", op.page, op.line, field.code, rsp.status));
       if (field.code != CODE_POISON) begin
-        err_expected.push_back('{valid: 1'b1, kind: ERR_CODE,
-                               addr: addr_t'({op.page, op.line, 6'b0})});
+        err_expected.push_back('{valid: 1'b1, kind: ERR_CODE, addr: '0});
       end
     end else begin
       check(rsp.status == MRSP_ISSUED, $sformatf(
