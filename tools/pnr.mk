@@ -9,10 +9,10 @@ PNR_ROUTER ?= $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_THREADS)
 
-.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: pnr pnr-summary gate $(addprefix pnr-,$(PNR_RUNS))
 
 pnr:
-	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS))
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) gate
 	@$(MAKE) --no-print-directory pnr-summary
 
 # Synthesize, lay out and check one run; the macros are those the netlist uses
@@ -39,6 +39,30 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
 	exit $${PIPESTATUS[0]}
 
+# Gate-level checks of the synthesized top from unknown state: the system
+# smoke test, and every control output known after each reset
+GATE_DIR ?= $(BUILD_DIR)/gate
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TESTS := dv/unit/system/tb_system.sv:tb_system dv/gate/tb_gate_reset.sv:tb_gate_reset
+
+gate:
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)
+	@$(SYNTH_MAKE) synth-top
+	@printf '%s\n' $(SYNTH_DIR)/top/netlist.v $(GATE_CELLS) $(wildcard rtl/macros/*.sv) > $(GATE_DIR)/netlist.f
+	@failed=0; \
+	for test in $(GATE_TESTS); do \
+	  file=$${test%%:*}; top=$${test##*:}; log=$(GATE_DIR)/$$top.log; \
+	  echo "gate: $$top started"; \
+	  $(SIM) $(SIM_FLAGS) -nospecify -f $(GATE_DIR)/netlist.f $$file --top $$top --seed 1 > $$log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && grep -Eq '^[[:space:]]*PASS[[:space:]]*$$' $$log && ! grep -Eq '^(ERROR|FATAL)' $$log; then \
+	    echo "gate: $$top PASS" | tee -a $(GATE_DIR)/check.txt; \
+	  else echo "gate: $$top FAIL, see $$log" | tee -a $(GATE_DIR)/check.txt; failed=1; fi; \
+	done; \
+	exit $$failed
+
 # Collect every run's check; a run without a passing check fails
 pnr-summary:
 	@failed=0; \
@@ -50,6 +74,9 @@ pnr-summary:
 	    echo "layout $$run: failed"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "pnr: $$failed of $(words $(PNR_RUNS)) layouts failed"; \
+	cat $(GATE_DIR)/check.txt 2>/dev/null; \
+	gates=$$(grep -c ' PASS$$' $(GATE_DIR)/check.txt 2>/dev/null); \
+	if [ "$${gates:-0}" -ne $(words $(GATE_TESTS)) ]; then echo "pnr: gate-level checks failed"; failed=$$((failed + 1)); fi; \
 	[ $$failed -eq 0 ]
 
 .DEFAULT_GOAL := $(pnr_default_goal)
