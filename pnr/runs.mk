@@ -29,3 +29,9 @@ PNR_LIST_up := rtl/up/up.f
 # Core utilization of units whose port count sets the die, in percent
 PNR_UTILIZATION_dn := 20
 PNR_UTILIZATION_regs := 45
+
+# Reduced sizes of the units past what one layout run takes
+PNR_PARAMS_meta := META_ENTRIES=128
+PNR_PARAMS_up := READ_TRACKERS=32 WRITE_TRACKERS=16
+PNR_UTILIZATION_meta := 30
+PNR_UTILIZATION_up := 30

@@ -1,0 +1,2 @@
+-f rtl/imc.f
+dv/unit/system/tb_system.sv
