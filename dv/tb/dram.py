@@ -204,10 +204,10 @@ class DramModel:
     def clear_errors(self, kind, address):
         self.error_plan[kind].pop(address - address % LINE_BYTES, None)
 
-    def send_stray(self, kind, ident, count=1):
-        """Present count responses of kind "read" (single R beats) or "write" (B) with an ID, as soon as the channel is free."""
+    def send_stray(self, kind, ident, count=1, beats=1):
+        """Present count responses of kind "read" (R bursts of beats beats, RLAST on the last) or "write" (B) with an ID, as soon as the channel is free."""
         for _ in range(count):
-            self.stray[kind].append(ident)
+            self.stray[kind].append(ident if beats == 1 else (ident, beats))
 
     def _take_error(self, kind, job):
         plan = self.error_plan[kind]
@@ -378,7 +378,9 @@ class DramModel:
     def _present_read(self, cycle):
         job = self.read_job
         if job is None and self.stray["read"]:
-            job = self.read_job = _Job(self.stray["read"].popleft(), 0, 1, cycle, stray=True)
+            ident = self.stray["read"].popleft()
+            ident, beats = ident if isinstance(ident, tuple) else (ident, 1)
+            job = self.read_job = _Job(ident, 0, beats, cycle, stray=True)
             self.read_beat = 0
         if job is None:
             job = self.reads.pick(cycle)
@@ -399,7 +401,8 @@ class DramModel:
         self.read_beat += 1
         if self.read_job.stray:
             self.stray_log.append((cycle, "read", self.read_job.ident))
-            self.read_job = None
+            if self.read_beat == self.read_job.beats:
+                self.read_job = None
         elif self.read_beat == self.read_job.beats:
             self.reads.retire(self.read_job, cycle)
             self.read_job = None

@@ -6,13 +6,15 @@ import random
 import cocotb
 from cocotb.triggers import SimTimeoutError, with_timeout
 
-from model import encoder
+from model import encoder, pageops
+from model.errors import ErrorRegisters
 from model.image import ENTRY_BYTES, PACKED, UNPACKED, parse_entry
 from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.env import build_parameters
 from tb.upstream import INCR
 from test_encodings import base_differing, commit_regions, line_for_code, random_line
+from test_policy import sweep
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -451,5 +453,127 @@ async def test_base_entries_at_range_ends(dut):
         failures.append("INIT refused with no base line loaded")
     env.memory.init_pages(7, 1)
     await env.enable(True)
+    env.finish()
+    check(failures)
+
+
+@cocotb.test()
+async def test_retire_with_unreadable_page(dut):
+    """Design review row 25: BASE_RETIRE waits for a page whose entry cannot be read, and completes once a WALK rewrites it.
+
+    The WALK that meets the page while its fill fails ends with CMD_ERROR,
+    and other commands go on meanwhile.
+    """
+    rng = random.Random(SEED + 23)
+    entries = build_parameters()["META_ENTRIES"]
+    sweep_first = 16
+    env = Env(dut, EnvConfig(seed=SEED, page_count=sweep_first + 2 * entries, pool_count=128))
+    await env.reset()
+    await env.bring_up()
+    commands = Commands(env)
+    failures = []
+    index = 3
+    unreadable, readable, other = 5, 6, 2
+    walked = [unreadable, readable]
+    entry_address = env.config.meta_base + ENTRY_BYTES * unreadable
+
+    # Two pages packed against the base by a compressed region's walk, and one page outside it
+    base = random_line(rng)
+    if not await env.base_load(index, base, allow_refusal=True):
+        check([f"BASE_LOAD of entry {index} refused"])
+    for page in (other, unreadable, readable):
+        for line in range(0, PAGE_LINES, 2):
+            await env.up.write(line_address(page, line), base_differing(rng, base, rng.randrange(0, 8)))
+    if not await commit_regions(env, {0: (unreadable, len(walked), reg.MODE_COMPRESSED, index)}):
+        failures.append("REGION_COMMIT refused")
+    await env.flush()
+    found = read_entries(env, walked)
+    env.note("before the retirement: " + ", ".join(f"page {p} {describe(e)}" for p, e in found.items()))
+    for page, entry in found.items():
+        if entry.state != PACKED or not entry.base_valid or entry.base_index != index:
+            failures.append(f"page {page} is {describe(entry)} after the walk of its region with base {index}")
+    check(failures)
+    image = env.dram.read(entry_address, ENTRY_BYTES)
+
+    # Push the entries out of the metadata cache, then fail every fill of one of them
+    await sweep(env, range(sweep_first, sweep_first + 2 * entries))
+    env.dram.fail_always("read", entry_address)
+    env.memory.fail_fills(unreadable)
+    await env.regs.clear_errors()
+    await env.regs.probe(reg.ERR_COUNT, 0)
+    errors = ErrorRegisters()
+    mark = len(env.dram.error_log)
+
+    # The retirement waits while both pages hold the base
+    await env.regs.write(reg.BASE_INDEX, index)
+    await commands.start(reg.BASE_RETIRE)
+    await env.cycles(2000)
+    done, error = await commands.sample()
+    if (done | error) >> reg.BASE_RETIRE & 1:
+        failures.append(f"BASE_RETIRE ended (done {done >> reg.BASE_RETIRE & 1}) while two pages held the base")
+
+    # A WALK over both pages rewrites the readable one and ends with CMD_ERROR
+    pages = {page: pageops.Page(PACKED, entry.chunks, base=index, base_retiring=True) for page, entry in found.items()}
+    expected, states = pageops.walk(unreadable, len(walked), env.config.page_count,
+                                    lambda page: (pageops.COMPRESSED, None), pages, refused={unreadable})
+    await env.regs.write(reg.WALK_FIRST, unreadable)
+    await env.regs.write(reg.WALK_COUNT, len(walked))
+    await commands.start(reg.WALK)
+    walk = {True: "done", False: "error", None: "time-out"}[await commands.wait(reg.WALK, timeout=100000)]
+    env.note(f"WALK with page {unreadable} unreadable: {walk}, expected {expected}")
+    if walk != expected:
+        failures.append(f"WALK over pages {unreadable} and {readable} with page {unreadable} unreadable ended {walk}, "
+                        f"expected {expected}")
+
+    # The retirement still waits, and later commands on other pages complete
+    await env.cycles(2000)
+    done, error = await commands.sample()
+    if (done | error) >> reg.BASE_RETIRE & 1:
+        failures.append(f"BASE_RETIRE ended (done {done >> reg.BASE_RETIRE & 1}) while page {unreadable} "
+                        f"could not be read and still held the base")
+    if not await env.regs.page_op(other, reg.OP_REPACK, allow_refusal=True):
+        failures.append(f"PAGE_OP REPACK of page {other} did not complete while the retirement waited")
+    if await env.regs.base_load(index, random_line(rng), allow_refusal=True):
+        failures.append(f"BASE_LOAD into retiring entry {index} was accepted")
+    await env.flush()
+    now = read_entries(env, walked)
+    env.note("while the retirement waits: " + ", ".join(f"page {p} {describe(e)}" for p, e in now.items()))
+    if now[readable].base_valid and now[readable].base_index == index:
+        failures.append(f"page {readable} is {describe(now[readable])} after a WALK over its retiring base")
+    if now[readable].state != states[readable]:
+        failures.append(f"page {readable} is {describe(now[readable])} after the WALK")
+    if env.dram.read(entry_address, ENTRY_BYTES) != image:
+        failures.append(f"page {unreadable}'s entry in DRAM changed while it could not be read")
+
+    # Once the fill works, a WALK rewrites the page and the retirement completes
+    env.dram.clear_errors("read", entry_address)
+    env.memory.fail_fills(unreadable, False)
+    fills = [entry for entry in env.dram.error_log[mark:] if entry[2] == entry_address]
+    for entry in env.dram.error_log[mark:]:
+        errors.report([(reg.ERR_FILL, entry[2])])
+    status, address, count = await env.regs.error_registers()
+    env.note(f"{len(fills)} failed fills: ERR_STATUS {status:#x}, ERR_ADDR {address:#x}, ERR_COUNT {count}")
+    if not fills:
+        failures.append(f"no fill of page {unreadable}'s entry failed, so the WALK did not meet the error")
+    failures += errors.check(status, address, count)
+    await env.regs.clear_errors()
+    await env.regs.write(reg.WALK_FIRST, unreadable)
+    await env.regs.write(reg.WALK_COUNT, len(walked))
+    await commands.start(reg.WALK)
+    walk = await commands.wait(reg.WALK, timeout=100000)
+    retired = await commands.wait(reg.BASE_RETIRE, timeout=50000)
+    env.note(f"WALK once the fill works: done {walk}; BASE_RETIRE done {retired}")
+    if walk is not True:
+        failures.append(f"WALK once the fill works ended done={walk}")
+    if retired is not True:
+        failures.append(f"BASE_RETIRE ended done={retired} after the WALK that rewrote page {unreadable}")
+    env.base_lines.pop(index, None)
+    await env.flush()
+    for page, entry in read_entries(env, walked).items():
+        if entry.base_valid and entry.base_index == index or entry.state != PACKED:
+            failures.append(f"page {page} is {describe(entry)} after the retirement")
+    for page in (other, unreadable, readable):
+        await env.up.read(line_address(page, 0), PAGE_BYTES, arid=page)
+    await env.check_image()
     env.finish()
     check(failures)

@@ -6,9 +6,13 @@ import random
 import cocotb
 from cocotb.triggers import with_timeout
 
-from model.flatmem import OKAY
-from model.image import PACKED, UNPACKED, slot_address
+from model import encoder, pageops
+from model.errors import ErrorRegisters
+from model.flatmem import OKAY, SLVERR
+from model.image import PACKED, UNPACKED, parse_entry, slot_address
+from model.placement import PagePlacement
 from tb import regs as reg
+from tb.env import build_parameters
 from test_errors import DownstreamWatch, in_pool
 from test_migration import (
     LINE_BYTES,
@@ -746,3 +750,323 @@ async def test_random_errors_during_commits(dut):
         await env.up.read(line_address(page, line), LINE_BYTES)
     env.finish()
     check(failures)
+
+
+# Refused page locks
+
+FULL_PAGE_CYCLES = 40000
+REPEAT_LINE = bytes(range(1, 9)) * 8
+
+
+def entry_address(env, page):
+    return env.config.meta_base + 128 * page
+
+
+def failed_fills(env, mark, page):
+    """Fill requests of a page's entry that got an error response since a mark in the DRAM model's error log."""
+    return [entry for entry in env.dram.error_log[mark:] if entry[1] == "read" and entry[2] == entry_address(env, page)]
+
+
+async def bounded(env, task, cycles, what, failures):
+    """Wait for a started task for a number of cycles; a task still running is recorded as a hang."""
+    try:
+        return await with_timeout(task, cycles * env.config.period_ns, "ns")
+    except Exception as error:
+        failures.append(f"{what} did not finish within {cycles} cycles ({type(error).__name__})")
+        return None
+
+
+async def wait_command(env, bit, cycles, failures):
+    """Wait for a started command: "done", "error", or None after a time-out."""
+    try:
+        completed = await env.regs.wait(bit, timeout=cycles)
+    except reg.CommandError as error:
+        failures.append(str(error))
+        return None
+    return "done" if completed else "error"
+
+
+async def write_full_page(env, rng, page):
+    """Lines 0 to 62 RAW, then line 63 REPEAT, so the page is PACKED and holds eight chunks with no room left."""
+    placement = PagePlacement()
+    lines = [random_line(rng) for _ in range(PAGE_LINES - 1)]
+    for first in range(0, len(lines), 16):
+        tasks = [cocotb.start_soon(env.up.write(line_address(page, line), lines[line], awid=line % 16))
+                 for line in range(first, min(first + 16, len(lines)))]
+        for task in tasks:
+            await task
+    for line, data in enumerate(lines):
+        placement.write(line, encoder.choose(data))
+    await env.up.write(line_address(page, PAGE_LINES - 1), REPEAT_LINE)
+    placement.write(PAGE_LINES - 1, encoder.choose(REPEAT_LINE))
+    return placement
+
+
+async def refused_unpack_round(env, rng, pages, persistent, failures):
+    """One write that grows a line of a full page, whose UNPACK's lock is refused on a failed fill."""
+    full, first_op, second_op, other, sweep_pages = pages
+    what = "persistent" if persistent else "one"
+    ident = 5
+
+    # Full page, and two unpacked pages whose packs will hold both operation slots
+    placement = await write_full_page(env, rng, full)
+    for page in (first_op, second_op):
+        if not await env.regs.page_op(page, reg.OP_UNPACK, allow_refusal=True):
+            failures.append(f"{what} error: set-up UNPACK of page {page} did not complete")
+    entry = (await flush_entries(env, [full]))[full]
+    image = env.dram.read(entry_address(env, full), 128)
+    fields = (entry.state, entry.chunks, entry.bump, entry.dead)
+    wanted = (placement.state, placement.chunks, placement.bump, placement.dead)
+    env.note(f"{what} error: full page {full} is {describe(entry)}")
+    if fields != wanted or entry.chunks != 8:
+        failures.append(f"{what} error: page {full} is {describe(entry)}, expected {wanted} with eight chunks")
+    unpacks = await env.regs.counter(reg.UNPACK)
+    await env.regs.clear_errors()
+    await env.regs.probe(reg.ERR_COUNT, 0)
+    errors = ErrorRegisters()
+    mark = len(env.dram.error_log)
+
+    # Hold downstream write data, so both page operations stop at their first block write
+    env.dram.hold_write_data = True
+    await env.regs.write(reg.PAGE_OP_PAGE, first_op)
+    await env.regs.write(reg.PAGE_OP_KIND, reg.OP_PACK)
+    await env.regs.start(reg.PAGE_OP)
+    await env.regs.write(reg.WALK_FIRST, second_op)
+    await env.regs.write(reg.WALK_COUNT, 1)
+    await env.regs.start(reg.WALK)
+    await env.cycles(400)
+
+    # The growing write waits for the UNPACK, and a second write of its AWID waits behind it
+    if persistent:
+        env.memory.fail_fills(full)
+    grow = cocotb.start_soon(env.up.write(line_address(full, PAGE_LINES - 1), random_line(rng), awid=ident))
+    await env.cycles(20)
+    behind = cocotb.start_soon(env.up.write(line_address(other, 0), random_line(rng), awid=ident))
+    await env.cycles(400)
+
+    # Push the full page's entry out of the metadata cache while the UNPACK waits for a slot
+    started = env.cycle()
+    swept = cocotb.start_soon(sweep(env, sweep_pages))
+    await bounded(env, swept, FULL_PAGE_CYCLES, f"{what} error: read sweep with downstream writes held", failures)
+    if not swept.done():
+        env.dram.hold_write_data = False
+        return False
+    env.note(f"{what} error: swept {len(sweep_pages)} pages in {env.cycle() - started} cycles, "
+             f"growing write open {not grow.done()}")
+    if grow.done() or behind.done():
+        failures.append(f"{what} error: a write finished while both operation slots were held")
+
+    # Fail the entry's fill once or always, and let the operations go on
+    if persistent:
+        env.dram.fail_always("read", entry_address(env, full))
+    else:
+        env.dram.inject_error("read", entry_address(env, full))
+    env.dram.hold_write_data = False
+    grown = await bounded(env, grow, FULL_PAGE_CYCLES, f"{what} error: write growing page {full}", failures)
+    second = await bounded(env, behind, FULL_PAGE_CYCLES, f"{what} error: second write of AWID {ident}", failures)
+    pack = await wait_command(env, reg.PAGE_OP, FULL_PAGE_CYCLES, failures)
+    walk = await wait_command(env, reg.WALK, FULL_PAGE_CYCLES, failures)
+    if not (grow.done() and behind.done()):
+        return False
+    env.dram.clear_errors("read", entry_address(env, full))
+    fills = failed_fills(env, mark, full)
+    env.note(f"{what} error: growing write B {grown}, second write B {second}, PACK {pack}, WALK {walk}, "
+             f"failed fills in cycles {[entry[0] for entry in fills]}")
+
+    # The growing write ends by the specification, and the one behind it completes
+    expected = SLVERR if persistent else OKAY
+    if grown != expected:
+        failures.append(f"{what} error: growing write got B {grown}, expected {expected}")
+        # The line's content after the wrong response is not predicted, so the image check does not repeat the fault
+        env.memory.mark_unknown(line_address(full, PAGE_LINES - 1))
+    if second != OKAY:
+        failures.append(f"{what} error: second write of AWID {ident} got B {second}")
+    if pack != "done" or walk != "done":
+        failures.append(f"{what} error: PAGE_OP PACK ended {pack}, WALK ended {walk}")
+    if not fills:
+        failures.append(f"{what} error: no fill of page {full}'s entry failed, so the UNPACK's lock was not refused "
+                        f"(the entry stayed cached)")
+    elif len(fills) != (2 if persistent else 1):
+        failures.append(f"{what} error: {len(fills)} fills of page {full}'s entry failed, expected "
+                        f"{2 if persistent else 1} (the UNPACK's, then the woken write's if the error persists)")
+
+    # One fill report per failed fill, nothing for the refused lock
+    for entry in env.dram.error_log[mark:]:
+        errors.report([(reg.ERR_FILL, entry[2])])
+    status, address, count = await env.regs.error_registers()
+    env.note(f"{what} error: ERR_STATUS {status:#x}, ERR_ADDR {address:#x}, ERR_COUNT {count}")
+    failures += [f"{what} error: {fault}" for fault in errors.check(status, address, count)]
+
+    # The page ends UNPACKED after one error, and keeps its entry under a persistent one
+    if persistent:
+        env.memory.fail_fills(full, False)
+    entry = (await flush_entries(env, [full]))[full]
+    after = await env.regs.counter(reg.UNPACK)
+    env.note(f"{what} error: page {full} is {describe(entry)}, UNPACK counter {unpacks} -> {after}")
+    if persistent:
+        if env.dram.read(entry_address(env, full), 128) != image or after != unpacks:
+            failures.append(f"{what} error: page {full} is {describe(entry)} and UNPACK counted {after - unpacks}, "
+                            f"expected the entry unchanged")
+        response = await bounded(env, cocotb.start_soon(env.up.write(line_address(full, PAGE_LINES - 1),
+                                                                     random_line(rng), awid=ident)),
+                                 FULL_PAGE_CYCLES, f"growing write to page {full} once its fill works", failures)
+        if response != OKAY:
+            failures.append(f"growing write to page {full} once its fill works got B {response}")
+        entry = (await flush_entries(env, [full]))[full]
+    elif after != unpacks + 1:
+        failures.append(f"one error: UNPACK counter rose by {after - unpacks}, expected 1")
+    if entry.state != UNPACKED:
+        failures.append(f"{what} error: page {full} ends {describe(entry)}, expected UNPACKED")
+    await env.regs.clear_errors()
+    return True
+
+
+@cocotb.test()
+async def test_refused_unpack_wakes_write(dut):
+    """Design review row 24: a write waiting for the UNPACK of its full page is woken when that lock is refused.
+
+    With one failed fill the write looks its line up again and completes
+    once a second UNPACK has run. With a persistent error it ends with
+    SLVERR. A write of the same AWID behind it completes in both cases.
+    """
+    rng = random.Random(SEED + 60)
+    entries = build_parameters()["META_ENTRIES"]
+    sweep_first = 16
+    env = await started(dut, page_count=sweep_first + 2 * entries, pool_count=256)
+    failures = []
+
+    # Page 9 sits alone in a compressed region, so a WALK over it packs it
+    await fill_pages(env, rng, [3, 4, 9, 10, 12], range(0, PAGE_LINES, 4))
+    timer = await commit(env, {0: (9, 1, reg.MODE_COMPRESSED)})
+    if not timer.done:
+        failures.append("REGION_COMMIT of the set-up did not complete")
+    sweep_pages = range(sweep_first, sweep_first + 2 * entries)
+    for persistent, pages in ((False, (1, 3, 9, 10)), (True, (2, 4, 9, 12))):
+        if not await refused_unpack_round(env, rng, pages + (sweep_pages,), persistent, failures):
+            break
+    else:
+        await settle(env)
+        await env.flush()
+        await env.check_image()
+    finish(env, failures)
+
+
+def finish(env, failures):
+    """Fail on the test's own findings and on the scoreboard's, both in one message."""
+    try:
+        env.finish()
+    except AssertionError as error:
+        failures.append(str(error))
+    check(failures)
+
+
+def model_walk(first, count, page_count, regions, pages, refused):
+    """Run the model's walk over a range and carry the page states forward; returns the command result."""
+    def region_of(page):
+        for region_first, region_count, mode in regions:
+            if region_first <= page < region_first + region_count:
+                return mode, None
+        return None
+
+    result, states = pageops.walk(first, count, page_count, region_of, pages, refused=refused)
+    for page, state in states.items():
+        pages[page].state = state
+    return result
+
+
+def compare_pages(what, entries, pages, failures):
+    for page, entry in sorted(entries.items()):
+        if entry.state != pages[page].state:
+            wanted = "UNPACKED" if pages[page].state == UNPACKED else "PACKED"
+            failures.append(f"{what}: page {page} is {describe(entry)}, expected {wanted}")
+
+
+@cocotb.test()
+async def test_commit_failed_visit_then_walk(dut):
+    """Design review row 27: a REGION_COMMIT whose visit is refused ends with CMD_ERROR with the table copied.
+
+    A second commit then finds no change. A WALK over the old and then the
+    new range brings every page to target once the fill works again.
+    """
+    rng = random.Random(SEED + 61)
+    page_count = 32
+    env = await started(dut, page_count=page_count, pool_count=256)
+    failures = []
+    unreadable = 6
+    old = (0, 8, reg.MODE_UNCOMPRESSED)
+    new = (4, 8, reg.MODE_COMPRESSED)
+    modes = {reg.MODE_UNCOMPRESSED: pageops.UNCOMPRESSED, reg.MODE_COMPRESSED: pageops.COMPRESSED}
+    pages_used = range(12)
+
+    # Pages 0 to 7 unpacked by an uncompressed region, 8 to 11 packed
+    await fill_pages(env, rng, pages_used, range(0, PAGE_LINES, 4))
+    timer = await commit(env, {0: old})
+    entries = await flush_entries(env, pages_used)
+    if not timer.done:
+        failures.append("first REGION_COMMIT did not complete")
+    for text in state_faults({p: e for p, e in entries.items() if p < 8}, reg.MODE_UNCOMPRESSED):
+        failures.append(f"first commit: {text}")
+    pages = {page: pageops.Page(entry.state, entry.chunks) for page, entry in entries.items()}
+
+    # Page 6's entry cannot be read from now on
+    await drop_metadata_cache(env, page_count - 1)
+    env.dram.fail_always("read", entry_address(env, unreadable))
+    env.memory.fail_fills(unreadable)
+    await env.regs.clear_errors()
+    await env.regs.probe(reg.ERR_COUNT, 0)
+    errors = ErrorRegisters()
+    mark = len(env.dram.error_log)
+
+    # The commit walks the old range, then the new one, under the new table
+    regions = [(new[0], new[1], modes[new[2]])]
+    expected = model_walk(old[0], old[1], page_count, regions, pages, {unreadable})
+    if model_walk(new[0], new[1], page_count, regions, pages, {unreadable}) == "error":
+        expected = "error"
+    timer = await commit(env, {0: new}, timeout=100000)
+    result = {True: "done", False: "error", None: "time-out"}[timer.done]
+    active = await env.regs.read_region(0)
+    env.note(f"commit with page {unreadable} unreadable: {result} in {timer.cycles} cycles, expected {expected}; "
+             f"active region 0 {active[:3]}")
+    if result != expected:
+        failures.append(f"REGION_COMMIT with a refused visit ended {result}, expected {expected}")
+    if active[:3] != new:
+        failures.append(f"active region 0 reads {active[:3]} after the commit, expected {new} (the table is copied)")
+    compare_pages("after the commit", await flush_entries(env, pages_used), pages, failures)
+
+    # A second commit finds no change and walks nothing
+    timer = await commit(env, {0: new}, timeout=100000)
+    env.note(f"second commit: done {timer.done} in {timer.cycles} cycles")
+    if timer.done is not True:
+        failures.append(f"second REGION_COMMIT with no change ended done={timer.done}")
+    compare_pages("after the second commit", await flush_entries(env, pages_used), pages, failures)
+
+    # One fill report per failed fill, none for the refused visits themselves
+    fills = failed_fills(env, mark, unreadable)
+    for entry in env.dram.error_log[mark:]:
+        errors.report([(reg.ERR_FILL, entry[2])])
+    status, address, count = await env.regs.error_registers()
+    env.note(f"{len(fills)} failed fills: ERR_STATUS {status:#x}, ERR_ADDR {address:#x}, ERR_COUNT {count}")
+    if not fills:
+        failures.append(f"no fill of page {unreadable}'s entry was issued by the commit")
+    failures += [f"after the commits: {fault}" for fault in errors.check(status, address, count)]
+
+    # Once the fill works, a WALK over the old and one over the new range bring every page to target
+    env.dram.clear_errors("read", entry_address(env, unreadable))
+    env.memory.fail_fills(unreadable, False)
+    for first, count, _ in (old, new):
+        expected = model_walk(first, count, page_count, regions, pages, set())
+        await env.regs.write(reg.WALK_FIRST, first)
+        await env.regs.write(reg.WALK_COUNT, count)
+        done = await env.regs.command(reg.WALK, timeout=100000, allow_refusal=True)
+        env.note(f"WALK over pages {first} to {first + count - 1}: done {done}, expected {expected}")
+        if (done and expected != "done") or (not done and expected == "done"):
+            failures.append(f"WALK over pages {first} to {first + count - 1} ended done={done}, expected {expected}")
+    entries = await flush_entries(env, pages_used)
+    compare_pages("after the WALKs", entries, pages, failures)
+    for text in state_faults({p: e for p, e in entries.items() if 4 <= p < 12}, reg.MODE_COMPRESSED):
+        failures.append(f"after the WALKs: {text}")
+    await env.regs.clear_errors()
+    for page in pages_used:
+        await env.up.read(line_address(page, 0), PAGE_BYTES, arid=page % 16)
+    await env.check_image()
+    finish(env, failures)

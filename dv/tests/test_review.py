@@ -6,7 +6,8 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
-from model.flatmem import OKAY, SLVERR
+from model.errors import ErrorRegisters
+from model.flatmem import OKAY, SLVERR, _Version
 from model.image import UNPACKED
 from tb import Env, EnvConfig
 from tb import regs as reg
@@ -542,4 +543,138 @@ async def test_second_review5_pool_add_past_ring(dut):
     await env.flush()
     await env.check_image()
     env.finish()
+    check(failures)
+
+
+def restore_line(env, address, data):
+    """Record in the flat memory that a line reads its earlier data again, as an entry that was not written back gives."""
+    memory = env.memory
+    line = memory._line(address - address % LINE_BYTES)
+    stamp = memory._stamp()
+    line.versions.append(_Version(bytes(data), stamp, stamp))
+
+
+async def error_check(env, errors, mark, bit, what, failures):
+    """Feed one report of a kind per failed downstream request since a mark, and compare the error registers."""
+    logged = env.dram.error_log[mark:]
+    for _, _, address, _ in logged:
+        errors.report([(bit, address)])
+    status, address, count = await env.regs.error_registers()
+    env.note(f"{what}: {len(logged)} failed requests, ERR_STATUS {status:#x}, ERR_ADDR {address:#x}, ERR_COUNT {count}")
+    failures += [f"{what}: {fault}" for fault in errors.check(status, address, count)]
+    return logged
+
+
+@cocotb.test()
+async def test_failed_entry_writes(dut):
+    """Design review row 26: a failed metadata write-back (bit 7) and a failed INIT entry write (bit 6).
+
+    The page whose write-back failed reads as it was at its last successful
+    write-back once its entry is fetched again. The page whose INIT entry
+    write failed keeps its old entry in DRAM until a second INIT.
+    """
+    rng = random.Random(SEED + 26)
+    page_count = 32
+    env = await started(dut, page_count=page_count, pool_count=128)
+    failures = []
+    meta = env.config.meta_base
+    page = 3
+    zeroed = (2, 5)
+    entry = meta + 128 * page
+
+    # A packed page of RAW lines, written back
+    lines = {line: random_line(rng) for line in range(8)}
+    for line, data in lines.items():
+        await env.up.write(line_address(page, line), data)
+    await env.flush()
+    before = env.dram.read(entry, 128)
+    await env.regs.clear_errors()
+    await env.regs.probe(reg.ERR_COUNT, 0)
+    errors = ErrorRegisters()
+    mark = len(env.dram.error_log)
+
+    # Zero two lines, which changes the entry alone, and fail its write-back
+    for line in zeroed:
+        await env.up.write(line_address(page, line), bytes(LINE_BYTES))
+    env.dram.inject_error("write", entry)
+    flushed = await env.regs.flush(allow_refusal=True)
+    logged = await error_check(env, errors, mark, reg.ERR_WRITEBACK, "failed write-back", failures)
+    if not flushed:
+        failures.append("FLUSH with a failed write-back ended with CMD_ERROR")
+    if [(kind, address) for _, kind, address, _ in logged] != [("write", entry)]:
+        failures.append(f"failed requests {logged}, expected the write-back of page {page}'s entry alone")
+    if env.dram.read(entry, 128) != before:
+        failures.append(f"page {page}'s entry in DRAM changed although its write-back failed")
+
+    # Drop the cache without writing back: the zeroed lines read their old data again
+    await env.enable(False)
+    await env.init_pages(page_count - 1, 1)
+    await env.enable(True)
+    if env.dram.read(entry, 128) != before:
+        failures.append(f"page {page}'s entry in DRAM changed after its failed write-back")
+    for line in zeroed:
+        restore_line(env, line_address(page, line), lines[line])
+    for line in lines:
+        await env.up.read(line_address(page, line), LINE_BYTES)
+
+    # An INIT whose entry writes fail on the first half, the second half or both keeps those entries
+    first, count = 20, 4
+    halves = {20: (0,), 21: (64,), 22: (0, 64)}
+    await env.flush()
+    await env.enable(False)
+    planted = {number: bytes(rng.randrange(256) for _ in range(128)) for number in range(first, first + count)}
+    for number, data in planted.items():
+        env.dram.write(meta + 128 * number, data)
+    await env.regs.clear_errors()
+    await env.regs.probe(reg.ERR_COUNT, 0)
+    errors = ErrorRegisters()
+    mark = len(env.dram.error_log)
+    for number, offsets in halves.items():
+        for offset in offsets:
+            env.dram.inject_error("write", meta + 128 * number + offset)
+    await env.regs.write(reg.INIT_FIRST, first)
+    await env.regs.write(reg.INIT_COUNT, count)
+    await env.regs.start(reg.INIT)
+    await env.regs.wait(reg.INIT, timeout=20000)
+    done = await env.regs.read(reg.CMD_DONE) >> reg.INIT & 1
+    error = await env.regs.read(reg.CMD_ERROR) >> reg.INIT & 1
+    env.note(f"INIT with failed entry writes: CMD_DONE {done}, CMD_ERROR {error}")
+    if done + error != 1:
+        failures.append(f"INIT with failed entry writes set CMD_DONE {done} and CMD_ERROR {error}")
+
+    # One bit 6 report per failed request, each with the DRAM address of its entry
+    logged = env.dram.error_log[mark:]
+    for _, _, address, _ in logged:
+        errors.report([(reg.ERR_MIG_WRITE, address - address % 128)])
+    status, address, count_read = await env.regs.error_registers()
+    env.note(f"failed INIT entry writes: {[hex(entry[2]) for entry in logged]}, ERR_STATUS {status:#x}, "
+             f"ERR_ADDR {address:#x}, ERR_COUNT {count_read}")
+    failures += [f"failed INIT entry writes: {fault}" for fault in errors.check(status, address, count_read)]
+    if len(logged) != sum(len(offsets) for offsets in halves.values()):
+        failures.append(f"{len(logged)} INIT entry writes failed, {sum(len(o) for o in halves.values())} were armed")
+    for number, data in planted.items():
+        found = env.dram.read(meta + 128 * number, 128)
+        wanted = data if number in halves else bytes(128)
+        if found != wanted:
+            kept = [half for half in (0, 64) if found[half:half + 64] == data[half:half + 64]]
+            failures.append(f"page {number}'s entry after an INIT whose writes failed at offsets {halves.get(number)} "
+                            f"keeps its old bytes at offsets {kept}, expected "
+                            f"{'its old entry' if number in halves else 'zero'}")
+
+    # A second INIT of the pages zeroes them
+    await env.init_pages(first, count)
+    for number in range(first, first + count):
+        if env.dram.read(meta + 128 * number, 128) != bytes(128):
+            failures.append(f"page {number}'s entry is not zero after a second INIT")
+    env.memory.init_pages(first, count)
+    await env.enable(True)
+    await env.regs.clear_errors()
+    for number in range(first, first + count):
+        await env.up.read(line_address(number, 0), PAGE_BYTES, arid=number % 16)
+    await env.flush()
+    await env.check_image()
+    try:
+        env.finish()
+    except AssertionError as fault:
+        failures.append(str(fault))
     check(failures)
