@@ -14,7 +14,7 @@ from tb import regs as reg
 from tb.env import build_parameters
 from tb.upstream import INCR
 from test_encodings import base_differing, commit_regions, line_for_code, random_line
-from test_policy import sweep
+from test_policy import bring_up_with_zeroed_table, sweep
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -469,7 +469,7 @@ async def test_retire_with_unreadable_page(dut):
     sweep_first = 16
     env = Env(dut, EnvConfig(seed=SEED, page_count=sweep_first + 2 * entries, pool_count=128))
     await env.reset()
-    await env.bring_up()
+    await bring_up_with_zeroed_table(env, sweep_first)
     commands = Commands(env)
     failures = []
     index = 3

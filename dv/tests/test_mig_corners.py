@@ -11,6 +11,7 @@ from model.errors import ErrorRegisters
 from model.flatmem import OKAY, SLVERR
 from model.image import PACKED, UNPACKED, parse_entry, slot_address
 from model.placement import PagePlacement
+from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.env import build_parameters
 from test_errors import DownstreamWatch, in_pool
@@ -34,7 +35,7 @@ from test_migration import (
     started,
     state_faults,
 )
-from test_policy import drop_metadata_cache, sweep, touch
+from test_policy import bring_up_with_zeroed_table, drop_metadata_cache, sweep, touch
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -932,7 +933,9 @@ async def test_refused_unpack_wakes_write(dut):
     rng = random.Random(SEED + 60)
     entries = build_parameters()["META_ENTRIES"]
     sweep_first = 16
-    env = await started(dut, page_count=sweep_first + 2 * entries, pool_count=256)
+    env = Env(dut, EnvConfig(seed=SEED, page_count=sweep_first + 2 * entries, pool_count=256))
+    await env.reset()
+    await bring_up_with_zeroed_table(env, sweep_first)
     failures = []
 
     # Page 9 sits alone in a compressed region, so a WALK over it packs it

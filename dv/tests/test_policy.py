@@ -54,6 +54,21 @@ async def sweep(env, pages, workers=32):
         await task
 
 
+async def bring_up_with_zeroed_table(env, initialised):
+    """Bring-up that INITs the first pages and writes zero entries for the rest straight into the DRAM image.
+
+    Pages that only a sweep reads need no INIT, and an INIT of a thousand
+    pages costs more than ten thousand cycles.
+    """
+    config = env.config
+    await env.program_geometry()
+    for page in range(initialised, config.page_count):
+        env.dram.write(config.meta_base + 128 * page, bytes(128))
+    await env.init_pages(0, initialised)
+    await env.pool_add(config.pool_base, config.pool_count)
+    await env.enable(True)
+
+
 async def zero_lines(env, page, lines):
     for line in lines:
         await env.up.write(line_address(page, line), bytes(LINE_BYTES))
