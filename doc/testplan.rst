@@ -96,9 +96,11 @@ a block. The report merges the points of every parameter set and instance of
 a module, so a source line counts as reached when any instance reached it.
 Lines are counted on the source lines of each block.
 
-The tests start the design with every register at zero. In the simulator
-the registers start unknown, and assertions that are not gated by reset
-would fire on the first edge from a random two-state start.
+Under coverage the top-level tests start every register at zero, while
+``make test`` starts them from random values. From a random start Verilator
+samples the RAM wrappers' address-range assertions at the clock edge of time
+0, before reset has cleared the write enables, and stops on them. The unit
+testbenches start from random values in both runs.
 
 .. list-table:: Exclusions
    :header-rows: 1
