@@ -19,8 +19,8 @@ import table
 PROOFS = {
     "M02": {"top": "imc_mig_linebuf_view", "engine": "miter",
             "harness": ["dv/mutants/harness/imc_mig_linebuf_view.sv"]},
-    "M21": {"top": "imc_meta_cache", "engine": "induction", "depth": 3,
-            "nomatch": ["whole_lock_slot", "rd_lock_slot_r", "rd_to_lock_r", "u_lock.o_read_slot"]},
+    "M21": {"top": "imc_meta_lock_view", "engine": "miter",
+            "harness": ["dv/mutants/harness/imc_meta_lock_view.sv"]},
     "M22": {"top": "imc_tracker_wr", "engine": "pdr",
             "nomatch": ["ltail_r", "ltail_nxt", "valid_r", "valid_nxt"]},
     "M30": {"top": "imc_alloc", "engine": "pdr",
