@@ -372,6 +372,9 @@ package imc_pkg;
   // Reports the metadata cache can make in one cycle
   localparam int unsigned META_ERR_REPORTS = 4;
 
+  // Allocator reports: ring reads, then ring writes
+  localparam int unsigned ALLOC_ERR_REPORTS = 2;
+
   // Configuration held in the registers
   typedef struct packed {
     logic enable;

@@ -119,7 +119,7 @@ module imc_top
 
   // Error reports of each unit, one element per report, gathered for the registers
   err_report_t [META_ERR_REPORTS-1:0] meta_err;
-  err_report_t alloc_err;
+  err_report_t [ALLOC_ERR_REPORTS-1:0] alloc_err;
   err_report_t mig_err;
   err_report_t [DN_ERR_REPORTS-1:0] dn_err;
   err_report_t [1:0] decomp_err;

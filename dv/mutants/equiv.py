@@ -24,7 +24,8 @@ PROOFS = {
     "M22": {"top": "imc_tracker_wr", "engine": "pdr",
             "nomatch": ["ltail_r", "ltail_nxt", "valid_r", "valid_nxt"]},
     "M30": {"top": "imc_alloc", "engine": "pdr",
-            "nomatch": ["stage_pos_r", "stage_left_r", "stage_chunk", "pf_push0",
+            "nomatch": ["u_reader.stage_pos_r", "u_reader.stage_left_r", "u_reader.o_stage_chunk",
+                        "u_reader.o_stage_left", "stage_chunk", "stage_left", "pf_push0",
                         "u_prefetch.i_chunk0", "u_prefetch.i_push0"]},
 }
 

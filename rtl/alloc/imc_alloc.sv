@@ -2,7 +2,12 @@
 
 module imc_alloc
   import imc_pkg::*;
-(
+#(
+  parameter int unsigned PREFETCH_DEPTH   = 32,
+  parameter int unsigned GRACE_DEPTH      = 32,
+  parameter int unsigned WRITE_DEPTH      = 4,
+  parameter int unsigned HOLE_QUEUE_DEPTH = 4
+) (
   input logic i_clk,
   input logic i_rst_n,
   input addr_t i_ring_base,
@@ -64,24 +69,22 @@ module imc_alloc
   output logic [31:0] o_ring_tail,
   output logic o_pool_low,
   output logic o_refill,
-  output err_report_t o_err
+  output err_report_t [ALLOC_ERR_REPORTS-1:0] o_err
 );
 
-  localparam int unsigned PREFETCH_DEPTH = 32;
+  // Every count of chunks fits CHUNK_W + 1 bits, because the pool holds each
+  // chunk index at most once. Ring positions keep the width of RING_ENTRIES.
+  localparam int unsigned RING_COUNT_W = CHUNK_W + 1;
+  localparam int unsigned FREE_W = CHUNK_W + 2;
   localparam int unsigned PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned LINE_ENTRIES = LINE_BYTES / 4;
   localparam int unsigned ENTRY_IDX_W = $clog2(LINE_ENTRIES);
   localparam int unsigned ENTRY_CNT_W = ENTRY_IDX_W + 1;
-  localparam int unsigned RING_LINE_W = 32 - ENTRY_IDX_W;
-  localparam int unsigned GRACE_DEPTH = 32;
-  localparam int unsigned WRITE_DEPTH = 4;
-  localparam int unsigned DELTA_W = 8;
   localparam int unsigned HELD_W = $clog2(PREFETCH_DEPTH + LINE_ENTRIES + 1);
-  localparam int unsigned HOLE_QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_W = 32 + ENTRY_CNT_W;
-  localparam int unsigned UNACKED_W = $clog2(WRITE_DEPTH * LINE_ENTRIES + 1);
   localparam int unsigned CLAIMED_W = 8;
-  localparam int unsigned RESERVE_LOW_W = COUNT_W + 2;
+  localparam int unsigned LOSS_W = 7;
+  localparam int unsigned ERR_READ = 0;
+  localparam int unsigned ERR_WRITE = 1;
 
   typedef enum logic [1:0] {
     FLUSH_IDLE,
@@ -93,92 +96,49 @@ module imc_alloc
   // Configuration copies
   logic [31:0] ring_entries_r;
   logic [31:0] reserve_r;
-  logic [32-RESERVE_LOW_W:0] reserve_up_r;
-  logic [32-RESERVE_LOW_W:0] reserve_down_r;
   addr_t ring_base_r;
 
   // Ring state
-  logic [31:0] head_r;
-  logic [31:0] tail_r;
-  logic [31:0] ring_count_r;
-  logic [UNACKED_W-1:0] unacked_r;
-  logic [31:0] readable;
-  logic [DELTA_W-1:0] ring_delta;
-  logic [UNACKED_W-1:0] unacked_delta;
-  logic [HELD_W-1:0] ring_held_r;
-  logic [HELD_W-1:0] held_up;
-  logic [HELD_W-1:0] held_down;
-  logic [31:0] ring_head_r;
-
-  // Ring read and its staged line
-  logic ar_valid_r;
-  dn_ar_t ar_r;
-  logic read_busy_r;
-  logic [ENTRY_CNT_W-1:0] read_count_r;
-  logic [ENTRY_CNT_W-1:0] line_room;
-  logic [ENTRY_CNT_W-1:0] line_limit;
-  logic [ENTRY_CNT_W-1:0] read_count;
-  logic read_issue;
-  logic flush_cycle;
-  logic read_done;
-  logic read_error;
-  logic [LINE_ENTRIES-1:0][31:0] stage_r;
-  logic [ENTRY_IDX_W-1:0] stage_pos_r;
-  logic [ENTRY_CNT_W-1:0] stage_left_r;
-  chunk_t stage_chunk;
-  logic stage_move;
-
-  // Gather line and ring write
-  chunk_t gather_r[LINE_ENTRIES];
-  logic [ENTRY_CNT_W-1:0] gather_count_r;
-  logic [ENTRY_IDX_W-1:0] gather_start;
-  logic [ENTRY_IDX_W-1:0] gather_slot;
-  logic [ENTRY_IDX_W-1:0] gather_last;
-  logic gather_full;
-  logic gather_push;
-  chunk_t gather_chunk;
-  logic gather_pop;
-  logic gather_flush;
-  logic gather_write;
-  logic w_valid_r;
-  dn_w_t w_r;
-  logic [LINE_ENTRIES-1:0][31:0] w_data;
-  logic [LINE_ENTRIES-1:0][3:0] w_strb;
-  logic write_queue_full;
-  logic write_queue_empty;
-  logic [ENTRY_CNT_W-1:0] acked_count;
-  logic [31:0] acked_start;
-  logic [31:0] acked_end;
-  logic [RING_LINE_W-1:0] acked_line;
-  logic [DELTA_W-1:0] failed_count;
-  logic fail_valid_r;
-  logic [31:0] fail_start_r;
-  logic [31:0] fail_end_r;
-  logic [ENTRY_CNT_W-1:0] fail_count_r;
-
-  // Ring spans lost to failed writes, oldest first
-  logic open_valid_r;
-  logic [31:0] open_start_r;
-  logic [31:0] open_end_r;
-  logic [31:0] queued_start;
-  logic [31:0] queued_end;
-  logic hole_queue_full;
-  logic hole_queue_empty;
+  logic [31:0] head;
+  logic [31:0] tail;
+  logic [RING_COUNT_W-1:0] ring_count;
+  logic [RING_COUNT_W-1:0] readable;
+  logic [HELD_W-1:0] ring_held;
   logic hole_valid;
   logic [31:0] hole_start;
-  logic [31:0] hole_end;
   logic hole_skip;
-  logic hole_ahead;
-  logic skip_open;
-  logic open_live;
-  logic hole_push;
-  logic hole_merge;
-  logic merge_valid_r;
-  logic [31:0] merge_from_r;
-  logic [31:0] merge_to_r;
-  logic lost_valid_r;
-  logic [31:0] lost_extra_r;
-  logic [31:0] lost_extra;
+  logic fail_valid;
+  logic [31-ENTRY_IDX_W:0] fail_line;
+  logic [ENTRY_CNT_W-1:0] failed_count;
+  logic [LOSS_W-1:0] lost_extra;
+  logic loss_busy;
+  logic read_hold;
+
+  // Ring read and its staged line
+  logic read_room;
+  logic read_busy;
+  logic read_done;
+  logic read_error;
+  logic [ENTRY_CNT_W-1:0] read_count;
+  addr_t read_addr;
+  chunk_t stage_chunk;
+  logic [ENTRY_CNT_W-1:0] stage_left;
+  logic stage_move;
+  logic flush_cycle;
+
+  // Gather line and ring write
+  logic gather_full;
+  logic [ENTRY_CNT_W-1:0] gather_count;
+  logic gather_pop;
+  chunk_t gather_chunk;
+  logic gather_flush;
+  logic gather_write;
+  logic w_pending;
+  logic write_ack;
+  logic write_error;
+  logic [31:0] acked_start;
+  logic [ENTRY_CNT_W-1:0] acked_count;
+  logic write_queue_empty;
 
   // Prefetch buffer
   logic pf_push0;
@@ -206,6 +166,7 @@ module imc_alloc
   logic [31:0] pool_total_r;
   logic [32:0] pool_after_add;
   logic add_refuse;
+  logic add_accept;
   logic free_valid;
   chunk_t free_chunk;
   logic free_to_pf;
@@ -213,38 +174,24 @@ module imc_alloc
   logic free_accept;
 
   // Counts and claims
-  logic [31:0] avail_r;
-  logic [CLAIMED_W-1:0] claimed_r;
-  logic [DELTA_W-1:0] avail_delta;
-  logic [CLAIMED_W-1:0] claimed_delta;
+  logic [FREE_W-1:0] avail;
+  logic [CLAIMED_W-1:0] claimed;
   logic above_reserve;
-  logic avail_short;
-  logic claim_seen_r;
-  logic [32:0] claim_need_r;
-  logic [32:0] claim_need;
+  logic fg_allowed;
   logic claim_gnt;
 
   // Commands and reports
   flush_state_e flush_state_r;
   logic flush_idle;
+  logic flush_move;
   logic flush_done_r;
   logic add_done_r;
   logic add_error_r;
   logic refill_r;
-  err_report_t err_r;
-  logic write_error;
-  logic held_error_r;
-  addr_t held_addr_r;
-
-  // Advance a ring index with wrap at the ring size
-  function automatic logic [31:0] ring_step(logic [31:0] index, logic [ENTRY_CNT_W-1:0] count,
-                                            logic [31:0] entries);
-    logic [31:0] sum;
-    sum = index + 32'(count);
-    ring_step = (sum >= entries) ? '0 : sum;
-  endfunction
+  err_report_t [ALLOC_ERR_REPORTS-1:0] err_r;
 
   assign flush_idle = (flush_state_r == FLUSH_IDLE);
+  assign flush_move = (flush_state_r == FLUSH_MOVE);
 
   // Copy the configuration into local flops, so that the counter paths start
   // here and not at the register block. A change takes effect within two cycles.
@@ -280,7 +227,7 @@ module imc_alloc
   always_comb begin
     free_valid = 1'b0;
     free_chunk = add_next_r;
-    if (flush_state_r != FLUSH_MOVE) begin
+    if (!flush_move) begin
       if (grace_valid) begin
         free_valid = 1'b1;
         free_chunk = grace_chunk;
@@ -294,29 +241,28 @@ module imc_alloc
   assign pf_room0 = (pf_count < PF_CNT_W'(PREFETCH_DEPTH));
   assign pf_room1 = ({1'b0, pf_count} + (PF_CNT_W + 1)'(pf_push0)) < (PF_CNT_W + 1)'(PREFETCH_DEPTH);
   assign free_to_pf = free_valid && pf_room1 && flush_idle;
-  assign free_to_gather = free_valid && !free_to_pf && !gather_full;
   assign free_accept = free_to_pf || free_to_gather;
   assign grace_pop = free_accept && grace_valid;
+  assign add_accept = add_busy_r && free_accept && !grace_valid;
 
   // Drain the staged ring line into the prefetch buffer
-  assign stage_chunk = stage_r[stage_pos_r][CHUNK_W-1:0];
-  assign pf_push0 = (stage_left_r != '0) && pf_room0 && flush_idle;
+  assign pf_push0 = (stage_left != '0) && pf_room0 && flush_idle;
 
-  // Refill from the gather line only while the ring holds nothing. A line that is
-  // being written gives up nothing, or its last entry would be both written and kept.
-  assign gather_pop = !free_valid && flush_idle && (gather_count_r != '0) && pf_room1
-                      && (ring_count_r == '0) && !read_busy_r && (stage_left_r == '0)
-                      && !gather_write;
-  assign gather_last = gather_start + gather_count_r[ENTRY_IDX_W-1:0] - 1'b1;
+  // Refill from the gather line only while the ring holds nothing. A full line
+  // gives up nothing, or its last entry would be both written and kept. With the
+  // ring empty a full line is written at once, so this also covers a line that is
+  // being written.
+  assign gather_pop = !free_valid && flush_idle && (gather_count != '0) && pf_room1
+                      && (ring_count == '0) && !read_busy && (stage_left == '0)
+                      && !gather_full;
 
   assign pf_push1 = free_to_pf || gather_pop;
-  assign pf_chunk1 = gather_pop ? gather_r[gather_last] : free_chunk;
+  assign pf_chunk1 = gather_pop ? gather_chunk : free_chunk;
 
   // Pops: claimed takes first, then foreground, then FLUSH
   assign take_pop = i_take && o_take_valid;
   assign fg_pop = i_fg_take && o_fg_avail;
-  assign flush_pop = (flush_state_r == FLUSH_MOVE) && !gather_full && (stage_left_r == '0)
-                     && !pf_empty;
+  assign flush_pop = flush_move && !gather_full && (stage_left == '0) && !pf_empty;
   assign pf_pop = take_pop || fg_pop || flush_pop;
 
   imc_alloc_prefetch #(
@@ -336,90 +282,44 @@ module imc_alloc
   );
 
   // Foreground and claimed chunks
-
-  // Ring losses after a claim can take the free count below zero, so its top bit
-  // marks a shortfall that only frees and additions can make up
-  assign avail_short = avail_r[31];
-  assign above_reserve = !avail_short && (avail_r > reserve_r);
-  assign o_take_valid = !pf_empty && (claimed_r != '0) && flush_idle;
+  assign o_take_valid = !pf_empty && (claimed != '0) && flush_idle;
   assign o_take_chunk = pf_chunk;
-  assign o_fg_avail = !pf_empty && above_reserve && flush_idle && !claim_gnt && !take_pop;
-  assign o_fg_chunk = pf_chunk;
+  assign o_fg_avail   = !pf_empty && fg_allowed && flush_idle && !claim_gnt && !take_pop;
+  assign o_fg_chunk   = pf_chunk;
 
-  // Hold the claim threshold a cycle to keep the compare off the count adder. The
-  // reserve moves by the small signed difference of count and present, so only its
-  // low bits are added, and the high bits pick a copy held one up or one down.
-  always_comb begin
-    logic [COUNT_W:0] change;
-    logic [RESERVE_LOW_W+1:0] low_sum;
-    logic [32-RESERVE_LOW_W:0] high;
-    change = {1'b0, i_claim_count} - {1'b0, i_claim_present};
-    low_sum = {2'b00, reserve_r[RESERVE_LOW_W-1:0]}
-              + {{(RESERVE_LOW_W + 1 - COUNT_W) {change[COUNT_W]}}, change};
-    unique case (low_sum[RESERVE_LOW_W+1:RESERVE_LOW_W])
-      2'b01:   high = reserve_up_r;
-      2'b11:   high = reserve_down_r;
-      default: high = {1'b0, reserve_r[31:RESERVE_LOW_W]};
-    endcase
-    if (i_claim_full || (reserve_r < 32'(i_claim_present))) begin
-      claim_need = 33'(i_claim_count);
-    end else begin
-      claim_need = {high, low_sum[RESERVE_LOW_W-1:0]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reserve_up_r   <= '0;
-      reserve_down_r <= '0;
-    end else begin
-      reserve_up_r   <= {1'b0, reserve_r[31:RESERVE_LOW_W]} + 1'b1;
-      reserve_down_r <= {1'b0, reserve_r[31:RESERVE_LOW_W]} - 1'b1;
-    end
-  end
-
-  assign claim_gnt = i_claim_valid && claim_seen_r && flush_idle && !avail_short
-                     && ({1'b0, avail_r} >= claim_need_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      claim_seen_r <= 1'b0;
-      claim_need_r <= '0;
-    end else begin
-      claim_seen_r <= i_claim_valid && !claim_gnt;
-      claim_need_r <= claim_need;
-    end
-  end
+  imc_alloc_count #(
+    .FREE_W(FREE_W),
+    .CLAIMED_W(CLAIMED_W),
+    .ENTRY_CNT_W(ENTRY_CNT_W),
+    .LOSS_W(LOSS_W)
+  ) u_count (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_reserve(reserve_r),
+    .i_flush_idle(flush_idle),
+    .i_claim_valid(i_claim_valid),
+    .i_claim_count(i_claim_count),
+    .i_claim_present(i_claim_present),
+    .i_claim_full(i_claim_full),
+    .o_claim_gnt(claim_gnt),
+    .i_release_valid(i_release_valid),
+    .i_release_count(i_release_count),
+    .i_free_accept(free_accept),
+    .i_fg_pop(fg_pop),
+    .i_take_pop(take_pop),
+    .i_read_loss(read_error),
+    .i_read_count(read_count),
+    .i_failed_count(failed_count),
+    .i_lost(lost_extra),
+    .i_loss_busy(loss_busy),
+    .o_above_reserve(above_reserve),
+    .o_fg_allowed(fg_allowed),
+    .o_avail(avail),
+    .o_free_count(o_free_count),
+    .o_claimed(claimed)
+  );
 
   assign o_claim_gnt = claim_gnt;
-
-  // Count changes of this cycle
-  always_comb begin
-    avail_delta   = DELTA_W'(free_accept) - DELTA_W'(fg_pop);
-    claimed_delta = -CLAIMED_W'(take_pop);
-    if (claim_gnt) begin
-      avail_delta   = avail_delta - DELTA_W'(i_claim_count);
-      claimed_delta = claimed_delta + CLAIMED_W'(i_claim_count);
-    end
-    if (i_release_valid) begin
-      avail_delta   = avail_delta + DELTA_W'(i_release_count);
-      claimed_delta = claimed_delta - CLAIMED_W'(i_release_count);
-    end
-    if (read_error) avail_delta = avail_delta - DELTA_W'(read_count_r);
-    avail_delta = avail_delta - failed_count;
-  end
-
-  assign lost_extra = lost_valid_r ? lost_extra_r : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      avail_r   <= '0;
-      claimed_r <= '0;
-    end else begin
-      avail_r   <= avail_r + {{(32 - DELTA_W) {avail_delta[DELTA_W-1]}}, avail_delta} - lost_extra;
-      claimed_r <= claimed_r + claimed_delta;
-    end
-  end
 
   // Pool addition
   assign pool_after_add = {1'b0, pool_total_r} + {1'b0, i_pool_count};
@@ -437,15 +337,13 @@ module imc_alloc
     end else begin
       add_done_r  <= 1'b0;
       add_error_r <= 1'b0;
-      if (i_pool_add_start) begin
-        if (add_refuse) begin
-          add_error_r <= 1'b1;
-        end else begin
-          add_busy_r <= 1'b1;
-          add_next_r <= i_pool_base;
-          add_left_r <= i_pool_count;
-        end
-      end else if (add_busy_r && free_accept && !grace_valid) begin
+      // A refused start leaves a running addition to go on
+      if (i_pool_add_start && add_refuse) add_error_r <= 1'b1;
+      if (i_pool_add_start && !add_refuse) begin
+        add_busy_r <= 1'b1;
+        add_next_r <= i_pool_base;
+        add_left_r <= i_pool_count;
+      end else if (add_accept) begin
         pool_total_r <= pool_total_r + 1'b1;
         add_next_r   <= add_next_r + 1'b1;
         add_left_r   <= add_left_r - 1'b1;
@@ -463,282 +361,121 @@ module imc_alloc
   assign o_pool_count = pool_total_r;
 
   // Ring read of the line at the head
-  assign readable = ring_count_r - 32'(unacked_r);
-  assign line_room = ENTRY_CNT_W'(LINE_ENTRIES) - {1'b0, head_r[ENTRY_IDX_W-1:0]};
+  assign read_room = flush_idle ? (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES))
+                     : flush_cycle;
 
-  // Stop a read short of a lost span in the same ring line
-  assign hole_ahead = hole_valid && (hole_start[31:ENTRY_IDX_W] == head_r[31:ENTRY_IDX_W])
-                      && (hole_start[ENTRY_IDX_W-1:0] > head_r[ENTRY_IDX_W-1:0]);
-  assign line_limit = hole_ahead ? ({1'b0, hole_start[ENTRY_IDX_W-1:0]}
-                                    - {1'b0, head_r[ENTRY_IDX_W-1:0]}) : line_room;
-  assign read_count = (readable < 32'(line_limit)) ? readable[ENTRY_CNT_W-1:0] : line_limit;
-  assign hole_skip = hole_valid && (head_r == hole_start) && !read_busy_r;
-  assign read_issue = !read_busy_r && (stage_left_r == '0) && (readable != '0) && !hole_skip
-                      && !fail_valid_r
-                      && (flush_idle ? (pf_count <= PF_CNT_W'(PREFETCH_DEPTH - LINE_ENTRIES))
-                                     : flush_cycle);
-  assign read_done = i_r_valid && read_busy_r && !ar_valid_r;
-  assign read_error = read_done && (i_r.resp[1] != 1'b0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      ar_r <= '0;
-      read_busy_r <= 1'b0;
-      read_count_r <= '0;
-      stage_pos_r <= '0;
-      stage_left_r <= '0;
-    end else begin
-      if (read_issue) begin
-        ar_valid_r <= 1'b1;
-        read_busy_r <= 1'b1;
-        read_count_r <= read_count;
-        ar_r <= '0;
-        ar_r.addr <= ring_base_r + ADDR_W'({head_r[31:ENTRY_IDX_W], 6'b0});
-        ar_r.id <= DNID_RING;
-        ar_r.ctx.code <= CODE_RAW;
-      end else if (ar_valid_r && i_ar_ready) begin
-        ar_valid_r <= 1'b0;
-      end
-
-      if (read_done) begin
-        read_busy_r <= 1'b0;
-        if (!read_error) begin
-          stage_pos_r  <= head_r[ENTRY_IDX_W-1:0];
-          stage_left_r <= read_count_r;
-        end
-      end else if (pf_push0 || stage_move) begin
-        stage_pos_r  <= stage_pos_r + 1'b1;
-        stage_left_r <= stage_left_r - 1'b1;
-      end
-    end
-  end
-
-  assign stage_move = (flush_state_r == FLUSH_MOVE) && (stage_left_r != '0) && !gather_full;
-
-  // Staged line needs no reset
-  always_ff @(posedge i_clk) begin
-    if (read_done) stage_r <= i_r.data;
-  end
-
-  assign o_ar_valid = ar_valid_r;
-  assign o_ar = ar_r;
-
-  // Gather line fills upward from the tail
-  assign gather_start = tail_r[ENTRY_IDX_W-1:0];
-  assign gather_slot = gather_start + gather_count_r[ENTRY_IDX_W-1:0];
-  assign gather_full = ({1'b0, gather_start} + gather_count_r) == ENTRY_CNT_W'(LINE_ENTRIES);
-
-  always_comb begin
-    gather_push  = free_to_gather;
-    gather_chunk = free_chunk;
-    if (flush_state_r == FLUSH_MOVE && !gather_full) begin
-      if (stage_left_r != '0) begin
-        gather_push  = 1'b1;
-        gather_chunk = stage_chunk;
-      end else if (!pf_empty) begin
-        gather_push  = 1'b1;
-        gather_chunk = pf_chunk;
-      end
-    end
-  end
-
-  // Write the gather line when it reaches the end of its ring line, or for FLUSH
-  assign gather_flush = (flush_state_r == FLUSH_MOVE) && (stage_left_r == '0) && pf_empty;
-  assign gather_write = (gather_count_r != '0) && (gather_full || gather_flush) && !w_valid_r
-                        && !write_queue_full;
-
-  always_comb begin
-    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
-      w_data[entry] = {{(32 - CHUNK_W) {1'b0}}, gather_r[entry]};
-      w_strb[entry] = ((ENTRY_CNT_W'(entry) >= {1'b0, gather_start})
-                       && (ENTRY_CNT_W'(entry) < {1'b0, gather_start} + gather_count_r))
-                      ? 4'hF : 4'h0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gather_count_r <= '0;
-    end else if (gather_write) begin
-      gather_count_r <= '0;
-    end else if (gather_push) begin
-      gather_count_r <= gather_count_r + 1'b1;
-    end else if (gather_pop) begin
-      gather_count_r <= gather_count_r - 1'b1;
-    end
-  end
-
-  // Gather entries need no reset
-  always_ff @(posedge i_clk) begin
-    if (gather_push && !gather_write) gather_r[gather_slot] <= gather_chunk;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_valid_r <= 1'b0;
-      w_r <= '0;
-    end else begin
-      if (gather_write) begin
-        w_valid_r <= 1'b1;
-        w_r.addr <= ring_base_r + ADDR_W'({tail_r[31:ENTRY_IDX_W], 6'b0});
-        w_r.id <= DNID_RING;
-        w_r.len <= '0;
-        w_r.data <= w_data;
-        w_r.strb <= w_strb;
-        w_r.last <= 1'b1;
-      end else if (w_valid_r && i_w_ready) begin
-        w_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_w_valid = w_valid_r;
-  assign o_w = w_r;
-
-  // Entries and line of every ring write wait here for their B
-  imc_fifo #(
-    .WIDTH(QUEUE_W),
-    .DEPTH(WRITE_DEPTH)
-  ) u_write_queue (
-    .i_clk  (i_clk),
+  imc_alloc_reader #(
+    .RING_COUNT_W(RING_COUNT_W)
+  ) u_reader (
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (gather_write),
-    .i_data ({tail_r, gather_count_r}),
-    .o_full (write_queue_full),
-    .i_pop  (i_b_valid && !write_queue_empty),
-    .o_data ({acked_start, acked_count}),
-    .o_empty(write_queue_empty),
-    // Occupancy is not needed here
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .i_ring_base(ring_base_r),
+    .i_head(head),
+    .i_readable(readable),
+    .i_hole_valid(hole_valid),
+    .i_hole_start(hole_start),
+    .i_hole_skip(hole_skip),
+    .i_hold(read_hold),
+    .i_room(read_room),
+    .o_ar_valid(o_ar_valid),
+    .o_ar(o_ar),
+    .i_ar_ready(i_ar_ready),
+    .i_r_valid(i_r_valid),
+    .i_r_data(i_r.data),
+    .i_r_error(i_r.resp[1]),
+    .o_busy(read_busy),
+    .o_done(read_done),
+    .o_error(read_error),
+    .o_count(read_count),
+    .o_addr(read_addr),
+    .i_advance(pf_push0 || stage_move),
+    .o_stage_chunk(stage_chunk),
+    .o_stage_left(stage_left)
   );
 
-  assign acked_line = acked_start[31:ENTRY_IDX_W];
-  assign acked_end = ring_step(acked_start, acked_count, ring_entries_r);
-  assign failed_count = fail_valid_r ? DELTA_W'(fail_count_r) : '0;
+  assign stage_move = flush_move && (stage_left != '0) && !gather_full;
 
-  // Lost spans wait in a queue, with the newest held apart so that one more
-  // failure can still be recorded when the queue is full. That failure is
-  // merged into the newest span, which also loses the entries between them.
-  assign hole_valid = !hole_queue_empty || open_valid_r;
-  assign hole_start = hole_queue_empty ? open_start_r : queued_start;
-  assign hole_end = hole_queue_empty ? open_end_r : queued_end;
-  assign skip_open = hole_skip && hole_queue_empty;
-  assign open_live = open_valid_r && !skip_open;
-  assign hole_push = fail_valid_r && open_live && !hole_queue_full;
-  assign hole_merge = fail_valid_r && open_live && hole_queue_full;
-
-  imc_fifo #(
-    .WIDTH(64),
-    .DEPTH(HOLE_QUEUE_DEPTH)
-  ) u_hole_queue (
-    .i_clk  (i_clk),
+  // Gather line and ring writes
+  imc_alloc_gather #(
+    .WRITE_DEPTH(WRITE_DEPTH)
+  ) u_gather (
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (hole_push),
-    .i_data ({open_start_r, open_end_r}),
-    .o_full (hole_queue_full),
-    .i_pop  (hole_skip && !hole_queue_empty),
-    .o_data ({queued_start, queued_end}),
-    .o_empty(hole_queue_empty),
-    // Occupancy is not needed here
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .i_ring_base(ring_base_r),
+    .i_tail(tail),
+    .i_free_valid(free_valid),
+    .i_free_to_pf(free_to_pf),
+    .i_free_chunk(free_chunk),
+    .o_free_accept(free_to_gather),
+    .i_flush_move(flush_move),
+    .i_stage_left(stage_left),
+    .i_stage_chunk(stage_chunk),
+    .i_pf_empty(pf_empty),
+    .i_pf_chunk(pf_chunk),
+    .i_pop(gather_pop),
+    .o_last_chunk(gather_chunk),
+    .o_full(gather_full),
+    .o_count(gather_count),
+    .o_flush(gather_flush),
+    .o_write(gather_write),
+    .o_w_pending(w_pending),
+    .o_w_valid(o_w_valid),
+    .o_w(o_w),
+    .i_w_ready(i_w_ready),
+    .i_b_valid(i_b_valid),
+    .o_ack(write_ack),
+    .o_acked_start(acked_start),
+    .o_acked_count(acked_count),
+    .o_queue_empty(write_queue_empty)
   );
 
-  // Take a failed write into the counts a cycle after its response, off the
-  // response path. Ring reads wait for that cycle, because the readable count
-  // still holds the failed entries.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fail_valid_r <= 1'b0;
-      fail_start_r <= '0;
-      fail_end_r   <= '0;
-      fail_count_r <= '0;
-    end else begin
-      fail_valid_r <= write_error;
-      fail_start_r <= acked_start;
-      fail_end_r   <= acked_end;
-      fail_count_r <= acked_count;
-    end
-  end
+  assign write_error = write_ack && (i_b.resp[1] != 1'b0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_valid_r <= 1'b0;
-      open_start_r <= '0;
-      open_end_r <= '0;
-      merge_valid_r <= 1'b0;
-      merge_from_r <= '0;
-      merge_to_r <= '0;
-      lost_valid_r <= 1'b0;
-      lost_extra_r <= '0;
-    end else begin
-      if (fail_valid_r) begin
-        open_valid_r <= 1'b1;
-        if (!hole_merge) open_start_r <= fail_start_r;
-        open_end_r <= fail_end_r;
-      end else if (skip_open) begin
-        open_valid_r <= 1'b0;
-      end
+  // Ring positions, counts and lost spans
+  imc_alloc_ring #(
+    .RING_COUNT_W(RING_COUNT_W),
+    .WRITE_DEPTH(WRITE_DEPTH),
+    .HOLE_QUEUE_DEPTH(HOLE_QUEUE_DEPTH),
+    .HELD_W(HELD_W),
+    .LOSS_W(LOSS_W)
+  ) u_ring (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ring_entries(ring_entries_r),
+    .i_write(gather_write),
+    .i_write_count(gather_count),
+    .i_ack(write_ack),
+    .i_ack_error(write_error),
+    .i_acked_start(acked_start),
+    .i_acked_count(acked_count),
+    .i_read_busy(read_busy),
+    .i_read_done(read_done),
+    .i_read_error(read_error),
+    .i_read_count(read_count),
+    .i_held_pop(pf_pop && pf_from_ring),
+    .i_stage_move(stage_move),
+    .o_head(head),
+    .o_tail(tail),
+    .o_count(ring_count),
+    .o_readable(readable),
+    .o_ring_head(o_ring_head),
+    .o_held(ring_held),
+    .o_hole_valid(hole_valid),
+    .o_hole_start(hole_start),
+    .o_hole_skip(hole_skip),
+    .o_fail_valid(fail_valid),
+    .o_fail_line(fail_line),
+    .o_failed_count(failed_count),
+    .o_lost(lost_extra),
+    .o_loss_busy(loss_busy),
+    .o_read_hold(read_hold)
+  );
 
-      // Count the entries between merged spans over two cycles, off the response path
-      merge_valid_r <= hole_merge;
-      merge_from_r <= open_end_r;
-      merge_to_r <= fail_start_r;
-      lost_valid_r <= merge_valid_r;
-      lost_extra_r <= (merge_to_r >= merge_from_r) ? merge_to_r - merge_from_r
-                      : merge_to_r + ring_entries_r - merge_from_r;
-    end
-  end
-
-  // Head, tail and the entries between them
-  assign ring_delta = (gather_write ? DELTA_W'(gather_count_r) : '0)
-                      - (read_done ? DELTA_W'(read_count_r) : '0) - failed_count;
-  assign unacked_delta = (gather_write ? UNACKED_W'(gather_count_r) : '0)
-                         - ((i_b_valid && !write_queue_empty) ? UNACKED_W'(acked_count) : '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-      ring_count_r <= '0;
-      unacked_r <= '0;
-    end else begin
-      if (read_done) head_r <= ring_step(head_r, read_count_r, ring_entries_r);
-      else if (hole_skip) head_r <= hole_end;
-      if (gather_write) tail_r <= ring_step(tail_r, gather_count_r, ring_entries_r);
-      ring_count_r <= ring_count_r + {{(32 - DELTA_W) {ring_delta[DELTA_W-1]}}, ring_delta}
-                      - lost_extra;
-      unacked_r <= unacked_r + unacked_delta;
-    end
-  end
-
-  // Count ring entries still held on chip, which stay in the ring until they are
-  // handed out. The reported head includes them, so the ring read after FLUSH
-  // leaves the ring image as FLUSH wrote it.
-  assign held_up   = (read_done && !read_error) ? HELD_W'(read_count_r) : '0;
-  assign held_down = HELD_W'(pf_pop && pf_from_ring) + HELD_W'(stage_move);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_held_r <= '0;
-      ring_head_r <= '0;
-    end else begin
-      ring_held_r <= ring_held_r + held_up - held_down;
-      ring_head_r <= (head_r >= 32'(ring_held_r)) ? head_r - 32'(ring_held_r)
-                     : head_r + ring_entries_r - 32'(ring_held_r);
-    end
-  end
-
-  assign o_ring_head = ring_head_r;
-  assign o_ring_tail = tail_r;
+  assign o_ring_tail = tail;
 
   // FLUSH cycles ring lines from the head to the tail until the head has passed
   // every lost span, so that the free chunks sit together from the head.
-  assign flush_cycle = (flush_state_r == FLUSH_MOVE) && pf_empty && hole_valid;
+  assign flush_cycle = flush_move && pf_empty && hole_valid;
 
   // FLUSH writes every buffered chunk to the ring once the grace list is empty
   always_ff @(posedge i_clk) begin
@@ -752,17 +489,16 @@ module imc_alloc
           if (i_flush_req) flush_state_r <= FLUSH_DRAIN;
         end
         FLUSH_DRAIN: begin
-          if (grace_empty && !add_busy_r && !read_busy_r) flush_state_r <= FLUSH_MOVE;
+          if (grace_empty && !add_busy_r && !read_busy) flush_state_r <= FLUSH_MOVE;
         end
         FLUSH_MOVE: begin
-          if (gather_flush && (gather_count_r == '0 || gather_write) && !read_busy_r && !hole_valid)
+          if (gather_flush && (gather_count == '0 || gather_write) && !read_busy && !hole_valid)
           begin
             flush_state_r <= FLUSH_ACK;
           end
         end
         FLUSH_ACK: begin
-          if (!w_valid_r && write_queue_empty && !fail_valid_r && !merge_valid_r && !lost_valid_r)
-          begin
+          if (!w_pending && write_queue_empty && !loss_busy) begin
             if (hole_valid) begin
               flush_state_r <= FLUSH_MOVE;
             end else begin
@@ -778,42 +514,23 @@ module imc_alloc
 
   assign o_flush_done = flush_done_r;
 
-  // Status and reports, with a failed write held a cycle behind a failed read
-  assign write_error  = i_b_valid && !write_queue_empty && (i_b.resp[1] != 1'b0);
-
+  // Report each failed ring read and each failed ring write in its own element,
+  // a write a cycle after its response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refill_r <= 1'b0;
       err_r <= '0;
-      held_error_r <= 1'b0;
-      held_addr_r <= '0;
     end else begin
       refill_r <= pf_push0 || pf_push1 || free_accept || i_release_valid;
-      err_r <= '0;
-      held_error_r <= 1'b0;
-      if (read_error) begin
-        err_r.valid <= 1'b1;
-        err_r.kind  <= ERR_RING;
-        err_r.addr  <= ar_r.addr;
-      end else if (held_error_r) begin
-        err_r.valid <= 1'b1;
-        err_r.kind  <= ERR_RING;
-        err_r.addr  <= held_addr_r;
-      end
-      if (write_error) begin
-        if (read_error || held_error_r) begin
-          held_error_r <= 1'b1;
-          held_addr_r  <= ring_base_r + ADDR_W'({acked_line, 6'b0});
-        end else begin
-          err_r.valid <= 1'b1;
-          err_r.kind  <= ERR_RING;
-          err_r.addr  <= ring_base_r + ADDR_W'({acked_line, 6'b0});
-        end
-      end
+      err_r[ERR_READ].valid <= read_error;
+      err_r[ERR_READ].kind <= ERR_RING;
+      err_r[ERR_READ].addr <= read_addr;
+      err_r[ERR_WRITE].valid <= fail_valid;
+      err_r[ERR_WRITE].kind <= ERR_RING;
+      err_r[ERR_WRITE].addr <= ring_base_r + ADDR_W'({fail_line, 6'b0});
     end
   end
 
-  assign o_free_count = avail_short ? '0 : avail_r;
   assign o_pool_low = !above_reserve;
   assign o_refill = refill_r;
   assign o_err = err_r;
@@ -828,6 +545,11 @@ module imc_alloc
   logic [31:0] lost_r;
   logic [31:0] held_r;
   logic [31:0] buffered;
+  logic [31:0] avail_wide;
+  int unsigned read_errors;
+  int unsigned write_errors;
+  int unsigned read_reports;
+  int unsigned write_reports;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -835,6 +557,10 @@ module imc_alloc
       in_pool.delete();
       lost_r <= '0;
       held_r <= '0;
+      read_errors <= 0;
+      write_errors <= 0;
+      read_reports <= 0;
+      write_reports <= 0;
     end else begin
       if (pf_pop && !flush_pop) begin
         assert (!owned.exists(pf_chunk))
@@ -846,71 +572,157 @@ module imc_alloc
         else $error("chunk %0d freed while not allocated", i_free_chunk);
         owned.delete(i_free_chunk);
       end
-      if (add_busy_r && free_accept && !grace_valid) begin
+      if (add_accept) begin
         assert (!in_pool.exists(add_next_r))
         else $error("chunk %0d added to the pool twice", add_next_r);
         in_pool[add_next_r] = 1'b1;
       end
-      lost_r <= lost_r + (read_error ? 32'(read_count_r) : '0) + 32'(failed_count) + lost_extra;
+      lost_r <= lost_r + (read_error ? 32'(read_count) : '0) + 32'(failed_count) + 32'(lost_extra);
       held_r <= held_r + 32'(pf_pop && !flush_pop) - 32'(grace_pop);
+      read_errors <= read_errors + 32'(read_error);
+      write_errors <= write_errors + 32'(write_error);
+      read_reports <= read_reports + 32'(o_err[ERR_READ].valid);
+      write_reports <= write_reports + 32'(o_err[ERR_WRITE].valid);
     end
   end
   /* verilator lint_on BLKSEQ */
 
-  assign buffered = 32'(pf_count) + 32'(stage_left_r) + 32'(gather_count_r) + ring_count_r;
+  // The ring count takes its step a cycle late
+  assign buffered = 32'(pf_count) + 32'(stage_left) + 32'(gather_count) + 32'(ring_count)
+                    + 32'(signed'(u_ring.ring_step_r));
+  assign avail_wide = {{(32 - FREE_W) {avail[FREE_W-1]}}, avail};
 
   a_free_plus_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    avail_r + 32'(claimed_r) + held_r + lost_r == pool_total_r)
+    avail_wide + 32'(claimed) + held_r + lost_r == pool_total_r)
   else $error("free plus allocated chunks differ from the pool");
   a_buffered_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buffered + lost_r == avail_r + 32'(claimed_r) + lost_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffered == avail_wide + 32'(claimed))
   else $error("buffered chunks differ from the free count");
-  a_gather_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_push |-> !gather_full)
-  else $error("push into a full gather line");
-  a_stage_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_done && !read_error |-> stage_left_r == '0)
-  else $error("ring line arrived over a staged line");
   a_held_in_buffers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(ring_held_r) <= 32'(pf_count) + 32'(stage_left_r))
+    32'(ring_held) <= 32'(pf_count) + 32'(stage_left))
   else $error("more ring entries held than buffered");
-  a_hole_not_read :
+  // Follow one chunk of the pool, picked at random as it is added, through every
+  // place it can be in. The ring is followed through the entries written to it,
+  // between the head and the tail. A ring error can lose the chunk, so it ends
+  // the watch.
+  chunk_t ring_shadow[logic [31:0]];
+  logic [31:0] ring_position[chunk_t];
+  chunk_t watch_r;
+  bit watch_valid_r;
+  logic [31:0] watch_lost_r;
+  int unsigned watch_places;
+  logic [31:0] ring_live;
+  logic [3:0] claim_wait_r;
+  logic [32:0] claim_need_check;
+  logic claim_covered;
+
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_shadow.delete();
+      ring_position.delete();
+      watch_valid_r <= 1'b0;
+      watch_r <= '0;
+      watch_lost_r <= '0;
+    end else begin
+      if (o_w_valid && i_w_ready) begin
+        for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+          if (o_w.strb[4*entry]) begin
+            logic [31:0] position;
+            position = 32'((o_w.addr - ring_base_r) >> 2) + 32'(entry);
+            ring_shadow[position] = o_w.data[32*entry+:CHUNK_W];
+            ring_position[o_w.data[32*entry+:CHUNK_W]] = position;
+          end
+        end
+      end
+      if (lost_r != watch_lost_r) begin
+        watch_valid_r <= 1'b0;
+        watch_lost_r  <= lost_r;
+      end else if (add_accept && (!watch_valid_r || $urandom_range(15) == 0)) begin
+        watch_valid_r <= 1'b1;
+        watch_r <= add_next_r;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    logic [31:0] position;
+    logic [31:0] offset;
+    logic [31:0] span;
+    offset = '0;
+    span = '0;
+    watch_places = 32'(owned.exists(watch_r));
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      position = 32'(u_prefetch.rd_ptr_r) + 32'(index);
+      if (index < int'(pf_count) && u_prefetch.mem_r[position%PREFETCH_DEPTH] == watch_r) begin
+        watch_places++;
+      end
+    end
+    for (int index = 0; index < GRACE_DEPTH; index++) begin
+      position = 32'(u_grace.u_list.rd_ptr_r) + 32'(index);
+      if (index < int'(u_grace.u_list.count_r)
+          && u_grace.u_list.mem_r[position%GRACE_DEPTH][CHUNK_W-1:0] == watch_r) begin
+        watch_places++;
+      end
+    end
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      if (entry >= int'(u_reader.stage_pos_r) && entry < int'(u_reader.stage_pos_r) + int'(stage_left)
+          && u_reader.stage_r[entry][CHUNK_W-1:0] == watch_r) begin
+        watch_places++;
+      end
+      if (entry >= int'(tail[ENTRY_IDX_W-1:0])
+          && entry < int'(tail[ENTRY_IDX_W-1:0]) + int'(gather_count)
+          && u_gather.gather_r[entry] == watch_r) begin
+        watch_places++;
+      end
+      if (o_w_valid && o_w.strb[4*entry] && o_w.data[32*entry+:CHUNK_W] == watch_r) watch_places++;
+    end
+    ring_live = 32'(ring_count) + 32'(signed'(u_ring.ring_step_r));
+    if (ring_position.exists(watch_r)) begin
+      position = ring_position[watch_r];
+      offset = (position >= head) ? position - head : position + ring_entries_r - head;
+      span = (tail >= head) ? tail - head : tail + ring_entries_r - head;
+      if ((span == '0 ? ring_live != '0 : offset < span) && ring_shadow[position] == watch_r
+          && !(o_w_valid && (position - 32'((o_w.addr - ring_base_r) >> 2)) < LINE_ENTRIES
+               && o_w.strb[4*(position%LINE_ENTRIES)])) begin
+        watch_places++;
+      end
+    end
+  end
+
+  // A claim that the free count covers waits only for the grant pipeline
+  always_comb begin
+    claim_need_check = 33'(i_claim_count);
+    if (!i_claim_full && 33'(reserve_r) + 33'(i_claim_count)
+        > 33'(i_claim_present) + claim_need_check) begin
+      claim_need_check = 33'(reserve_r) + 33'(i_claim_count) - 33'(i_claim_present);
+    end
+  end
+
+  assign claim_covered = i_claim_valid && !claim_gnt && !avail[FREE_W-1]
+                         && 33'(avail[FREE_W-2:0]) >= claim_need_check && flush_idle && !fg_pop
+                         && !loss_busy && !u_count.loss_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !claim_covered) claim_wait_r <= '0;
+    else claim_wait_r <= claim_wait_r + 1'b1;
+  end
+
+  a_chunk_one_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_issue && hole_valid |-> head_r != hole_start)
-  else $error("ring read of a lost span");
-  a_ring_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_count_r <= ring_entries_r)
-  else $error("free ring overflow");
-  a_write_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !write_queue_empty)
-  else $error("ring write response without a write");
-  a_read_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> read_busy_r && !ar_valid_r)
-  else $error("ring read data without a read");
-  a_claim_bound :
+    watch_valid_r && lost_r == watch_lost_r |-> watch_places == 1)
+  else $error("chunk %0d is in %0d places", watch_r, watch_places);
+  a_claim_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_wait_r <= 4'd4)
+  else $error("a covered claim waited %0d cycles", claim_wait_r);
+  a_report_every_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_gnt |-> 32'(claimed_r) + 32'(i_claim_count) < 2 ** CLAIMED_W)
-  else $error("claimed chunks past the claim counter");
-  a_claim_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> 32'(i_release_count) + 32'(take_pop) <= claimed_r)
-  else $error("release of more chunks than claimed");
-  a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
-      o_ar
-  ))
-  else $error("ring read request changed while stalled");
-  a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w
-  ))
-  else $error("ring write changed while stalled");
+    read_reports <= read_errors && read_errors <= read_reports + 1
+    && write_reports <= write_errors && write_errors <= write_reports + 2)
+  else $error("ring error reports differ from the ring errors");
 `endif
 
 endmodule

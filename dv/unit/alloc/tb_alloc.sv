@@ -56,7 +56,7 @@ module tb_alloc;
   logic [31:0] ring_tail;
   logic pool_low;
   logic refill;
-  err_report_t err;
+  err_report_t [ALLOC_ERR_REPORTS-1:0] err;
 
   imc_alloc u_dut (
     .i_clk(clk),
@@ -124,12 +124,14 @@ module tb_alloc;
   bit random_ring_errors;
   bit fail_next_write;
   bit [31:0] fail_write_pattern;
-  addr_t expected_err[$];
+  addr_t expected_read_err[$];
+  addr_t expected_write_err[$];
   bit traffic_on;
   bit backpressure;
   bit hold_reads;
   int write_delay_min = 3;
   int write_delay_max = 30;
+  bit hold_writes;
 
   always @(posedge clk) begin
     ar_ready <= !hold_reads && (!backpressure || ($urandom_range(3) != 0));
@@ -159,7 +161,7 @@ module tb_alloc;
         r.data <= dram.exists(read_addr[ADDR_W-1:6]) ? dram[read_addr[ADDR_W-1:6]] : '0;
         if (fail_next_read || (random_ring_errors && $urandom_range(3) == 0)) begin
           r.resp <= RESP_SLVERR;
-          expected_err.push_back(read_addr);
+          expected_read_err.push_back(read_addr);
           fail_next_read = 0;
         end
       end
@@ -192,12 +194,12 @@ module tb_alloc;
         write_chunks.push_back(chunks);
       end
       foreach (write_delay[index]) write_delay[index]--;
-      if (write_delay.size() != 0 && write_delay[0] <= 0) begin
+      if (!hold_writes && write_delay.size() != 0 && write_delay[0] <= 0) begin
         void'(write_delay.pop_front());
         b_valid <= 1'b1;
         b <= '{id: DNID_RING, resp: write_fail[0] ? RESP_SLVERR : RESP_OKAY};
         if (write_fail[0]) begin
-          expected_err.push_back(write_addr[0]);
+          expected_write_err.push_back(write_addr[0]);
           for (int index = 0; index < write_chunks[0].size(); index++) begin
             lose_chunk(write_chunks[0][index]);
           end
@@ -239,7 +241,7 @@ module tb_alloc;
   bit reset_edge;
   always @(posedge clk) begin
     if (started && reset_edge && (pool_add_done || pool_add_error || flush_done || ar_valid
-                                  || w_valid || fg_avail || take_valid || claim_gnt || err.valid))
+                                  || w_valid || fg_avail || take_valid || claim_gnt || err[0].valid || err[1].valid))
     begin
       $error("allocator output active in reset or in the first cycle after it");
       errors++;
@@ -328,26 +330,41 @@ module tb_alloc;
   // Paths taken, for the summary
   int ring_reads;
   int ring_errors;
+  int both_reports;
   int ring_writes;
   int gather_refills;
   int flush_reads;
+  int full_line_waits;
   always @(posedge clk) begin
     if (ar_valid && ar_ready) ring_reads++;
     if (ar_valid && ar_ready && u_dut.flush_state_r != u_dut.FLUSH_IDLE) flush_reads++;
     if (w_valid && w_ready) ring_writes++;
     if (u_dut.gather_pop) gather_refills++;
+    if (u_dut.gather_full && !u_dut.gather_write) full_line_waits++;
   end
+
+  // FREE_CHUNKS shows the count of the cycle before, so a take or a grant is
+  // checked against the count shown a cycle later
+  bit fg_took;
+  bit claim_took;
+  int claim_need;
+  int claim_size;
 
   // Traffic generator and checks at each clock
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fg_take && fg_avail) begin
-        if (free_count <= reserve_level) begin
-          $error("foreground took a chunk with %0d free", free_count);
-          errors++;
-        end
-        check_hand_out(fg_chunk, "foreground");
+      if (fg_took && free_count <= reserve_level) begin
+        $error("foreground took a chunk with %0d free", free_count);
+        errors++;
       end
+      if (claim_took && free_count < claim_need) begin
+        $error("claim of %0d granted with %0d free, %0d needed", claim_size, free_count,
+               claim_need);
+        errors++;
+      end
+      fg_took = fg_take && fg_avail;
+      claim_took = claim_valid && claim_gnt;
+      if (fg_take && fg_avail) check_hand_out(fg_chunk, "foreground");
       if (take && take_valid) begin
         check_hand_out(take_chunk, "claim");
         claimed--;
@@ -359,29 +376,40 @@ module tb_alloc;
       end
       if (release_valid) claimed -= release_count;
       if (claim_valid && claim_gnt) begin
-        int need;
-
         // An optional claim leaves the reserve less the page's present chunks
-        need = claim_count;
-        if (!claim_full && reserve_level + claim_count - claim_present > need) begin
-          need = reserve_level + claim_count - claim_present;
-        end
-        if (free_count < need) begin
-          $error("claim of %0d granted with %0d free, %0d needed", claim_count, free_count, need);
-          errors++;
+        claim_need = claim_count;
+        claim_size = claim_count;
+        if (!claim_full && reserve_level + claim_count - claim_present > claim_need) begin
+          claim_need = reserve_level + claim_count - claim_present;
         end
         claimed += claim_count;
         if (traffic_on) want_take += $urandom_range(claim_count);
       end
-      if (err.valid) begin
-        if (expected_err.size() == 0 || err.kind != ERR_RING || err.addr != expected_err[0]) begin
-          $error("unexpected error report kind %0d at %h", err.kind, err.addr);
+      // Every failed ring read and write is reported once, in its own element
+      if (err[0].valid) begin
+        if (expected_read_err.size() == 0 || err[0].kind != ERR_RING
+            || err[0].addr != expected_read_err[0]) begin
+          $error("unexpected ring read report kind %0d at %h", err[0].kind, err[0].addr);
           errors++;
         end else begin
-          void'(expected_err.pop_front());
+          void'(expected_read_err.pop_front());
           ring_errors++;
         end
       end
+      if (err[1].valid) begin
+        if (expected_write_err.size() == 0 || err[1].kind != ERR_RING
+            || err[1].addr != expected_write_err[0]) begin
+          $error("unexpected ring write report kind %0d at %h", err[1].kind, err[1].addr);
+          errors++;
+        end else begin
+          void'(expected_write_err.pop_front());
+          ring_errors++;
+        end
+      end
+      if (err[0].valid && err[1].valid) both_reports++;
+    end else begin
+      fg_took = 0;
+      claim_took = 0;
     end
   end
 
@@ -812,8 +840,9 @@ module tb_alloc;
     end
     allocate_all();
     drain_and_flush();
-    if (ring_errors != 10 || expected_err.size() != 0) begin
-      $error("%0d ring errors reported, %0d missing", ring_errors, expected_err.size());
+    if (ring_errors != 10 || expected_read_err.size() + expected_write_err.size() != 0) begin
+      $error("%0d ring errors reported, %0d missing", ring_errors,
+             expected_read_err.size() + expected_write_err.size());
       errors++;
     end
 
@@ -825,6 +854,9 @@ module tb_alloc;
     fail_next_read = 1;
     flush();
     for (int index = 0; index < 4; index++) claim_chunks(8);
+
+    // FREE_CHUNKS shows a grant two cycles later
+    repeat (2) @(negedge clk);
     if (free_count != 8) begin
       $error("free count %0d after claiming 32 of 40", free_count);
       errors++;
@@ -881,8 +913,8 @@ module tb_alloc;
     adopt_ring_after_errors();
     allocate_all();
     drain_and_flush();
-    if (expected_err.size() != 0) begin
-      $error("%0d ring errors not reported", expected_err.size());
+    if (expected_read_err.size() + expected_write_err.size() != 0) begin
+      $error("%0d ring errors not reported", expected_read_err.size() + expected_write_err.size());
       errors++;
     end
 
@@ -915,6 +947,54 @@ module tb_alloc;
     allocate_all();
     drain_and_flush();
 
+    // Slow write responses fill the write queue, so a full gather line waits
+    // with its last slot addressed while further chunks are offered
+    $display("[%0d] full gather line behind a full write queue", cycle);
+    reset_allocator();
+    begin
+      int waits_before;
+      waits_before = full_line_waits;
+      write_delay_min = 200;
+      write_delay_max = 200;
+      pool_add(chunk_t'(90000), RING_ENTRIES, 0);
+      write_delay_min = 3;
+      write_delay_max = 30;
+      if (full_line_waits - waits_before < 100) begin
+        $error("a full gather line waited only %0d cycles", full_line_waits - waits_before);
+        errors++;
+      end
+    end
+    drain_and_flush();
+    allocate_all();
+    drain_and_flush();
+
+    // Four failed ring writes answered in consecutive cycles give four reports
+    $display("[%0d] failed ring writes answered back to back", cycle);
+    reset_allocator();
+    begin
+      int errors_before;
+      errors_before = ring_errors;
+      hold_writes = 1;
+      fail_write_pattern = 32'b1111;
+      pool_add(chunk_t'(95000), 32 + 4 * LINE_ENTRIES, 0);
+      while (write_delay.size() < 4) @(negedge clk);
+      repeat (40) @(negedge clk);
+      hold_writes = 0;
+      wait_ring_errors(errors_before + 4);
+      if (lost.size() != 4 * LINE_ENTRIES || free_count != pool.size()) begin
+        $error("%0d chunks lost and %0d free after four failed ring writes", lost.size(),
+               free_count);
+        errors++;
+      end
+    end
+    drain_and_flush();
+    allocate_all();
+    drain_and_flush();
+    if (expected_read_err.size() + expected_write_err.size() != 0) begin
+      $error("%0d ring errors not reported", expected_read_err.size() + expected_write_err.size());
+      errors++;
+    end
+
     $display("[%0d] claim thresholds", cycle);
     check_claim_thresholds(8);
     check_claim_thresholds(62);
@@ -922,6 +1002,8 @@ module tb_alloc;
 
     $display("ring reads %0d (%0d in FLUSH), ring writes %0d, refills from the gather line %0d",
              ring_reads, flush_reads, ring_writes, gather_refills);
+    $display("ring error reports %0d (%0d cycles with a read and a write report)", ring_errors,
+             both_reports);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("handed out %0d chunks", handed);
     $display("PASS");
