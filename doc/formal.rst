@@ -10,6 +10,60 @@ simulation checks it too.
 Chunk allocator
 ---------------
 
+The proof in ``formal/alloc`` follows one chunk through the allocator. The
+harness ``tb_alloc_chunks`` picks the tracked chunk as any index, held for the
+whole run, and models the free ring in DRAM as one bit per entry that says
+whether the entry holds the tracked chunk. Every other entry reads back as any
+other index. The harness finds the places that hold the tracked chunk:
+
+* the range of a POOL_ADD that has not reached it yet,
+* the valid entries of the prefetch buffer, the grace list, the staged ring
+  line and the gather line,
+* the strobed entries of a ring write that has not been accepted,
+* the ring entries from the head, less those of that write,
+* the requester, after a foreground take or a claimed take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``found == tracked_added_r && !twice``
+     - Once a POOL_ADD that covers the chunk is accepted, the chunk is in
+       exactly one place, and before that in none. So no chunk is handed out
+       twice and none is lost.
+   * - ``wait_r <= MAX_WAIT``
+     - A claim whose need the free count covers, with FLUSH idle and no
+       foreground take in the same cycle, is granted within four cycles.
+
+The proof runs at a ring of 32 entries (two lines), a prefetch buffer of 16
+entries (the smallest that takes a whole ring line), a grace list of two
+entries and two ring writes in flight. It is bounded at depth 14 (``smtbmc``
+with bitwuzla), which lets a chunk go from a POOL_ADD through the prefetch
+buffer, a FLUSH, the gather line, a ring write and a ring read into the staged
+line. The ``reach`` task covers that chunk entering the prefetch buffer again
+at step 13. The bounded run takes about twelve minutes, and each step past 14
+took several minutes more. No unbounded proof was reached: ``abc pdr`` on an
+earlier form of this harness had not finished after 20 minutes. The property
+is therefore proved only up to that depth.
+
+Every input of the harness is free apart from these assumptions:
+
+* The block is in reset in the first cycle and can be reset again at any time.
+* The ring never answers with an error, because a failed ring access loses its
+  chunks by the specification.
+* A POOL_ADD covers at most 32 chunks, stays inside the chunk index space and
+  never covers the tracked chunk again once it was added.
+* Only a chunk that was handed out is freed, and a release never exceeds the
+  claimed chunks that were not taken.
+* A claim asks for one to eight chunks and holds its request until it is
+  granted. RESERVE is constant and at most 40.
+
+The same two properties are checked in every simulation by
+``a_chunk_one_place`` and ``a_claim_progress`` in ``imc_alloc``. There the
+followed chunk is picked at random as chunks are added, the ring is followed
+through the entries the allocator wrote, and a ring error ends the watch.
+
 Upstream tracker ordering
 -------------------------
 
