@@ -169,7 +169,7 @@ def main():
             outcome[row["id"]] = future.result()
 
     # Report per row, in table order
-    passed = failed = known = 0
+    passed = failed = 0
     counts = {}
     for row in chosen:
         result, detail = outcome[row["id"]]
@@ -180,11 +180,9 @@ def main():
             label = "survived, " + row["note"].split(":", 1)[0]
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
               f"{label} ({detail})")
-        # A survivor whose proof did not finish stays unmet, listed in the known issues
+        # Only a kill, a finished equivalence proof or one of the waivers passes
         if result == "killed" or accepted:
             passed += 1
-        elif result == "survived" and row["note"].startswith("unresolved:"):
-            known += 1
         else:
             failed += 1
         row["result"] = result
@@ -194,8 +192,6 @@ def main():
         failed += 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"mutants: {summary} in {time.time() - start:.0f} s")
-    if known:
-        print(f"mutants: {known} survivors unresolved, listed in the known issues")
     print(f"{passed} passed, {failed} failed")
 
     if args.record:
