@@ -90,6 +90,7 @@ module tb_tracker_order
   logic [WIDX_W-1:0] attach_wtag;
   wake_t wake_prev_r;
   logic rd_lk_any;
+  logic rd_lk_busy;
   logic rd_lk_replay;
   logic [RIDX_W-1:0] rd_lk_tag;
   logic [LINE_ADDR_W-1:0] unused_rd_lk_line_addr;
@@ -205,6 +206,7 @@ module tb_tracker_order
     .o_line_addr(rd_table),
     .o_pending(rd_pending),
     .o_lk_any(rd_lk_any),
+    .o_lk_busy(rd_lk_busy),
     .o_lk_replay(rd_lk_replay),
     .o_lk_tag(rd_lk_tag),
     .o_lk_line_addr(unused_rd_lk_line_addr),

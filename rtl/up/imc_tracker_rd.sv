@@ -40,6 +40,7 @@ module imc_tracker_rd
 
   // Lookup requests
   output logic o_lk_any,
+  output logic o_lk_busy,
   output logic o_lk_replay,
   output logic [RIDX_W-1:0] o_lk_tag,
   output logic [LINE_ADDR_W-1:0] o_lk_line_addr,
@@ -126,8 +127,17 @@ module imc_tracker_rd
   logic [LINE_ADDR_W-1:0] settle_line_addr_r;
 
   logic [READ_TRACKERS-1:0] free_onehot;
-  logic [READ_TRACKERS-1:0] unused_free_above;
   logic [READ_TRACKERS-1:0] lk_grant;
+  logic lk_any;
+  logic lk_replay;
+  logic [RIDX_W-1:0] lk_idx;
+  logic [LINE_ADDR_W-1:0] lk_line_addr;
+  logic lk_load;
+  logic lk_pick_valid_r;
+  logic [READ_TRACKERS-1:0] lk_pick_grant_r;
+  logic [RIDX_W-1:0] lk_pick_tag_r;
+  logic lk_pick_replay_r;
+  logic [LINE_ADDR_W-1:0] lk_pick_line_addr_r;
   logic [READ_TRACKERS-1:0] wake_hit;
   logic [READ_TRACKERS-1:0] wake_fail;
   logic [READ_TRACKERS-1:0] lk_req;
@@ -164,7 +174,6 @@ module imc_tracker_rd
     .i_vector(~valid_r),
     .o_any(o_free_avail),
     .o_onehot(free_onehot),
-    .o_above(unused_free_above),
     .o_idx(o_free_tag)
   );
 
@@ -237,6 +246,7 @@ module imc_tracker_rd
     .i_rst_n(i_rst_n),
     .i_alloc(i_alloc),
     .i_alloc_onehot(free_onehot),
+    .i_alloc_tag(o_free_tag),
     .i_alloc_id(i_alloc_id),
     .i_alloc_last(i_alloc_last),
     .i_ready(ready),
@@ -261,36 +271,65 @@ module imc_tracker_rd
   assign o_sel_bank  = bank_r[o_sel_tag];
   assign o_sel_count = !err_r[o_sel_tag];
 
-  // Arbitrate lookup requests, replays first. The request is a flop written beside the
-  // state, so the arbiter's search does not start behind a state decode.
+  // Arbitrate lookup requests, replays first, into a held pick that the lookup port takes.
+  // The request is a flop written beside the state, and the pick runs a cycle ahead of the
+  // port, so neither the arbiter nor the line address select waits on the grant.
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      lk_req[r] = lk_req_r[r];
+      lk_req[r] = lk_req_r[r] && !lk_pick_grant_r[r];
       lk_replay_req[r] = lk_req[r] && replay_r[r];
     end
   end
 
-  assign o_lk_replay = |lk_replay_req;
+  assign lk_replay = |lk_replay_req;
 
   imc_up_arb #(
     .N(READ_TRACKERS)
   ) u_lk_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(o_lk_replay ? lk_replay_req : lk_req),
-    .i_advance(i_lk_grant),
-    .o_any(o_lk_any),
-    .o_idx(o_lk_tag),
+    .i_req(lk_replay ? lk_replay_req : lk_req),
+    .i_advance(lk_load),
+    .o_any(lk_any),
+    .o_idx(lk_idx),
     .o_grant(lk_grant)
   );
 
   // Select the line address with the one-hot grant, so it need not wait for the encoded tag
   always_comb begin
-    o_lk_line_addr = '0;
+    lk_line_addr = '0;
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      if (lk_grant[r]) o_lk_line_addr = o_lk_line_addr | line_addr_r[r];
+      if (lk_grant[r]) lk_line_addr = lk_line_addr | line_addr_r[r];
     end
   end
+
+  // Reload the pick whenever it frees, and replace a held new lookup when a replay waits,
+  // since replays go first. An empty pick holds an all-zero grant, which the request mask
+  // above relies on instead of the wide fan-out of the valid flag.
+  assign lk_load = !lk_pick_valid_r || i_lk_grant || (!lk_pick_replay_r && lk_replay);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk_pick_valid_r <= 1'b0;
+    end else if (lk_load) begin
+      lk_pick_valid_r <= lk_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lk_load) begin
+      lk_pick_grant_r <= lk_grant;
+      lk_pick_tag_r <= lk_idx;
+      lk_pick_replay_r <= lk_replay;
+      lk_pick_line_addr_r <= lk_line_addr;
+    end
+  end
+
+  assign o_lk_any = lk_pick_valid_r;
+  assign o_lk_busy = |lk_req_r;
+  assign o_lk_replay = lk_pick_valid_r && lk_pick_replay_r;
+  assign o_lk_tag = lk_pick_tag_r;
+  assign o_lk_line_addr = lk_pick_line_addr_r;
 
   // Pick reads whose forward source is merged
   always_comb begin
@@ -354,7 +393,7 @@ module imc_tracker_rd
       end
 
       // Take a lookup grant
-      if (i_lk_grant && lk_grant[r]) begin
+      if (i_lk_grant && lk_pick_grant_r[r]) begin
         state_nxt[r]  = RD_SENT;
         replay_nxt[r] = 1'b0;
       end
@@ -490,6 +529,10 @@ module imc_tracker_rd
       lk_req_r[r] == (valid_r[r] && (state_r[r] == RD_LOOKUP)))
     else $error("lookup request flag out of step with the state");
   end
+  a_lk_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lk_pick_valid_r |-> lk_req_r[lk_pick_tag_r] && lk_pick_grant_r[lk_pick_tag_r])
+  else $error("held lookup pick for a read that does not request one");
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> o_free_avail && !valid_r[o_free_tag])

@@ -135,7 +135,6 @@ module imc_tracker_wr
   logic [WIDX_W-1:0] settle_tag_r;
 
   logic [WRITE_TRACKERS-1:0] free_onehot;
-  logic [WRITE_TRACKERS-1:0] unused_free_above;
   logic [WRITE_TRACKERS-1:0] blocked;
   logic [WRITE_TRACKERS-1:0] lk_grant;
   logic [WRITE_TRACKERS-1:0] comp_grant;
@@ -184,7 +183,6 @@ module imc_tracker_wr
     .i_vector(~valid_r),
     .o_any(o_free_avail),
     .o_onehot(free_onehot),
-    .o_above(unused_free_above),
     .o_idx(o_free_tag)
   );
 
@@ -311,16 +309,15 @@ module imc_tracker_wr
     .o_grant(comp_grant)
   );
 
-  // Hold the picked write, so the write buffer read starts from flops
-  assign comp_load = comp_any && (!comp_pick_valid_r || i_comp_grant);
+  // Hold the picked write, so the write buffer read starts from flops; the slot reloads
+  // whenever it frees, empty when nothing requests
+  assign comp_load = !comp_pick_valid_r || i_comp_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_pick_valid_r <= 1'b0;
     end else if (comp_load) begin
-      comp_pick_valid_r <= 1'b1;
-    end else if (i_comp_grant) begin
-      comp_pick_valid_r <= 1'b0;
+      comp_pick_valid_r <= comp_any;
     end
   end
 
@@ -631,7 +628,7 @@ module imc_tracker_wr
   else $error("two youngest writes for one line");
   a_comp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    comp_load |-> !prior_write_valid_r[comp_idx] || done[prior_write_tag_r[comp_idx]])
+    comp_load && comp_any |-> !prior_write_valid_r[comp_idx] || done[prior_write_tag_r[comp_idx]])
   else $error("write entered the compressor ahead of an older write to its line");
 `endif
 

@@ -13,47 +13,52 @@ module imc_up_arb #(
   output logic [N-1:0] o_grant
 );
 
-  logic [N-1:0] above_r;
-  logic [2*N-1:0] search;
-  logic [2*N-1:0] below;
-  logic [2*N-1:0] first;
-  logic [2*N-1:0] past;
+  logic [IDX_W-1:0] last_r;
+  logic [N-1:0] above;
   logic masked_any;
+  logic [N-1:0] masked_onehot;
+  logic [IDX_W-1:0] masked_idx;
+  logic all_any;
+  logic [N-1:0] all_onehot;
+  logic [IDX_W-1:0] all_idx;
 
-  // Search the requests above the last grant, then all of them, as one vector. The lower
-  // half wins when it has a request, so the grant needs no select between two searches.
-  assign search = {i_req, i_req & above_r};
-
+  // Decode the requests above the last grant from its index, so no search feeds the
+  // priority register
   always_comb begin
-    below = search;
-    for (int step = 1; step < 2 * N; step = step * 2) begin
-      below = below | (below << step);
+    for (int i = 0; i < N; i++) begin
+      above[i] = (IDX_W'(i) > last_r);
     end
   end
 
-  assign first = search & ~(below << 1);
-  assign past = below << 1;
-  assign masked_any = below[N-1];
+  // Search above the last grant and from the bottom side by side
+  imc_up_first #(
+    .N(N)
+  ) u_masked (
+    .i_vector(i_req & above),
+    .o_any(masked_any),
+    .o_onehot(masked_onehot),
+    .o_idx(masked_idx)
+  );
 
-  // Fold the halves into one grant and encode it with OR trees
-  assign o_grant = first[N-1:0] | first[2*N-1:N];
-  assign o_any = |i_req;
+  imc_up_first #(
+    .N(N)
+  ) u_all (
+    .i_vector(i_req),
+    .o_any(all_any),
+    .o_onehot(all_onehot),
+    .o_idx(all_idx)
+  );
 
-  always_comb begin
-    o_idx = '0;
-    for (int bit_index = 0; bit_index < IDX_W; bit_index++) begin
-      for (int i = 0; i < N; i++) begin
-        if (((i >> bit_index) & 1) == 1) o_idx[bit_index] = o_idx[bit_index] | o_grant[i];
-      end
-    end
-  end
+  assign o_any   = all_any;
+  assign o_grant = masked_any ? masked_onehot : all_onehot;
+  assign o_idx   = masked_any ? masked_idx : all_idx;
 
-  // Move the priority past the grant
+  // Move the priority past the grant; the reset value puts every request above it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      above_r <= '1;
+      last_r <= '1;
     end else if (i_advance && o_any) begin
-      above_r <= masked_any ? past[N-1:0] : past[2*N-1:N];
+      last_r <= o_idx;
     end
   end
 

@@ -81,21 +81,20 @@ module imc_up_axi
   localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W;
   localparam int unsigned RIDX_W = $clog2(READ_TRACKERS);
   localparam int unsigned WIDX_W = $clog2(WRITE_TRACKERS);
-  localparam int unsigned SPACE_BITS = 12 + PAGE_BITS;
 
   // Beats
   logic rd_beat_valid;
   logic [ID_W-1:0] rd_beat_id;
-  logic [ADDR_W-1:0] rd_beat_addr;
+  logic [LINE_ADDR_W-1:0] rd_beat_line_addr;
   logic rd_beat_last;
-  logic rd_beat_over;
+  logic rd_beat_outside;
   logic rd_alloc;
   logic [1:0] rd_beat_resp;
   logic wr_beat_valid;
   logic [ID_W-1:0] wr_beat_id;
-  logic [ADDR_W-1:0] wr_beat_addr;
+  logic [LINE_ADDR_W-1:0] wr_beat_line_addr;
   logic wr_beat_last;
-  logic wr_beat_over;
+  logic wr_beat_outside;
   logic wr_alloc;
   logic [1:0] wr_beat_resp;
 
@@ -126,6 +125,7 @@ module imc_up_axi
 
   // Lookup port
   logic rd_lk_any;
+  logic rd_lk_busy;
   logic rd_lk_replay;
   logic [RIDX_W-1:0] rd_lk_tag;
   logic [LINE_ADDR_W-1:0] rd_lk_line_addr;
@@ -175,24 +175,21 @@ module imc_up_axi
   logic sel_bank;
   logic sel_count;
 
-  // Classify a beat that touches nothing; a beat past the top of the address space is above
-  // every page
-  function automatic logic [1:0] beat_resp(logic [ADDR_W-1:0] addr, logic over, logic enable,
-                                           logic [31:0] page_count);
-    logic [ADDR_W-1:0] above;
-    above = addr >> SPACE_BITS;
+  // Answer a beat that touches no page
+  function automatic logic [1:0] beat_resp(logic outside, logic enable);
     if (!enable) beat_resp = RESP_SLVERR;
-    else if (over || (above != '0) || (32'(addr[12+:PAGE_W]) >= page_count))
-      beat_resp = RESP_DECERR;
+    else if (outside) beat_resp = RESP_DECERR;
     else beat_resp = RESP_OKAY;
   endfunction
 
   // Split read bursts, the first beat straight from AR
   imc_up_burst #(
-    .FIRST_FROM_INPUT(1'b1)
+    .FIRST_FROM_INPUT(1'b1),
+    .PAGE_BITS(PAGE_BITS)
   ) u_ar_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_page_count(i_page_count),
     .i_id(i_arid),
     .i_addr(i_araddr),
     .i_len(i_arlen),
@@ -203,18 +200,20 @@ module imc_up_axi
     .i_take_ok(rd_free_avail),
     .o_beat_valid(rd_beat_valid),
     .o_beat_id(rd_beat_id),
-    .o_beat_addr(rd_beat_addr),
+    .o_beat_line_addr(rd_beat_line_addr),
     .o_beat_last(rd_beat_last),
-    .o_beat_over(rd_beat_over),
+    .o_beat_outside(rd_beat_outside),
     .i_beat_take(rd_alloc)
   );
 
   // Split write bursts, one beat per W transfer
   imc_up_burst #(
-    .FIRST_FROM_INPUT(1'b0)
+    .FIRST_FROM_INPUT(1'b0),
+    .PAGE_BITS(PAGE_BITS)
   ) u_aw_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_page_count(i_page_count),
     .i_id(i_awid),
     .i_addr(i_awaddr),
     .i_len(i_awlen),
@@ -225,18 +224,19 @@ module imc_up_axi
     .i_take_ok(wr_free_avail),
     .o_beat_valid(wr_beat_valid),
     .o_beat_id(wr_beat_id),
-    .o_beat_addr(wr_beat_addr),
+    .o_beat_line_addr(wr_beat_line_addr),
     .o_beat_last(wr_beat_last),
-    .o_beat_over(wr_beat_over),
+    .o_beat_outside(wr_beat_outside),
     .i_beat_take(wr_alloc)
   );
 
-  // Create line operations
-  assign rd_alloc = i_rst_n && rd_beat_valid && rd_free_avail;
-  assign rd_beat_resp = beat_resp(rd_beat_addr, rd_beat_over, i_enable, i_page_count);
+  // Create line operations; reset reaches only the ready outputs, since every register
+  // behind these enables is reset
+  assign rd_alloc = rd_beat_valid && rd_free_avail;
+  assign rd_beat_resp = beat_resp(rd_beat_outside, i_enable);
   assign o_wready = i_rst_n && wr_beat_valid && wr_free_avail;
-  assign wr_alloc = o_wready && i_wvalid;
-  assign wr_beat_resp = beat_resp(wr_beat_addr, wr_beat_over, i_enable, i_page_count);
+  assign wr_alloc = wr_beat_valid && wr_free_avail && i_wvalid;
+  assign wr_beat_resp = beat_resp(wr_beat_outside, i_enable);
 
   always_ff @(posedge i_clk) begin
     new_wtag_r <= wr_free_tag;
@@ -257,9 +257,9 @@ module imc_up_axi
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_rd_new(rd_alloc && (rd_beat_resp == RESP_OKAY)),
-    .i_rd_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_rd_line_addr(rd_beat_line_addr),
     .i_wr_new(wr_alloc && (wr_beat_resp == RESP_OKAY)),
-    .i_wr_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_wr_line_addr(wr_beat_line_addr),
     .i_rd_live(rd_live),
     .i_rd_table(rd_line_addr),
     .i_wr_live(wr_live),
@@ -282,7 +282,7 @@ module imc_up_axi
     .o_free_tag(rd_free_tag),
     .i_alloc(rd_alloc),
     .i_alloc_id(rd_beat_id),
-    .i_alloc_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_alloc_line_addr(rd_beat_line_addr),
     .i_alloc_last(rd_beat_last),
     .i_alloc_err(rd_beat_resp),
     .i_match_w(rd_match_w),
@@ -298,6 +298,7 @@ module imc_up_axi
     .o_line_addr(rd_line_addr),
     .o_pending(rd_pending),
     .o_lk_any(rd_lk_any),
+    .o_lk_busy(rd_lk_busy),
     .o_lk_replay(rd_lk_replay),
     .o_lk_tag(rd_lk_tag),
     .o_lk_line_addr(rd_lk_line_addr),
@@ -346,7 +347,7 @@ module imc_up_axi
     .o_free_tag(wr_free_tag),
     .i_alloc(wr_alloc),
     .i_alloc_id(wr_beat_id),
-    .i_alloc_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_alloc_line_addr(wr_beat_line_addr),
     .i_alloc_last(wr_beat_last),
     .i_alloc_err(wr_beat_resp),
     .i_alloc_partial(!(&i_wstrb)),
@@ -395,7 +396,7 @@ module imc_up_axi
   assign lk_load = (!lk_out_valid_r || i_lk_ready) && (rd_lk_any || wr_lk_any);
   assign rd_lk_grant = lk_load && !pick_wr;
   assign wr_lk_grant = lk_load && pick_wr;
-  assign direct_ok = !lk_out_valid_r && !rd_lk_any && !wr_lk_any;
+  assign direct_ok = !lk_out_valid_r && !rd_lk_busy && !wr_lk_any;
   assign direct_taken = direct_valid && direct_ok && i_lk_ready;
 
   always_ff @(posedge i_clk) begin
@@ -513,10 +514,10 @@ module imc_up_axi
     .i_rst_n(i_rst_n),
     .i_rd_new(rd_alloc && (rd_beat_resp == RESP_OKAY)),
     .i_rd_tag(rd_free_tag),
-    .i_rd_line_addr(rd_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_rd_line_addr(rd_beat_line_addr),
     .i_wr_new(wr_alloc && (wr_beat_resp == RESP_OKAY)),
     .i_wr_tag(wr_free_tag),
-    .i_wr_line_addr(wr_beat_addr[LINE_W+:LINE_ADDR_W]),
+    .i_wr_line_addr(wr_beat_line_addr),
     .i_rd_live(rd_live),
     .i_rd_pending(rd_pending),
     .i_wr_live(wr_live),

@@ -3,10 +3,13 @@
 module imc_up_burst
   import imc_pkg::*;
 #(
-  parameter bit FIRST_FROM_INPUT = 1'b0
+  parameter bit FIRST_FROM_INPUT = 1'b0,
+  parameter int unsigned PAGE_BITS = 24,
+  localparam int unsigned LINE_ADDR_W = PAGE_BITS + LINE_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
+  input logic [31:0] i_page_count,
   input logic [ID_W-1:0] i_id,
   input logic [ADDR_W-1:0] i_addr,
   input logic [7:0] i_len,
@@ -17,9 +20,9 @@ module imc_up_burst
   input logic i_take_ok,
   output logic o_beat_valid,
   output logic [ID_W-1:0] o_beat_id,
-  output logic [ADDR_W-1:0] o_beat_addr,
+  output logic [LINE_ADDR_W-1:0] o_beat_line_addr,
   output logic o_beat_last,
-  output logic o_beat_over,
+  output logic o_beat_outside,
   input logic i_beat_take
 );
 
@@ -27,8 +30,9 @@ module imc_up_burst
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam int unsigned WRAP_W = 12;
   localparam int unsigned LINE_STEP_W = 6;
+  localparam int unsigned SPACE_BITS = 12 + PAGE_BITS;
 
-  // Beat register for the rest of a burst
+  // Beat register
   logic active_r;
   logic [ID_W-1:0] id_r;
   logic [ADDR_W-1:0] addr_r;
@@ -37,17 +41,31 @@ module imc_up_burst
   logic [1:0] burst_r;
   logic [WRAP_W-1:0] wrap_mask_r;
   logic over_r;
+  logic outside_r;
+  logic [31:0] page_last_r;
 
-  // Burst whose first beat is offered while the beat register is idle
-  logic head_valid;
-  logic [ID_W-1:0] head_id;
-  logic [ADDR_W-1:0] head_addr;
-  logic [7:0] head_len;
-  logic [2:0] head_size;
-  logic [1:0] head_burst;
-  logic head_take;
-  logic [WRAP_W-1:0] head_wrap_mask;
+  // Next contents of the beat register
   logic step;
+  logic take_first;
+  logic [WRAP_W-1:0] first_wrap_mask;
+  logic [ADDR_W-1:0] second_addr;
+  logic second_over;
+  logic first_outside;
+  logic second_leaves;
+  logic step_leaves;
+  logic second_outside;
+  logic load_first;
+  logic [ID_W-1:0] load_id;
+  logic [ADDR_W-1:0] load_addr;
+  logic [7:0] load_remain;
+  logic [2:0] load_size;
+  logic [1:0] load_burst;
+  logic [WRAP_W-1:0] load_wrap_mask;
+  logic load_outside;
+  logic [ADDR_W-1:0] step_addr;
+  logic step_over;
+  logic step_outside;
+  logic hold_outside;
 
   // Mask the wrap boundary, valid for the power-of-two lengths of a wrapping burst
   function automatic logic [WRAP_W-1:0] wrap_mask(logic [3:0] len, logic [2:0] size);
@@ -99,19 +117,67 @@ module imc_up_burst
                  && (&addr[ADDR_W-1:LINE_STEP_W]);
   endfunction
 
-  if (FIRST_FROM_INPUT) begin : g_direct
+  // Flag an address above the pages in use
+  function automatic logic outside(logic [ADDR_W-1:0] addr, logic [31:0] page_count);
+    outside = ((addr >> SPACE_BITS) != '0) || (32'(addr[12+:PAGE_W]) >= page_count);
+  endfunction
 
-    logic unused_take;
+  // Flag a step that leaves the last page in use; with the flag of the current address this
+  // gives the flag of the next one from an equality compare, without waiting for the add
+  function automatic logic leaves_last_page(logic [ADDR_W-1:0] addr, logic [2:0] size,
+                                            logic [1:0] burst, logic [31:0] page_last);
+    logic [LINE_STEP_W-1:0] aligned;
+    logic [LINE_STEP_W:0] in_line;
+    logic crosses;
+    aligned = addr[LINE_STEP_W-1:0] & ~((LINE_STEP_W'(1) << size) - LINE_STEP_W'(1));
+    in_line = {1'b0, aligned} + ((LINE_STEP_W + 1)'(1) << size);
+    crosses = (burst != BURST_FIXED) && (burst != BURST_WRAP) && in_line[LINE_STEP_W]
+              && (&addr[11:LINE_STEP_W]);
+    leaves_last_page = crosses && ((32'(addr[12+:PAGE_W]) == page_last) || (&addr[12+:PAGE_BITS]));
+  endfunction
+
+  // Keep the number of the last page in use
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) page_last_r <= '1;
+    else page_last_r <= i_page_count - 32'd1;
+  end
+
+  // Step the registered beat, and keep its flag in step with PAGE_COUNT while it waits
+  assign step = active_r && i_beat_take;
+  assign step_addr = next_addr(addr_r, size_r, burst_r, wrap_mask_r);
+  assign step_over = over_r || steps_over(addr_r, size_r, burst_r);
+  assign hold_outside = over_r || outside(addr_r, i_page_count);
+  assign step_leaves = leaves_last_page(addr_r, size_r, burst_r, page_last_r);
+  assign step_outside = hold_outside || step_over || step_leaves;
+
+  // Offer the registered beat, else the first beat straight from the address channel
+  assign o_beat_valid = active_r || i_valid;
+  assign o_beat_id = active_r ? id_r : i_id;
+  assign o_beat_line_addr = active_r ? addr_r[LINE_W+:LINE_ADDR_W] : i_addr[LINE_W+:LINE_ADDR_W];
+  assign o_beat_last = active_r ? (remain_r == '0) : (i_len == '0);
+  assign o_beat_outside = active_r ? outside_r : first_outside;
+
+  // Register the second beat of a burst whose first beat is taken from the channel
+  assign take_first = !active_r && i_valid && i_beat_take;
+  assign first_wrap_mask = wrap_mask(i_len[3:0], i_size);
+  assign second_addr = next_addr(i_addr, i_size, i_burst, first_wrap_mask);
+  assign second_over = steps_over(i_addr, i_size, i_burst);
+  assign first_outside = outside(i_addr, i_page_count);
+  assign second_leaves = leaves_last_page(i_addr, i_size, i_burst, page_last_r);
+  assign second_outside = second_over || first_outside || second_leaves;
+
+  if (FIRST_FROM_INPUT) begin : g_direct
 
     // Take the address channel only together with its first beat
     assign o_ready = i_rst_n && !active_r && i_take_ok;
-    assign head_valid = i_valid;
-    assign head_id = i_id;
-    assign head_addr = i_addr;
-    assign head_len = i_len;
-    assign head_size = i_size;
-    assign head_burst = i_burst;
-    assign unused_take = i_beat_take;
+    assign load_first = 1'b0;
+    assign load_id = i_id;
+    assign load_addr = i_addr;
+    assign load_remain = i_len;
+    assign load_size = i_size;
+    assign load_burst = i_burst;
+    assign load_wrap_mask = first_wrap_mask;
+    assign load_outside = first_outside;
 
 `ifndef SYNTHESIS
     a_direct_take :
@@ -128,31 +194,33 @@ module imc_up_burst
     logic [7:0] pend_len_r;
     logic [2:0] pend_size_r;
     logic [1:0] pend_burst_r;
+    logic [WRAP_W-1:0] pend_wrap_mask;
+    logic pend_outside;
+    logic accept;
+    logic free;
     logic unused_take_ok;
 
-    // Offer a held burst first, else the address channel itself
+    // Accept a burst while nothing waits behind the beat register. A burst whose first beat
+    // is not taken at once goes into the beat register, or behind it while it is busy, so the
+    // beat offered never depends on the held burst.
     assign o_ready = i_rst_n && !pend_valid_r;
-    assign head_valid = pend_valid_r || i_valid;
-    assign head_id = pend_valid_r ? pend_id_r : i_id;
-    assign head_addr = pend_valid_r ? pend_addr_r : i_addr;
-    assign head_len = pend_valid_r ? pend_len_r : i_len;
-    assign head_size = pend_valid_r ? pend_size_r : i_size;
-    assign head_burst = pend_valid_r ? pend_burst_r : i_burst;
+    assign accept = i_valid && !pend_valid_r;
+    assign free = !active_r || (step && (remain_r == '0));
+    assign load_first = free && (pend_valid_r || (accept && !take_first));
     assign unused_take_ok = i_take_ok;
 
-    // Hold an accepted burst whose first beat was not taken at once
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         pend_valid_r <= 1'b0;
-      end else if (i_valid && o_ready && !head_take) begin
+      end else if (accept && !free) begin
         pend_valid_r <= 1'b1;
-      end else if (head_take) begin
+      end else if (free) begin
         pend_valid_r <= 1'b0;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_valid && o_ready) begin
+      if (accept) begin
         pend_id_r <= i_id;
         pend_addr_r <= i_addr;
         pend_len_r <= i_len;
@@ -161,42 +229,64 @@ module imc_up_burst
       end
     end
 
+    // Load the held burst first, else the address channel
+    assign load_id = pend_valid_r ? pend_id_r : i_id;
+    assign load_addr = pend_valid_r ? pend_addr_r : i_addr;
+    assign load_remain = pend_valid_r ? pend_len_r : i_len;
+    assign load_size = pend_valid_r ? pend_size_r : i_size;
+    assign load_burst = pend_valid_r ? pend_burst_r : i_burst;
+    assign pend_wrap_mask = wrap_mask(pend_len_r[3:0], pend_size_r);
+    assign pend_outside = outside(pend_addr_r, i_page_count);
+    assign load_wrap_mask = pend_valid_r ? pend_wrap_mask : first_wrap_mask;
+    assign load_outside = pend_valid_r ? pend_outside : first_outside;
+
+`ifndef SYNTHESIS
+    a_pend_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> active_r)
+    else $error("held burst with no beat in the register");
+`endif
+
   end
 
-  // Offer the registered beat, else the first beat of the head burst
-  assign o_beat_valid = active_r || head_valid;
-  assign o_beat_id = active_r ? id_r : head_id;
-  assign o_beat_addr = active_r ? addr_r : head_addr;
-  assign o_beat_last = active_r ? (remain_r == '0) : (head_len == '0);
-  assign o_beat_over = active_r && over_r;
-  assign head_take = !active_r && (FIRST_FROM_INPUT ? (i_valid && o_ready) : i_beat_take);
-  assign head_wrap_mask = wrap_mask(head_len[3:0], head_size);
-  assign step = active_r && i_beat_take;
-
-  // Start the beat register after a first beat, and step it
+  // Start the beat register on a new burst, and step it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-    end else if (head_take) begin
-      active_r <= (head_len != '0);
+    end else if (load_first) begin
+      active_r <= 1'b1;
+    end else if (take_first) begin
+      active_r <= (i_len != '0);
     end else if (step && (remain_r == '0)) begin
       active_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (head_take) begin
-      id_r <= head_id;
-      addr_r <= next_addr(head_addr, head_size, head_burst, head_wrap_mask);
-      remain_r <= head_len - 8'd1;
-      size_r <= head_size;
-      burst_r <= head_burst;
-      wrap_mask_r <= head_wrap_mask;
-      over_r <= steps_over(head_addr, head_size, head_burst);
+    if (load_first) begin
+      id_r <= load_id;
+      addr_r <= load_addr;
+      remain_r <= load_remain;
+      size_r <= load_size;
+      burst_r <= load_burst;
+      wrap_mask_r <= load_wrap_mask;
+      over_r <= 1'b0;
+      outside_r <= load_outside;
+    end else if (take_first) begin
+      id_r <= i_id;
+      addr_r <= second_addr;
+      remain_r <= i_len - 8'd1;
+      size_r <= i_size;
+      burst_r <= i_burst;
+      wrap_mask_r <= first_wrap_mask;
+      over_r <= second_over;
+      outside_r <= second_outside;
     end else if (step) begin
-      addr_r   <= next_addr(addr_r, size_r, burst_r, wrap_mask_r);
+      addr_r <= step_addr;
       remain_r <= remain_r - 8'd1;
-      over_r   <= over_r || steps_over(addr_r, size_r, burst_r);
+      over_r <= step_over;
+      outside_r <= step_outside;
+    end else begin
+      outside_r <= hold_outside;
     end
   end
 
@@ -205,12 +295,19 @@ module imc_up_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_take |-> o_beat_valid)
   else $error("beat taken while none is offered");
 
-
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> $stable(
       i_addr
   ) || !i_valid)
   else $error("burst address changed while stalled");
+
+  a_outside_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r && $stable(
+      i_page_count
+  ) && (page_last_r == i_page_count - 32'd1) |-> outside_r == (over_r || outside(
+      addr_r, i_page_count
+  )))
+  else $error("beat address flag out of step with its address");
 `endif
 
 endmodule

@@ -7,25 +7,42 @@ module imc_up_first #(
   input logic [N-1:0] i_vector,
   output logic o_any,
   output logic [N-1:0] o_onehot,
-  output logic [N-1:0] o_above,
   output logic [IDX_W-1:0] o_idx
 );
 
-  logic [N-1:0] below;
+  localparam int unsigned LEVELS = IDX_W;
+  localparam int unsigned SPAN = 1 << LEVELS;
 
-  // Mark every bit with a set bit at or below it, in log steps
+  // Any bit set in each aligned block, one row per block size
+  logic [SPAN-1:0] block_any[LEVELS+1];
+
+  // Build the block flags as a balanced OR tree
   always_comb begin
-    below = i_vector;
-    for (int step = 1; step < N; step = step * 2) begin
-      below = below | (below << step);
+    block_any[0] = SPAN'(i_vector);
+    for (int level = 1; level <= LEVELS; level++) begin
+      block_any[level] = '0;
+      for (int block = 0; block < (SPAN >> level); block++) begin
+        block_any[level][block] = block_any[level-1][2*block] | block_any[level-1][2*block+1];
+      end
     end
   end
 
-  // Keep the lowest set bit and encode it with OR trees
-  assign o_onehot = i_vector & ~(below << 1);
-  assign o_above = below << 1;
-  assign o_any = |i_vector;
+  // Keep a bit when every lower sibling block on its way to the root is empty. The search is
+  // written as a tree so that synthesis keeps it log-deep rather than a chain along the vector.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      o_onehot[i] = i_vector[i];
+      for (int level = 0; level < LEVELS; level++) begin
+        if (((i >> level) & 1) == 1) begin
+          o_onehot[i] = o_onehot[i] & !block_any[level][(i>>level)-1];
+        end
+      end
+    end
+  end
 
+  assign o_any = block_any[LEVELS][0];
+
+  // Encode with OR trees
   always_comb begin
     o_idx = '0;
     for (int bit_index = 0; bit_index < IDX_W; bit_index++) begin

@@ -53,7 +53,7 @@ module imc_up_rd_fwd #(
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
       ready_nxt[r] = i_waiting[r] && i_w_merged[i_wtag[r]] && !i_w_fail[i_wtag[r]];
-      req[r] = i_waiting[r] && ready_r[r] && !(cand_valid_r && cand_grant_r[r]);
+      req[r] = i_waiting[r] && ready_r[r] && !cand_grant_r[r];
     end
   end
 
@@ -82,18 +82,18 @@ module imc_up_rd_fwd #(
     cand_live = cand_live && cand_valid_r;
   end
 
-  // Hold the picked forward, so the write buffer read starts from flops
+  // Hold the picked forward, so the write buffer read starts from flops. The candidate slot
+  // reloads whenever it frees, with an empty grant when nothing requests, so the arbiter's
+  // own result does not gate the wide register.
   assign load = cand_live && (!pick_valid_r || i_fwd_grant);
-  assign cand_load = any && (!cand_valid_r || load || !cand_live);
+  assign cand_load = !cand_valid_r || load || !cand_live;
   assign o_taken = load ? cand_grant_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
     end else if (cand_load) begin
-      cand_valid_r <= 1'b1;
-    end else if (load || !cand_live) begin
-      cand_valid_r <= 1'b0;
+      cand_valid_r <= any;
     end
   end
 

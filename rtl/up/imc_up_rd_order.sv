@@ -12,6 +12,7 @@ module imc_up_rd_order
   // Allocation
   input logic i_alloc,
   input logic [READ_TRACKERS-1:0] i_alloc_onehot,
+  input logic [RIDX_W-1:0] i_alloc_tag,
   input logic [ID_W-1:0] i_alloc_id,
   input logic i_alloc_last,
 
@@ -49,6 +50,10 @@ module imc_up_rd_order
   logic [RIDX_W-1:0] pred_tag_nxt[READ_TRACKERS];
   logic [READ_TRACKERS-1:0] tail_r;
   logic [READ_TRACKERS-1:0] tail_nxt;
+  logic [READ_TRACKERS-1:0] succ_valid_r;
+  logic [READ_TRACKERS-1:0] succ_valid_nxt;
+  logic [RIDX_W-1:0] succ_tag_r[READ_TRACKERS];
+  logic [RIDX_W-1:0] succ_tag_nxt[READ_TRACKERS];
 
   logic [READ_TRACKERS-1:0] tail_hit;
   logic [RIDX_W-1:0] pred_hit_tag;
@@ -64,6 +69,14 @@ module imc_up_rd_order
   logic [RIDX_W-1:0] sel_idx;
   logic sel_room;
   logic sel_load;
+  logic arb_any;
+  logic [RIDX_W-1:0] arb_idx;
+  logic [READ_TRACKERS-1:0] arb_grant;
+  logic succ_valid;
+  logic [RIDX_W-1:0] succ_tag;
+  logic [READ_TRACKERS-1:0] succ_onehot;
+  logic [READ_TRACKERS-1:0] succ_req;
+  logic succ_any;
   logic pick_valid_r;
   logic [READ_TRACKERS-1:0] pick_grant_r;
   logic [RIDX_W-1:0] pick_idx_r;
@@ -95,12 +108,21 @@ module imc_up_rd_order
   end
 
   // Pick a buffered line that is next in its ID's order. The pick is registered and sent a
-  // cycle later, so the line after it in the same ID may be picked while it waits.
+  // cycle later. The line after it in the same ID is found from the pick's forward link and
+  // goes next when it is ready, beside the arbiter rather than through it, so a burst leaves
+  // at one line per cycle and no tag compare feeds the arbiter.
   always_comb begin
+    succ_valid = pick_valid_r && (|(pick_grant_r & succ_valid_r));
+    succ_tag   = '0;
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      sel_req[r] = i_ready[r] && !(pick_valid_r && pick_grant_r[r])
-                   && (!pred_valid_r[r] || (pick_valid_r && (pred_tag_r[r] == pick_idx_r)));
+      if (pick_grant_r[r]) succ_tag = succ_tag | succ_tag_r[r];
     end
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      succ_onehot[r] = succ_valid && (succ_tag == RIDX_W'(r));
+      sel_req[r] = i_ready[r] && !pick_grant_r[r] && !pred_valid_r[r];
+    end
+    succ_req = succ_onehot & i_ready;
+    succ_any = |succ_req;
   end
 
   // Leave room for a bypass next cycle, so the pick does not wait on this cycle's returns
@@ -112,23 +134,26 @@ module imc_up_rd_order
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(sel_req),
-    .i_advance(sel_load),
-    .o_any(sel_any),
-    .o_idx(sel_idx),
-    .o_grant(sel_grant)
+    .i_advance(sel_load && !succ_any),
+    .o_any(arb_any),
+    .o_idx(arb_idx),
+    .o_grant(arb_grant)
   );
 
-  // Send the held pick, and load the next one as it leaves
+  assign sel_any = succ_any || arb_any;
+  assign sel_grant = succ_any ? succ_req : arb_grant;
+  assign sel_idx = succ_any ? succ_tag : arb_idx;
+
+  // Send the held pick, and load the next one, or none, as it leaves. An empty pick holds an
+  // all-zero grant, which the request mask relies on.
   assign o_sel = i_rst_n && pick_valid_r && sel_room;
-  assign sel_load = sel_any && (!pick_valid_r || o_sel);
+  assign sel_load = !pick_valid_r || o_sel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
     end else if (sel_load) begin
-      pick_valid_r <= 1'b1;
-    end else if (o_sel) begin
-      pick_valid_r <= 1'b0;
+      pick_valid_r <= sel_any;
     end
   end
 
@@ -164,6 +189,8 @@ module imc_up_rd_order
       pred_valid_nxt[r] = pred_valid_r[r];
       pred_tag_nxt[r] = pred_tag_r[r];
       tail_nxt[r] = tail_r[r];
+      succ_valid_nxt[r] = succ_valid_r[r];
+      succ_tag_nxt[r] = succ_tag_r[r];
 
       // Release the order link when the predecessor moves to the R output
       if ((o_sel && (pred_tag_r[r] == o_sel_tag)) || (o_bypass[0] && (pred_tag_r[r] == i_data_tag[0]))
@@ -175,6 +202,12 @@ module imc_up_rd_order
       if (o_leaving[r]) tail_nxt[r] = 1'b0;
       if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
 
+      // Link the old tail forward to the new operation
+      if (i_alloc && pred_hit && tail_hit[r]) begin
+        succ_valid_nxt[r] = 1'b1;
+        succ_tag_nxt[r]   = i_alloc_tag;
+      end
+
       // Allocate
       if (i_alloc && i_alloc_onehot[r]) begin
         id_nxt[r] = i_alloc_id;
@@ -182,6 +215,7 @@ module imc_up_rd_order
         pred_valid_nxt[r] = pred_hit;
         pred_tag_nxt[r] = pred_hit_tag;
         tail_nxt[r] = 1'b1;
+        succ_valid_nxt[r] = 1'b0;
       end
     end
   end
@@ -191,9 +225,11 @@ module imc_up_rd_order
     if (!i_rst_n) begin
       pred_valid_r <= '0;
       tail_r <= '0;
+      succ_valid_r <= '0;
     end else begin
       pred_valid_r <= pred_valid_nxt;
       tail_r <= tail_nxt;
+      succ_valid_r <= succ_valid_nxt;
     end
   end
 
@@ -203,6 +239,7 @@ module imc_up_rd_order
     for (int r = 0; r < READ_TRACKERS; r++) begin
       id_r[r] <= id_nxt[r];
       pred_tag_r[r] <= pred_tag_nxt[r];
+      succ_tag_r[r] <= succ_tag_nxt[r];
     end
   end
 
@@ -214,6 +251,12 @@ module imc_up_rd_order
   a_bypass_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(bypass_vec & pred_valid_r)))
   else $error("bypassed read line left out of ID order");
+  for (genvar r = 0; r < READ_TRACKERS; r++) begin : g_succ
+    a_succ_pred :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      succ_onehot[r] |-> pred_valid_r[r] && (pred_tag_r[r] == pick_idx_r))
+    else $error("read line linked behind a pick it does not follow");
+  end
   a_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $countones(tail_hit) <= 1)
   else $error("two tails for one ID");

@@ -74,6 +74,7 @@ module imc_up_wbuf
   logic [DATA_W-1:0] s2_data_r;
   logic s2_load;
   logic issue;
+  logic ram_read;
   logic [WIDX_W-1:0] issue_wtag;
   logic [ROW_W-1:0] new_row;
   logic [DATA_W-1:0] old0_row;
@@ -89,7 +90,7 @@ module imc_up_wbuf
     .DEPTH(WRITE_TRACKERS)
   ) u_new_ram (
     .i_clk(i_clk),
-    .i_re(issue),
+    .i_re(ram_read),
     .i_raddr(issue_wtag),
     .o_rdata(new_row),
     .i_we(i_wr_en),
@@ -103,7 +104,7 @@ module imc_up_wbuf
     .DEPTH(WRITE_TRACKERS)
   ) u_old0_ram (
     .i_clk(i_clk),
-    .i_re(issue),
+    .i_re(ram_read),
     .i_raddr(issue_wtag),
     .o_rdata(old0_row),
     .i_we(i_rmw_valid[0] && !i_rmw_error[0]),
@@ -116,7 +117,7 @@ module imc_up_wbuf
     .DEPTH(WRITE_TRACKERS)
   ) u_old1_ram (
     .i_clk(i_clk),
-    .i_re(issue),
+    .i_re(ram_read),
     .i_raddr(issue_wtag),
     .o_rdata(old1_row),
     .i_we(i_rmw_valid[1] && !i_rmw_error[1]),
@@ -126,7 +127,9 @@ module imc_up_wbuf
 
   // Issue forwards first; the RAM output holds while the merge stage waits
   assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : (!s2_valid_r || i_comp_ready));
-  assign issue = i_rst_n && (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
+  assign issue = (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
+  // Keep the reset on the RAM read enable alone, where it is off the grant paths
+  assign ram_read = i_rst_n && issue;
   assign o_fwd_grant = issue && i_fwd_any;
   assign o_comp_grant = issue && !i_fwd_any;
   assign issue_wtag = i_fwd_any ? i_fwd_wtag : i_comp_wtag;
@@ -203,12 +206,12 @@ module imc_up_wbuf
   always_ff @(posedge i_clk) begin
     if (o_comp_valid && !i_comp_ready && !base_held_r) begin
       held_base_valid_r <= i_probe_base_valid;
-      held_base_idx_r <= i_probe_base_idx;
+      held_base_idx_r   <= i_probe_base_idx;
     end
   end
 
   assign comp_base_valid = base_held_r ? held_base_valid_r : i_probe_base_valid;
-  assign comp_base_idx = base_held_r ? held_base_idx_r : i_probe_base_idx;
+  assign comp_base_idx   = base_held_r ? held_base_idx_r : i_probe_base_idx;
 
   always_comb begin
     o_comp = '0;

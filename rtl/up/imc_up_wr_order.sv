@@ -48,12 +48,17 @@ module imc_up_wr_order
   logic [WIDX_W-1:0] pred_tag_nxt[WRITE_TRACKERS];
   logic [WRITE_TRACKERS-1:0] tail_r;
   logic [WRITE_TRACKERS-1:0] tail_nxt;
+  logic [WRITE_TRACKERS-1:0] succ_valid_r;
+  logic [WRITE_TRACKERS-1:0] succ_valid_nxt;
+  logic [WIDX_W-1:0] succ_tag_r[WRITE_TRACKERS];
+  logic [WIDX_W-1:0] succ_tag_nxt[WRITE_TRACKERS];
 
   // Link stage, a cycle after allocation
   logic link_valid_r;
   logic [WRITE_TRACKERS-1:0] link_onehot_r;
   logic [ID_W-1:0] link_id_r;
   logic [WRITE_TRACKERS-1:0] link_entry;
+  logic [WIDX_W-1:0] link_tag;
   logic [WRITE_TRACKERS-1:0] tail_hit;
   logic [WIDX_W-1:0] pred_hit_tag;
   logic pred_hit;
@@ -64,6 +69,15 @@ module imc_up_wr_order
   logic [WIDX_W-1:0] retire_idx;
   logic [WRITE_TRACKERS-1:0] retire_pick;
   logic retire_load;
+  logic [WRITE_TRACKERS-1:0] may_retire;
+  logic arb_any;
+  logic [WIDX_W-1:0] arb_idx;
+  logic [WRITE_TRACKERS-1:0] arb_grant;
+  logic succ_valid;
+  logic [WIDX_W-1:0] succ_tag;
+  logic [WRITE_TRACKERS-1:0] succ_onehot;
+  logic [WRITE_TRACKERS-1:0] succ_req;
+  logic succ_any;
   logic retire_valid_r;
   logic [WIDX_W-1:0] retire_tag_r;
   logic [WRITE_TRACKERS-1:0] retire_grant_r;
@@ -106,6 +120,7 @@ module imc_up_wr_order
   end
 
   assign link_entry = link_valid_r ? link_onehot_r : '0;
+  assign link_tag   = write_index(link_onehot_r);
 
   // Find the tail of the linked operation's ID, leaving out a tail that retires now
   always_comb begin
@@ -117,15 +132,24 @@ module imc_up_wr_order
   end
 
   // Retire finished writes in ID order; a beat other than the last waits for the next beat,
-  // which inherits the burst's response. The pick is registered and retires a cycle later,
-  // so the next beat of the same ID may be picked while it waits. An entry is not picked
-  // in its link cycle, before its predecessor is known.
+  // which inherits the burst's response. The pick is registered and retires a cycle later.
+  // The next beat of the same ID is found from the pick's forward link and goes next when it
+  // may, beside the arbiter rather than through it, so a burst retires at one beat per cycle
+  // and no tag compare feeds the arbiter. An entry is not picked in its link cycle, before
+  // its predecessor is known.
   always_comb begin
+    succ_valid = retire_valid_r && (|(retire_grant_r & succ_valid_r));
+    succ_tag   = '0;
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      retire_req[w] = i_finished[w] && (last_r[w] ? !b_full : !tail_r[w])
-                      && !(retire_valid_r && retire_grant_r[w]) && !link_entry[w]
-                      && (!pred_valid_r[w] || (retire_valid_r && (pred_tag_r[w] == retire_tag_r)));
+      if (retire_grant_r[w]) succ_tag = succ_tag | succ_tag_r[w];
     end
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      may_retire[w]  = i_finished[w] && (last_r[w] ? !b_full : !tail_r[w]) && !link_entry[w];
+      succ_onehot[w] = succ_valid && (succ_tag == WIDX_W'(w));
+      retire_req[w]  = may_retire[w] && !retire_grant_r[w] && !pred_valid_r[w];
+    end
+    succ_req = succ_onehot & may_retire;
+    succ_any = |succ_req;
   end
 
   imc_up_arb #(
@@ -134,16 +158,21 @@ module imc_up_wr_order
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_req(retire_req),
-    .i_advance(retire_load),
-    .o_any(retire_any),
-    .o_idx(retire_idx),
-    .o_grant(retire_pick)
+    .i_advance(retire_load && !succ_any),
+    .o_any(arb_any),
+    .o_idx(arb_idx),
+    .o_grant(arb_grant)
   );
 
-  // Retire the held pick; a last beat checks the B queue again, which may have filled since
+  assign retire_any = succ_any || arb_any;
+  assign retire_pick = succ_any ? succ_req : arb_grant;
+  assign retire_idx = succ_any ? succ_tag : arb_idx;
+
+  // Retire the held pick; a last beat checks the B queue again, which may have filled since.
+  // An empty pick holds an all-zero grant, which the request mask relies on.
   assign retire_last = |(retire_grant_r & last_r);
   assign o_retire = retire_valid_r && (!retire_last || !b_full);
-  assign retire_load = retire_any && (!retire_valid_r || o_retire);
+  assign retire_load = !retire_valid_r || o_retire;
   assign retiring = o_retire ? retire_grant_r : '0;
   assign o_retire_tag = retire_tag_r;
   assign o_retire_grant = retire_grant_r;
@@ -152,9 +181,7 @@ module imc_up_wr_order
     if (!i_rst_n) begin
       retire_valid_r <= 1'b0;
     end else if (retire_load) begin
-      retire_valid_r <= 1'b1;
-    end else if (o_retire) begin
-      retire_valid_r <= 1'b0;
+      retire_valid_r <= retire_any;
     end
   end
 
@@ -202,6 +229,8 @@ module imc_up_wr_order
       pred_valid_nxt[w] = pred_valid_r[w];
       pred_tag_nxt[w] = pred_tag_r[w];
       tail_nxt[w] = tail_r[w];
+      succ_valid_nxt[w] = succ_valid_r[w];
+      succ_tag_nxt[w] = succ_tag_r[w];
 
       // Release the order link when the predecessor retires, taking on a burst's response
       if (pred_valid_r[w] && o_retire && (pred_tag_r[w] == retire_tag_r)) begin
@@ -211,6 +240,10 @@ module imc_up_wr_order
 
       // Hand the ID tail to the linked operation
       if (tail_hit[w] && link_valid_r) tail_nxt[w] = 1'b0;
+      if (tail_hit[w] && pred_hit) begin
+        succ_valid_nxt[w] = 1'b1;
+        succ_tag_nxt[w]   = link_tag;
+      end
       if (link_entry[w]) begin
         pred_valid_nxt[w] = pred_hit;
         pred_tag_nxt[w] = pred_hit_tag;
@@ -227,6 +260,7 @@ module imc_up_wr_order
         acc_nxt[w] = RESP_OKAY;
         pred_valid_nxt[w] = 1'b0;
         tail_nxt[w] = 1'b0;
+        succ_valid_nxt[w] = 1'b0;
       end
     end
   end
@@ -236,9 +270,11 @@ module imc_up_wr_order
     if (!i_rst_n) begin
       pred_valid_r <= '0;
       tail_r <= '0;
+      succ_valid_r <= '0;
     end else begin
       pred_valid_r <= pred_valid_nxt;
       tail_r <= tail_nxt;
+      succ_valid_r <= succ_valid_nxt;
     end
   end
 
@@ -249,6 +285,7 @@ module imc_up_wr_order
       id_r[w] <= id_nxt[w];
       acc_r[w] <= acc_nxt[w];
       pred_tag_r[w] <= pred_tag_nxt[w];
+      succ_tag_r[w] <= succ_tag_nxt[w];
     end
   end
 
@@ -259,6 +296,12 @@ module imc_up_wr_order
   a_link_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid_r |-> $onehot(link_onehot_r))
   else $error("write linked to no entry or to several");
+  for (genvar w = 0; w < WRITE_TRACKERS; w++) begin : g_succ
+    a_succ_pred :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      succ_onehot[w] |-> pred_valid_r[w] && (pred_tag_r[w] == retire_tag_r))
+    else $error("write linked behind a pick it does not follow");
+  end
   a_retire_finished :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire |-> i_finished[retire_tag_r])
   else $error("write retired before it finished");
