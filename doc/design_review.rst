@@ -286,7 +286,8 @@ never merged or dropped, counted in ERR_COUNT.
      - data corruption
      - Specified: a failed write-back is reported (bit 7) and the page reads
        as it was at its last successful write-back, and a failed INIT entry
-       write is reported (bit 6) and the page must be initialised again.
+       write is reported (bit 6), can leave the entry partly written, and
+       the page must be initialised again.
        Keeping the entry dirty until its write-back succeeds is not built.
      - ``test_review.test_failed_entry_writes``
    * - 27

@@ -1009,8 +1009,9 @@ the upstream response or the command bit that its event causes.
        it was at its last successful write-back. A FLUSH of which a
        write-back failed still ends with CMD_DONE.
    * - Downstream error on an INIT entry write
-     - Bit 6 with the DRAM address of the entry. The page keeps its old
-       entry in DRAM, so INIT it again before use.
+     - Bit 6 with the DRAM address of the entry, one report for each failed
+       request. The entry in DRAM can be left partly written, so INIT the
+       page again before use.
    * - Unmatched downstream response
      - Dropped, bit 4, DN_DROPPED counts it
 

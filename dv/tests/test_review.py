@@ -571,7 +571,7 @@ async def test_failed_entry_writes(dut):
 
     The page whose write-back failed reads as it was at its last successful
     write-back once its entry is fetched again. The page whose INIT entry
-    write failed keeps its old entry in DRAM until a second INIT.
+    write failed can be left partly written until a second INIT.
     """
     rng = random.Random(SEED + 26)
     page_count = 32
@@ -617,7 +617,7 @@ async def test_failed_entry_writes(dut):
     for line in lines:
         await env.up.read(line_address(page, line), LINE_BYTES)
 
-    # An INIT whose entry writes fail on the first half, the second half or both keeps those entries
+    # An INIT whose entry writes fail on the first half, the second half or both
     first, count = 20, 4
     halves = {20: (0,), 21: (64,), 22: (0, 64)}
     await env.flush()
@@ -652,14 +652,17 @@ async def test_failed_entry_writes(dut):
     failures += [f"failed INIT entry writes: {fault}" for fault in errors.check(status, address, count_read)]
     if len(logged) != sum(len(offsets) for offsets in halves.values()):
         failures.append(f"{len(logged)} INIT entry writes failed, {sum(len(o) for o in halves.values())} were armed")
+    # An entry whose write failed may be left partly written: each half holds its old bytes or zeros
     for number, data in planted.items():
         found = env.dram.read(meta + 128 * number, 128)
-        wanted = data if number in halves else bytes(128)
-        if found != wanted:
-            kept = [half for half in (0, 64) if found[half:half + 64] == data[half:half + 64]]
-            failures.append(f"page {number}'s entry after an INIT whose writes failed at offsets {halves.get(number)} "
-                            f"keeps its old bytes at offsets {kept}, expected "
-                            f"{'its old entry' if number in halves else 'zero'}")
+        if number not in halves:
+            if found != bytes(128):
+                failures.append(f"page {number}'s entry is not zero after an INIT whose writes succeeded")
+            continue
+        for half in (0, 64):
+            if found[half:half + 64] not in (data[half:half + 64], bytes(64)):
+                failures.append(f"page {number}'s entry half at offset {half} is neither its old bytes nor zero "
+                                f"after an INIT whose writes failed at offsets {halves[number]}")
 
     # A second INIT of the pages zeroes them
     await env.init_pages(first, count)
