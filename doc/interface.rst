@@ -828,7 +828,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - Copy every shadow region to the active table, drop the queued policy
        requests of each region whose range, mode or base changed, and walk
        the old and then the new range of each such region, region by region.
-       CMD_DONE sets once every visit of the walk has finished. REGION_COMMIT
+       A page that lies in both ranges can be visited once. CMD_DONE sets
+       once every visit of the walk has finished. REGION_COMMIT
        and WALK are both busy while either walk runs, and each is refused
        then. A REGION_COMMIT that ends with CMD_ERROR because a visit failed
        has copied the table, so a second one finds no change. Bring the
