@@ -75,11 +75,10 @@ module imc_alloc_ring
   logic [HELD_W-1:0] held_down;
   logic [32:0] head_less_held_r;
   logic [31:0] ring_head_r;
-  logic [31:0] acked_end;
   logic [ENTRY_CNT_W-1:0] failed_count;
   logic fail_valid_r;
   logic [31:0] fail_start_r;
-  logic [31:0] fail_end_r;
+  logic [31:0] fail_end;
   logic [ENTRY_CNT_W-1:0] fail_count_r;
   logic open_valid_r;
   logic [31:0] open_start_r;
@@ -111,7 +110,8 @@ module imc_alloc_ring
     ring_step = (sum >= entries) ? '0 : sum;
   endfunction
 
-  assign acked_end = ring_step(i_acked_start, i_acked_count, i_ring_entries);
+  // The end of a failed span is found from flops, after the response cycle
+  assign fail_end = ring_step(fail_start_r, fail_count_r, i_ring_entries);
   assign failed_count = fail_valid_r ? fail_count_r : '0;
 
   // Lost spans wait in a queue, with the newest held apart so that one more
@@ -151,12 +151,10 @@ module imc_alloc_ring
     if (!i_rst_n) begin
       fail_valid_r <= 1'b0;
       fail_start_r <= '0;
-      fail_end_r   <= '0;
       fail_count_r <= '0;
     end else begin
       fail_valid_r <= i_ack_error;
       fail_start_r <= i_acked_start;
-      fail_end_r   <= acked_end;
       fail_count_r <= i_acked_count;
     end
   end
@@ -174,7 +172,7 @@ module imc_alloc_ring
       if (fail_valid_r) begin
         open_valid_r <= 1'b1;
         if (!hole_merge) open_start_r <= fail_start_r;
-        open_end_r <= fail_end_r;
+        open_end_r <= fail_end;
       end else if (skip_open) begin
         open_valid_r <= 1'b0;
       end
