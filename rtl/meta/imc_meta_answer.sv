@@ -28,7 +28,6 @@ module imc_meta_answer
   input logic i_rd_bad_code,
   input place_e i_place,
   input logic i_place_write,
-  input logic i_place_fire,
   input logic [1:0] i_place_gran,
   input logic [15:0] i_hot_threshold,
 
@@ -46,7 +45,6 @@ module imc_meta_answer
 
   // Field commits
   input logic i_commit,
-  input logic i_commit_zero,
   input logic [WTAG_W-1:0] i_commit_wtag,
   input logic i_commit_error,
   input logic i_commit_last,
@@ -159,9 +157,8 @@ module imc_meta_answer
       flush_done_r <= 1'b0;
       unpack_valid_r <= 1'b0;
     end else begin
-      mrsp_valid_r <= (i_l1_fire && (i_l1_src != LSRC_LOCK)
-                       && !(i_place_fire && (i_place == PL_ZERO))) || (i_commit && i_commit_zero);
-      wdone_valid_r <= i_commit && !i_commit_zero;
+      mrsp_valid_r <= i_l1_fire && (i_l1_src != LSRC_LOCK);
+      wdone_valid_r <= i_commit;
       wake_r.fill <= i_install;
       wake_r.fill_error <= i_install && i_inst_error;
       wake_r.mshr_free <= i_mshr_freed;
@@ -182,67 +179,56 @@ module imc_meta_answer
     end
   end
 
-  // Answer of the lookup in stage 1, or of a zero-code write once its field is written
+  // Answer of the lookup in stage 1
   always_ff @(posedge i_clk) begin
-    if (i_commit && i_commit_zero) begin
-      mrsp_r <= '{
-          kind: 2'(LK_WRITE),
-          tag: tag_t'(i_commit_wtag),
-          status: 3'(MRSP_DONE),
-          reason: '0,
-          mshr: '0,
-          code: CODE_ZERO,
-          gran: '0
-      };
-    end else begin
-      mrsp_r.kind <= i_l1_kind;
-      mrsp_r.tag <= i_l1_tag;
-      mrsp_r.reason <= '0;
-      mrsp_r.mshr <= '0;
-      mrsp_r.code <= i_l1_field.code;
-      mrsp_r.gran <= i_l1_field.offset[1:0];
-      if (!i_l1_hit) begin
-        mrsp_r.status <= 3'(MRSP_PARK);
-        if (i_mshr_hit) begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr   <= i_mshr_hit_idx;
-        end else if (!i_mshr_free_found) begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FREE);
-        end else if (!i_victim_found) begin
-          mrsp_r.reason <= 3'(PARK_WAY_FREE);
-        end else begin
-          mrsp_r.reason <= 3'(PARK_MSHR_FILL);
-          mrsp_r.mshr   <= i_mshr_free_idx;
-        end
-      end else if (i_l1_locked) begin
-        mrsp_r.status <= 3'(MRSP_PARK);
-        mrsp_r.reason <= 3'(PARK_LOCK);
-      end else if (i_l1_src == LSRC_WR) begin
-        mrsp_r.code <= i_l1_code;
-        mrsp_r.gran <= i_place_gran;
-        unique case (i_place)
-          PL_ISSUE: mrsp_r.status <= 3'(MRSP_ISSUED);
-          PL_REPLAY: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_REPLAY);
-          end
-          PL_CHUNK: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_CHUNK);
-          end
-          PL_UNPACK: begin
-            mrsp_r.status <= 3'(MRSP_PARK);
-            mrsp_r.reason <= 3'(PARK_LOCK);
-          end
-          default:  mrsp_r.status <= 3'(MRSP_DONE);
-        endcase
-      end else if (i_rd_zero) begin
-        mrsp_r.status <= 3'(MRSP_ZERO);
-      end else if (i_rd_error) begin
-        mrsp_r.status <= 3'(MRSP_ERROR);
+    mrsp_r.kind <= i_l1_kind;
+    mrsp_r.tag <= i_l1_tag;
+    mrsp_r.reason <= '0;
+    mrsp_r.mshr <= '0;
+    mrsp_r.code <= i_l1_field.code;
+    mrsp_r.gran <= i_l1_field.offset[1:0];
+    if (!i_l1_hit) begin
+      mrsp_r.status <= 3'(MRSP_PARK);
+      if (i_mshr_hit) begin
+        mrsp_r.reason <= 3'(PARK_MSHR_FILL);
+        mrsp_r.mshr   <= i_mshr_hit_idx;
+      end else if (!i_mshr_free_found) begin
+        mrsp_r.reason <= 3'(PARK_MSHR_FREE);
+      end else if (!i_victim_found) begin
+        mrsp_r.reason <= 3'(PARK_WAY_FREE);
       end else begin
-        mrsp_r.status <= 3'(MRSP_ISSUED);
+        mrsp_r.reason <= 3'(PARK_MSHR_FILL);
+        mrsp_r.mshr   <= i_mshr_free_idx;
       end
+    end else if (i_l1_locked) begin
+      mrsp_r.status <= 3'(MRSP_PARK);
+      mrsp_r.reason <= 3'(PARK_LOCK);
+    end else if (i_l1_src == LSRC_WR) begin
+      mrsp_r.code <= i_l1_code;
+      mrsp_r.gran <= i_place_gran;
+      unique case (i_place)
+        PL_ISSUE: mrsp_r.status <= 3'(MRSP_ISSUED);
+        PL_REPLAY: begin
+          mrsp_r.status <= 3'(MRSP_PARK);
+          mrsp_r.reason <= 3'(PARK_REPLAY);
+        end
+        PL_CHUNK: begin
+          mrsp_r.status <= 3'(MRSP_PARK);
+          mrsp_r.reason <= 3'(PARK_CHUNK);
+        end
+        PL_UNPACK: begin
+          mrsp_r.status <= 3'(MRSP_PARK);
+          mrsp_r.reason <= 3'(PARK_LOCK);
+        end
+        // A zero-code write finishes at its field commit, as a slot write does downstream
+        default:  mrsp_r.status <= 3'(MRSP_ISSUED);
+      endcase
+    end else if (i_rd_zero) begin
+      mrsp_r.status <= 3'(MRSP_ZERO);
+    end else if (i_rd_error) begin
+      mrsp_r.status <= 3'(MRSP_ERROR);
+    end else begin
+      mrsp_r.status <= 3'(MRSP_ISSUED);
     end
   end
 

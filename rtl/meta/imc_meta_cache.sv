@@ -273,11 +273,9 @@ module imc_meta_cache
   logic [BANK_W-1:0] upd_wr_data;
   logic upd_cur_valid;
   logic [ROW_W-1:0] upd_cur_row;
-  logic upd_cur_zero;
   logic commit;
   logic [ROW_W-1:0] commit_row;
   logic [WTAG_W-1:0] commit_wtag;
-  logic commit_zero;
   logic commit_error;
   logic commit_last;
   logic [GRAN_W-1:0] commit_granules;
@@ -699,7 +697,7 @@ module imc_meta_cache
   // Field updates
 
   assign b_fg = i_b_valid && (dn_wr_class(i_b.id) == DNC_FG_WRITE);
-  assign commit_block = (l1_valid_r && (l1_row == upd_cur_row)) || (upd_cur_zero && l1_valid_r);
+  assign commit_block = l1_valid_r && (l1_row == upd_cur_row);
 
   imc_meta_update #(
     .META_ENTRIES(META_ENTRIES)
@@ -731,11 +729,9 @@ module imc_meta_cache
     .o_wr_data(upd_wr_data),
     .o_cur_valid(upd_cur_valid),
     .o_cur_row(upd_cur_row),
-    .o_cur_zero(upd_cur_zero),
     .o_commit(commit),
     .o_commit_row(commit_row),
     .o_commit_wtag(commit_wtag),
-    .o_commit_zero(commit_zero),
     .o_commit_error(commit_error),
     .o_commit_last(commit_last),
     .o_commit_granules(commit_granules),
@@ -906,7 +902,6 @@ module imc_meta_cache
     .i_rd_bad_code(rd_bad_code),
     .i_place(place),
     .i_place_write(place_write),
-    .i_place_fire(place_fire),
     .i_place_gran(place_gran),
     .i_hot_threshold(i_hot_threshold),
     .i_mshr_hit(mshr_hit),
@@ -920,7 +915,6 @@ module imc_meta_cache
     .i_victim_hdr(victim_hdr),
     .i_victim_access(victim_access),
     .i_commit(commit),
-    .i_commit_zero(commit_zero),
     .i_commit_wtag(commit_wtag),
     .i_commit_error(commit_error),
     .i_commit_last(commit_last),

@@ -43,13 +43,11 @@ module imc_meta_update
   // Update in progress, for the caller's conflict checks
   output logic o_cur_valid,
   output logic [ROW_W-1:0] o_cur_row,
-  output logic o_cur_zero,
 
   // Field written
   output logic o_commit,
   output logic [ROW_W-1:0] o_commit_row,
   output logic [WTAG_W-1:0] o_commit_wtag,
-  output logic o_commit_zero,
   output logic o_commit_error,
   output logic o_commit_last,
   output logic [GRAN_W-1:0] o_commit_granules,
@@ -70,7 +68,6 @@ module imc_meta_update
     line_t line;
     field_t field;
     logic [GRAN_W-1:0] granules;
-    logic zero;
   } placed_t;
 
   // A queued update carries the row and bank of its write, so the start of an update
@@ -182,8 +179,7 @@ module imc_meta_update
           page: i_place_page,
           line: i_place_line,
           field: i_place_field,
-          granules: i_place_granules,
-          zero: i_place_zero
+          granules: i_place_granules
       };
     end
   end
@@ -286,12 +282,10 @@ module imc_meta_update
 
   assign o_cur_valid = (state_r != ST_IDLE);
   assign o_cur_row = cur_r.row;
-  assign o_cur_zero = cur_r.zero;
 
   assign o_commit = write_ok;
   assign o_commit_row = cur_r.row;
   assign o_commit_wtag = cur_wtag_r;
-  assign o_commit_zero = cur_r.zero;
   assign o_commit_error = cur_error_r;
   assign o_commit_last = !(|same_row);
   assign o_commit_granules = cur_r.granules;

@@ -235,7 +235,6 @@ module tb_meta_body
   int wr_queue[$];
   int inflight[$];
   int parked[$];
-  int zero_waiting[int];
   exp_w_t exp_w[int];
   int read_tags[$];
   int write_tags[$];
@@ -277,7 +276,6 @@ module tb_meta_body
   int errors;
   int checks;
   int answers;
-  int silent_zero;
   int epoch_count;
   int ar_count;
   int hit_count;
@@ -949,9 +947,13 @@ module tb_meta_body
         park(uid, PARK_LOCK, 0);
       end
       PL_ZERO: begin
-        check((rsp.status == MRSP_DONE), $sformatf("zero write answered %0d", rsp.status));
+        // Answered at once and finished by its field commit
+        check((rsp.status == MRSP_ISSUED) && (rsp.code == CODE_ZERO), $sformatf(
+              "zero write answered %0d code %0d", rsp.status, rsp.code));
         apply_place(uid, pl);
-        write_finished(uid, 1'b0);
+        cover_hit("zero write");
+        ops[uid].state = OP_WAIT_DONE;
+        wait_by_tag[ops[uid].tag] = uid;
       end
       default: begin
         check(rsp.status == MRSP_ISSUED, $sformatf(
@@ -979,36 +981,16 @@ module tb_meta_body
   // Match one answer to the oldest operation in the lookup
   function automatic void take_answer(meta_rsp_t rsp);
     int uid;
-    place_t pl;
     answers++;
 
-    // A deferred answer of a zero-code write
-    if ((rsp.kind == LK_WRITE) && (rsp.status == MRSP_DONE) && zero_waiting.exists(rsp.tag)) begin
-      uid = zero_waiting[rsp.tag];
-      zero_waiting.delete(rsp.tag);
-      write_finished(uid, 1'b0);
+    // Every lookup is answered in order
+    if (inflight.size() == 0) begin
+      fail($sformatf("answer kind %0d tag %0d with nothing in the lookup", rsp.kind, rsp.tag));
       return;
     end
-
-    forever begin
-      if (inflight.size() == 0) begin
-        fail($sformatf("answer kind %0d tag %0d with nothing in the lookup", rsp.kind, rsp.tag));
-        return;
-      end
-      uid = inflight[0];
-      if ((ops[uid].kind == rsp.kind) && (ops[uid].tag == int'(rsp.tag))) break;
-
-      // The oldest lookup was a zero write placed without an answer
-      if (ops[uid].is_write) begin
-        pl = expect_place(ops[uid], chunk_avail_prev);
-        if (pl.outcome == PL_ZERO) begin
-          inflight.pop_front();
-          apply_place(uid, pl);
-          zero_waiting[ops[uid].tag] = uid;
-          silent_zero++;
-          continue;
-        end
-      end
+    uid = inflight[0];
+    inflight.pop_front();
+    if ((ops[uid].kind != rsp.kind) || (ops[uid].tag != int'(rsp.tag))) begin
       fail($sformatf(
            "answer kind %0d tag %0d, oldest lookup kind %0d tag %0d",
            rsp.kind,
@@ -1016,18 +998,6 @@ module tb_meta_body
            ops[uid].kind,
            ops[uid].tag
            ));
-      inflight.pop_front();
-      return;
-    end
-    inflight.pop_front();
-
-    // Zero write whose field was written before any later answer
-    if (ops[uid].is_write && (rsp.status == MRSP_DONE)) begin
-      pl = expect_place(ops[uid], chunk_avail_prev);
-      check(pl.outcome == PL_ZERO, "DONE for a write that needs a slot");
-      apply_place(uid, pl);
-      silent_zero++;
-      write_finished(uid, 1'b0);
       return;
     end
 
@@ -1569,7 +1539,7 @@ module tb_meta_body
       limit++;
       if ((lk_queue.size() == 0) && (wr_queue.size() == 0) && (inflight.size() == 0)
           && (parked.size() == 0) && (b_queue.size() == 0) && (fill_queue.size() == 0)
-          && (zero_waiting.num() == 0) && (exp_w.num() == 0) && !unlock_want && !lock_want
+          && (exp_w.num() == 0) && !unlock_want && !lock_want
           && (unpack_jobs.size() == 0) && !unpack_valid && all_writes_done()) begin
         idle++;
       end else begin
@@ -1970,7 +1940,6 @@ module tb_meta_body
     wr_queue.delete();
     inflight.delete();
     parked.delete();
-    zero_waiting.delete();
     exp_w.delete();
     wait_by_tag.delete();
     ar_seen.delete();
