@@ -499,8 +499,10 @@ module imc_meta_cache
 
   // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
   // unpack. The conditions leave out the field decode and the placement to keep them off the
-  // ready path. A miss never stalls, because a fill could install its page meanwhile.
-  assign unpack_stall = o_unpack_valid && !i_unpack_ready;
+  // ready path. A miss never stalls, because a fill could install its page meanwhile. A write
+  // also waits out the cycle in which its unpack request is taken, so the engine's ready stays
+  // off the lookup arbitration.
+  assign unpack_stall = o_unpack_valid;
   assign l1_stall = l1_hit_r && (((l1_src_r == LSRC_LK) && !i_fg_ar_ready)
                                  || ((l1_src_r == LSRC_WR) && (!w_ready || unpack_stall || pw_hold)));
   assign l1_fire = l1_valid_r && !l1_stall;

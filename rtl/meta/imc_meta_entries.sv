@@ -185,13 +185,15 @@ module imc_meta_entries
   assign o_l1_lock = lock_r[i_l1_row];
   assign o_l1_access = access_r[i_l1_row];
 
-  // Choose a victim way that is neither claimed, locked nor pinned. Every way of the set is
-  // read from the set register first and the late way choice only picks among four, to keep
-  // the choice off the wide header mux.
+  // Choose a victim way that is neither claimed, locked nor pinned, counting the pin of the
+  // previous cycle's placement that is still held. Every way of the set is read from the set
+  // register first and the late way choice only picks among four, to keep the choice off the
+  // wide header mux.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       victim_cand[way] = !claim_r[{l1_set, 2'(way)}] && !lock_r[{l1_set, 2'(way)}]
-                         && !pinned_r[{l1_set, 2'(way)}];
+                         && !pinned_r[{l1_set, 2'(way)}]
+                         && !(hdr_place_we_r && (hdr_place_row_r == {l1_set, 2'(way)}));
       way_valid[way] = valid_r[{l1_set, 2'(way)}];
       way_dirty[way] = dirty_r[{l1_set, 2'(way)}];
       way_tag[way] = tag_r[{l1_set, 2'(way)}];
@@ -300,11 +302,12 @@ module imc_meta_entries
     end else begin
       if (flush_clear_r) dirty_r[flush_clear_row_r] <= 1'b0;
 
-      // Update recency, pins and dirty state
+      // Update recency, pins and dirty state; a placement pins its entry a cycle late, with
+      // its header write, so the placement outcome stays off the enables of every flag
       if (i_served) plru_r[l1_set] <= plru_touch(plru_r[l1_set], l1_way);
-      if (i_place_fire) begin
-        pinned_r[i_l1_row] <= 1'b1;
-        dirty_r[i_l1_row]  <= 1'b1;
+      if (hdr_place_we_r) begin
+        pinned_r[hdr_place_row_r] <= 1'b1;
+        dirty_r[hdr_place_row_r]  <= 1'b1;
       end
       if (i_commit) begin
         pinned_r[i_commit_row] <= !i_commit_last;

@@ -65,7 +65,14 @@ module imc_meta_lock
   } lock_state_e;
 
   lock_state_e [SLOTS-1:0] state_r;
+  lock_state_e [SLOTS-1:0] state_nxt;
   page_t [SLOTS-1:0] page_r;
+  page_t [SLOTS-1:0] page_nxt;
+  logic lookup_valid_r;
+  logic lookup_slot_r;
+  page_t lookup_page_r;
+  logic lookup_valid_nxt;
+  logic lookup_slot_nxt;
   logic [SLOTS-1:0][ROW_W-1:0] row_r;
   logic [RETRY_W-1:0] retry_r;
   logic [SLOTS-1:0] owner;
@@ -77,17 +84,11 @@ module imc_meta_lock
 
   // Lowest slot first for the lookup, the read and the refusal
   always_comb begin
-    o_lookup_valid = 1'b0;
-    o_lookup_slot = 1'b0;
     o_read_valid = 1'b0;
     o_read_slot = 1'b0;
     o_refuse_valid = 1'b0;
     o_refuse_slot = 1'b0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (state_r[slot] == LS_LOOKUP) begin
-        o_lookup_valid = 1'b1;
-        o_lookup_slot  = 1'(slot);
-      end
       if (state_r[slot] == LS_READ) begin
         o_read_valid = 1'b1;
         o_read_slot  = 1'(slot);
@@ -97,7 +98,6 @@ module imc_meta_lock
         o_refuse_slot  = 1'(slot);
       end
     end
-    o_lookup_page = page_r[o_lookup_slot];
     o_refuse_page = page_r[o_refuse_slot];
     for (int slot = 0; slot < SLOTS; slot++) o_held[slot] = (state_r[slot] == LS_HELD);
   end
@@ -121,47 +121,93 @@ module imc_meta_lock
   end
 
   // Slot states
+  always_comb begin
+    state_nxt = state_r;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unique case (state_r[slot])
+        LS_LOOKUP: if (i_lookup_take && (o_lookup_slot == 1'(slot))) state_nxt[slot] = LS_PEND;
+        LS_PEND: begin
+          if (i_result_valid && (i_result_slot == 1'(slot))) begin
+            state_nxt[slot] = (i_result_locked && !taken_elsewhere[slot]) ? LS_DRAIN : LS_WAIT;
+          end
+        end
+        // Retry on any event, and now and then without one
+        LS_WAIT:   if (i_retry || (retry_r == '0)) state_nxt[slot] = LS_LOOKUP;
+        LS_DRAIN:  if (i_pins_clear[slot]) state_nxt[slot] = LS_READ;
+        LS_READ:   if (i_read_take && (o_read_slot == 1'(slot))) state_nxt[slot] = LS_GRANT;
+        LS_GRANT:  state_nxt[slot] = LS_HELD;
+        LS_HELD:   if (i_unlock_take && (i_unlock_slot == 1'(slot))) state_nxt[slot] = LS_IDLE;
+        LS_REFUSE: if (i_refuse_take && (o_refuse_slot == 1'(slot))) state_nxt[slot] = LS_IDLE;
+        default:   ;
+      endcase
+
+      // Refuse a waiting slot whose page failed to fill
+      if (fill_failed[slot] && !(i_result_valid && (i_result_slot == 1'(slot))
+                                 && i_result_locked)) begin
+        state_nxt[slot] = LS_REFUSE;
+      end
+    end
+    if (i_req_valid && o_req_ready) state_nxt[i_req_slot] = LS_LOOKUP;
+  end
+
+  always_comb begin
+    page_nxt = page_r;
+    if (i_req_valid && o_req_ready) page_nxt[i_req_slot] = i_req_page;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: LS_IDLE};
       retry_r <= '0;
     end else begin
+      state_r <= state_nxt;
       retry_r <= retry_r + 1'b1;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        unique case (state_r[slot])
-          LS_LOOKUP: if (i_lookup_take && (o_lookup_slot == 1'(slot))) state_r[slot] <= LS_PEND;
-          LS_PEND: begin
-            if (i_result_valid && (i_result_slot == 1'(slot))) begin
-              state_r[slot] <= (i_result_locked && !taken_elsewhere[slot]) ? LS_DRAIN : LS_WAIT;
-            end
-          end
-          // Retry on any event, and now and then without one
-          LS_WAIT:   if (i_retry || (retry_r == '0)) state_r[slot] <= LS_LOOKUP;
-          LS_DRAIN:  if (i_pins_clear[slot]) state_r[slot] <= LS_READ;
-          LS_READ:   if (i_read_take && (o_read_slot == 1'(slot))) state_r[slot] <= LS_GRANT;
-          LS_GRANT:  state_r[slot] <= LS_HELD;
-          LS_HELD:   if (i_unlock_take && (i_unlock_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
-          LS_REFUSE: if (i_refuse_take && (o_refuse_slot == 1'(slot))) state_r[slot] <= LS_IDLE;
-          default:   ;
-        endcase
-
-        // Refuse a waiting slot whose page failed to fill
-        if (fill_failed[slot] && !(i_result_valid && (i_result_slot == 1'(slot))
-                                   && i_result_locked)) begin
-          state_r[slot] <= LS_REFUSE;
-        end
-      end
-      if (i_req_valid && o_req_ready) state_r[i_req_slot] <= LS_LOOKUP;
     end
   end
 
   // Page and entry row of each slot
   always_ff @(posedge i_clk) begin
-    if (i_req_valid && o_req_ready) page_r[i_req_slot] <= i_req_page;
+    page_r <= page_nxt;
     if (i_result_valid) row_r[i_result_slot] <= i_result_row;
   end
 
+  // Choose the next lookup from the next states, so the cache's tag compare and RAM address
+  // start at a register
+  always_comb begin
+    lookup_valid_nxt = 1'b0;
+    lookup_slot_nxt  = 1'b0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (state_nxt[slot] == LS_LOOKUP) begin
+        lookup_valid_nxt = 1'b1;
+        lookup_slot_nxt  = 1'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lookup_valid_r <= 1'b0;
+    else lookup_valid_r <= lookup_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_slot_r <= lookup_slot_nxt;
+    lookup_page_r <= page_nxt[lookup_slot_nxt];
+  end
+
+  assign o_lookup_valid = lookup_valid_r;
+  assign o_lookup_slot  = lookup_slot_r;
+  assign o_lookup_page  = lookup_page_r;
+
 `ifndef SYNTHESIS
+  a_lookup_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lookup_valid |-> (state_r[o_lookup_slot] == LS_LOOKUP) && (o_lookup_page == page_r[o_lookup_slot])
+    && !((o_lookup_slot == 1'b1) && (state_r[0] == LS_LOOKUP)))
+  else $error("registered lock lookup differs from the slot states");
+  a_lookup_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r[0] == LS_LOOKUP) || (state_r[1] == LS_LOOKUP)) |-> o_lookup_valid)
+  else $error("lock lookup waiting but not shown");
   a_grant_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_take |-> o_read_valid)
   else $error("lock read without a request");

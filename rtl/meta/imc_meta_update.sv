@@ -112,8 +112,11 @@ module imc_meta_update
   queued_t zq_data;
   logic [QUEUE_CNT_W-1:0] zq_count;
 
+  logic load;
+  logic load_zero_queue;
+  logic head_valid_r;
+  queued_t head_r;
   logic head_valid;
-  logic head_zero_queue;
   logic [WTAG_W-1:0] head_wtag;
   logic head_error;
   logic [ROW_W-1:0] head_row;
@@ -150,7 +153,7 @@ module imc_meta_update
     .i_push (i_b_valid),
     .i_data (bq_push),
     .o_full (bq_full),
-    .i_pop  (start && !head_zero_queue),
+    .i_pop  (load && !load_zero_queue),
     .o_data (bq_data),
     .o_empty(bq_empty),
     .o_count(bq_count)
@@ -165,7 +168,7 @@ module imc_meta_update
     .i_push (i_place_valid && i_place_zero),
     .i_data (zq_push),
     .o_full (zq_full),
-    .i_pop  (start && head_zero_queue),
+    .i_pop  (load && load_zero_queue),
     .o_data (zq_data),
     .o_empty(zq_empty),
     .o_count(zq_count)
@@ -201,14 +204,36 @@ module imc_meta_update
     end
   end
 
-  // Pick the next update, alternating between the queues
+  // Take the next update into the head register, alternating between the queues. The head is
+  // loaded only while empty, so the bank choice of the lookup never reaches the queue counts.
+  assign load = !head_valid_r && (!bq_empty || !zq_empty);
+  assign load_zero_queue = !zq_empty && (bq_empty || pick_zero_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      pick_zero_r  <= 1'b0;
+    end else begin
+      if (load) begin
+        head_valid_r <= 1'b1;
+        pick_zero_r  <= !load_zero_queue;
+      end else if (start) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) head_r <= load_zero_queue ? zq_data : bq_data;
+  end
+
+  // Start the head update once its bank is free
   always_comb begin
-    head_valid = !bq_empty || !zq_empty;
-    head_zero_queue = !zq_empty && (bq_empty || pick_zero_r);
-    head_wtag = head_zero_queue ? zq_data.wtag : bq_data.wtag;
-    head_error = head_zero_queue ? zq_data.error : bq_data.error;
-    head_row = head_zero_queue ? zq_data.row : bq_data.row;
-    head_bank = head_zero_queue ? zq_data.bank : bq_data.bank;
+    head_valid = head_valid_r;
+    head_wtag = head_r.wtag;
+    head_error = head_r.error;
+    head_row = head_r.row;
+    head_bank = head_r.bank;
     head = placed_r[head_wtag];
     head_bypass = last_valid_r && (last_row_r == head_row) && (last_bank_r == head_bank);
     start = (state_r == ST_IDLE) && head_valid && (head_bypass || i_bank_rd_free[head_bank]);
@@ -235,11 +260,9 @@ module imc_meta_update
       state_r <= ST_IDLE;
       last_valid_r <= 1'b0;
       wait_r <= '0;
-      pick_zero_r <= 1'b0;
     end else begin
       if (start) begin
         state_r <= ST_MERGE;
-        pick_zero_r <= !head_zero_queue;
       end else if (write_ok) begin
         state_r <= ST_IDLE;
       end else if (state_r == ST_MERGE) begin
@@ -292,7 +315,7 @@ module imc_meta_update
   assign o_commit_page = cur_r.page;
   assign o_commit_line = cur_r.line;
 
-  assign o_busy = head_valid || (state_r != ST_IDLE);
+  assign o_busy = !bq_empty || !zq_empty || head_valid_r || (state_r != ST_IDLE);
   assign o_urgent = (wait_r >= 3'(WAIT_LIMIT));
 
 `ifndef SYNTHESIS
