@@ -136,53 +136,29 @@ module imc_comp
     end
   end
 
-  // Subtract the first element from every element, once per element width
-  for (genvar width = 0; width < WIDTHS; width++) begin : g_width
-    localparam int unsigned ELEMENT_W = WIDTH_BYTES[width] * 8;
-    localparam int unsigned ELEMENTS = DATA_W / ELEMENT_W;
-
-    logic [ELEMENTS-1:0][ELEMENT_W-1:0] element;
-    logic [ELEMENTS-1:0][ELEMENT_W-1:0] difference;
-    logic [ELEMENTS-1:0][ELEMENT_W-1:0] s2_difference_r;
-
-    assign element = s1_req_r.data;
-
-    assign difference[0] = '0;
-
-    for (genvar index = 1; index < ELEMENTS; index++) begin : g_element
-      imc_comp_adder #(
-        .WIDTH(ELEMENT_W)
-      ) u_subtract (
-        .i_a(element[index]),
-        .i_b(~element[0]),
-        .i_carry(1'b1),
-        .o_sum(difference[index])
-      );
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (advance && s1_valid_r) s2_difference_r <= difference;
-    end
-  end
-
   // Check every delta variant and build its encoding
   for (genvar variant = 0; variant < DELTA_VARIANTS; variant++) begin : g_delta
     localparam int unsigned WIDTH = VARIANT_WIDTH[variant];
     localparam int unsigned ELEMENT_W = WIDTH_BYTES[WIDTH] * 8;
     localparam int unsigned DELTA_W = VARIANT_DELTA_BYTES[variant] * 8;
+    localparam int unsigned HIGH_W = ELEMENT_W - DELTA_W;
     localparam int unsigned ELEMENTS = DATA_W / ELEMENT_W;
     localparam int unsigned ENCODING_W = ELEMENT_W + ELEMENTS + ELEMENTS * DELTA_W;
 
     logic [ELEMENTS-1:0][ELEMENT_W-1:0] element;
-    logic [ELEMENTS-1:0][ELEMENT_W-1:0] difference;
+    logic [ELEMENTS-1:0][ELEMENT_W-1:0] s1_element;
     logic [ELEMENTS-1:0] near_zero;
     logic [ELEMENTS-1:0] near_base;
+    logic [ELEMENTS-1:0][DELTA_W-1:0] difference;
     logic [ELEMENTS-1:0][DELTA_W-1:0] delta;
     logic [ELEMENTS-1:0] s1_near_zero_r;
     logic [ELEMENTS-1:0] s2_near_zero_r;
+    logic [ELEMENTS-1:0] s2_near_base_r;
+    logic [ELEMENTS-1:0][DELTA_W-1:0] s2_difference_r;
     logic [ENCODING_W-1:0] encoding;
 
     assign element = i_req.data;
+    assign s1_element = s1_req_r.data;
 
     // Find the elements that fit the delta as signed values by themselves
     for (genvar index = 0; index < ELEMENTS; index++) begin : g_zero_base
@@ -190,29 +166,61 @@ module imc_comp
           || !(|element[index][ELEMENT_W-1:DELTA_W-1]);
     end
 
+    // Subtract the first element from every element, in the delta bits only
+    assign difference[0] = '0;
+    assign near_base[0]  = 1'b1;
+
+    for (genvar index = 1; index < ELEMENTS; index++) begin : g_explicit_base
+      logic [HIGH_W-1:0] high_a;
+      logic [HIGH_W-1:0] high_b;
+      logic [HIGH_W-1:0] high_propagate;
+      logic carry;
+      logic stays_zero;
+      logic stays_ones;
+      logic high_zero;
+      logic high_ones;
+
+      imc_comp_adder #(
+        .WIDTH(DELTA_W)
+      ) u_subtract (
+        .i_a(s1_element[index][DELTA_W-1:0]),
+        .i_b(~s1_element[0][DELTA_W-1:0]),
+        .i_carry(1'b1),
+        .o_sum(difference[index]),
+        .o_carry(carry)
+      );
+
+      // Test the high bits of the difference for all zeros or all ones without adding them
+      // Each high bit of the sum repeats the one below exactly when its propagate bit
+      // equals the carry that the bit below passes on for that value, so only the
+      // carry out of the delta bits has to wait for the subtract.
+      assign high_a = s1_element[index][ELEMENT_W-1:DELTA_W];
+      assign high_b = ~s1_element[0][ELEMENT_W-1:DELTA_W];
+      assign high_propagate = high_a ^ high_b;
+      assign stays_zero = high_propagate[HIGH_W-1:1] == (high_a[HIGH_W-2:0] | high_b[HIGH_W-2:0]);
+      assign stays_ones = high_propagate[HIGH_W-1:1] == ~(high_a[HIGH_W-2:0] & high_b[HIGH_W-2:0]);
+      assign high_zero = (high_propagate[0] == carry) && stays_zero;
+      assign high_ones = (high_propagate[0] != carry) && stays_ones;
+      assign near_base[index] = difference[index][DELTA_W-1] ? high_ones : high_zero;
+    end
+
     always_ff @(posedge i_clk) begin
       if (advance && i_valid) s1_near_zero_r <= near_zero;
-      if (advance && s1_valid_r) s2_near_zero_r <= s1_near_zero_r;
+      if (advance && s1_valid_r) begin
+        s2_near_zero_r  <= s1_near_zero_r;
+        s2_near_base_r  <= near_base;
+        s2_difference_r <= difference;
+      end
     end
 
     // Take the delta from the element or from its difference to the base
-    if (WIDTH == 0) begin : g_width_8
-      assign difference = g_width[0].s2_difference_r;
-    end else if (WIDTH == 1) begin : g_width_4
-      assign difference = g_width[1].s2_difference_r;
-    end else begin : g_width_2
-      assign difference = g_width[2].s2_difference_r;
-    end
-
-    for (genvar index = 0; index < ELEMENTS; index++) begin : g_explicit_base
-      assign near_base[index] = (&difference[index][ELEMENT_W-1:DELTA_W-1])
-          || !(|difference[index][ELEMENT_W-1:DELTA_W-1]);
+    for (genvar index = 0; index < ELEMENTS; index++) begin : g_delta_value
       assign delta[index] = s2_near_zero_r[index] ? s2_req_r.data[index*ELEMENT_W+:DELTA_W]
-          : difference[index][DELTA_W-1:0];
+          : s2_difference_r[index];
     end
 
     assign encoding = {delta, s2_near_zero_r, s2_req_r.data[ELEMENT_W-1:0]};
-    assign delta_fits[variant] = &(s2_near_zero_r | near_base);
+    assign delta_fits[variant] = &(s2_near_zero_r | s2_near_base_r);
     assign delta_encoding[variant] = DATA_W'(encoding);
   end
 

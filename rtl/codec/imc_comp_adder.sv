@@ -7,12 +7,13 @@ module imc_comp_adder #(
   input  logic [WIDTH-1:0] i_a,
   input  logic [WIDTH-1:0] i_b,
   input  logic             i_carry,
-  output logic [WIDTH-1:0] o_sum
+  output logic [WIDTH-1:0] o_sum,
+  output logic             o_carry
 );
 
   localparam int unsigned BLOCKS = WIDTH / BLOCK;
 
-  logic [BLOCKS-1:0] carry;
+  logic [BLOCKS:0] carry;
 
   assign carry[0] = i_carry;
 
@@ -22,28 +23,18 @@ module imc_comp_adder #(
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     logic [BLOCK-1:0] a;
     logic [BLOCK-1:0] b;
+    logic [  BLOCK:0] sum_without;
+    logic [  BLOCK:0] sum_with;
 
     assign a = i_a[block*BLOCK+:BLOCK];
     assign b = i_b[block*BLOCK+:BLOCK];
-
-    if (block + 1 < BLOCKS) begin : g_inner
-      logic [BLOCK:0] sum_without;
-      logic [BLOCK:0] sum_with;
-
-      assign sum_without = {1'b0, a} + {1'b0, b};
-      assign sum_with = {1'b0, a} + {1'b0, b} + (BLOCK + 1)'(1);
-      assign o_sum[block*BLOCK+:BLOCK] = carry[block] ? sum_with[BLOCK-1:0]
-          : sum_without[BLOCK-1:0];
-      assign carry[block+1] = carry[block] ? sum_with[BLOCK] : sum_without[BLOCK];
-    end else begin : g_top
-      logic [BLOCK-1:0] sum_without;
-      logic [BLOCK-1:0] sum_with;
-
-      assign sum_without = a + b;
-      assign sum_with = a + b + BLOCK'(1);
-      assign o_sum[block*BLOCK+:BLOCK] = carry[block] ? sum_with : sum_without;
-    end
+    assign sum_without = {1'b0, a} + {1'b0, b};
+    assign sum_with = {1'b0, a} + {1'b0, b} + (BLOCK + 1)'(1);
+    assign o_sum[block*BLOCK+:BLOCK] = carry[block] ? sum_with[BLOCK-1:0] : sum_without[BLOCK-1:0];
+    assign carry[block+1] = carry[block] ? sum_with[BLOCK] : sum_without[BLOCK];
   end
+
+  assign o_carry = carry[BLOCKS];
 
   // verilog_format: off
 `ifndef SYNTHESIS

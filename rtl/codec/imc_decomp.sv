@@ -43,10 +43,11 @@ module imc_decomp
   id_t s1_id_r;
   rd_ctx_t s1_ctx_r;
   data_t s1_slot_r;
-  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] s1_group_count_r;
+  logic [GROUPS-1:0][BASE_COUNT_W-1:0] s1_group_offset_r;
   logic [BASE_MASK_BITS-1:0][WITHIN_W-1:0] s1_within_r;
   data_t slot;
   logic [LINE_GRANULES-1:0][GROUPS-1:0][GROUP_COUNT_W-1:0] candidate_count;
+  logic [LINE_GRANULES-1:0][GROUPS-1:0][BASE_COUNT_W-1:0] candidate_offset;
   logic [LINE_GRANULES-1:0][BASE_MASK_BITS-1:0][WITHIN_W-1:0] candidate_within;
   logic [GROUP_COUNT_W-1:0] group_sum;
   logic [CODES-1:0] s1_code_hot_r;
@@ -57,8 +58,6 @@ module imc_decomp
   rd_ctx_t s2_ctx_r;
   data_t s2_data_r;
   logic s2_error_r;
-  logic [PREFIX_LEVELS:0][GROUPS-1:0][BASE_COUNT_W-1:0] prefix;
-  logic [GROUPS-1:0][BASE_COUNT_W-1:0] group_offset;
   logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] rank;
   data_t [DELTA_VARIANTS-1:0] delta_line;
   data_t base_line;
@@ -106,6 +105,34 @@ module imc_decomp
     end
   end
 
+  // Sum the group counts below each group in a prefix tree, at every granule offset
+  for (genvar offset = 0; offset < LINE_GRANULES; offset++) begin : g_offset
+    logic [PREFIX_LEVELS:0][GROUPS-1:0][BASE_COUNT_W-1:0] prefix;
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_prefix_start
+      assign prefix[0][group] = BASE_COUNT_W'(candidate_count[offset][group]);
+    end
+
+    for (genvar level = 0; level < PREFIX_LEVELS; level++) begin : g_prefix_level
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        if (group[level]) begin : g_add
+          assign prefix[level+1][group] = prefix[level][group]
+              + prefix[level][((group>>level)<<level)-1];
+        end else begin : g_keep
+          assign prefix[level+1][group] = prefix[level][group];
+        end
+      end
+    end
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group_offset
+      if (group == 0) begin : g_first
+        assign candidate_offset[offset][group] = '0;
+      end else begin : g_later
+        assign candidate_offset[offset][group] = prefix[PREFIX_LEVELS][group-1];
+      end
+    end
+  end
+
   // Read the base line with the beat, for the expansion in stage 1
   assign o_base_read = i_valid && i_r.ctx.base_valid
       && (code inside {CODE_BASE1, CODE_BASE2, CODE_BASE3});
@@ -122,7 +149,7 @@ module imc_decomp
       s1_ctx_r <= i_r.ctx;
       s1_code_hot_r <= CODES'(1) << code;
       s1_slot_r <= slot;
-      s1_group_count_r <= candidate_count[i_r.ctx.gran];
+      s1_group_offset_r <= candidate_offset[i_r.ctx.gran];
       s1_within_r <= candidate_within[i_r.ctx.gran];
     end
   end
@@ -131,57 +158,79 @@ module imc_decomp
   for (genvar variant = 0; variant < DELTA_VARIANTS; variant++) begin : g_delta
     localparam int unsigned ELEMENT_W = VARIANT_BASE_BYTES[variant] * 8;
     localparam int unsigned DELTA_W = VARIANT_DELTA_BYTES[variant] * 8;
+    localparam int unsigned HIGH_W = ELEMENT_W - DELTA_W;
     localparam int unsigned ELEMENTS = LINE_BYTES / VARIANT_BASE_BYTES[variant];
     localparam int unsigned DELTAS_AT = ELEMENT_W + ELEMENTS;
 
     logic [ELEMENT_W-1:0] base;
-    logic [ ELEMENTS-1:0] zero_base;
+    logic [ELEMENTS-1:0] zero_base;
+    logic [HIGH_W-1:0] high_up;
+    logic [HIGH_W-1:0] high_down;
+    logic unused_up_carry;
+    logic unused_down_carry;
 
     assign base = s1_slot_r[ELEMENT_W-1:0];
     assign zero_base = s1_slot_r[ELEMENT_W+:ELEMENTS];
 
-    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
-      logic [  DELTA_W-1:0] delta;
-      logic [ELEMENT_W-1:0] extended;
-      logic [ELEMENT_W-1:0] addend;
+    // Step the high bits of the base up and down, once for every element
+    imc_comp_adder #(
+      .WIDTH(HIGH_W)
+    ) u_up (
+      .i_a(base[ELEMENT_W-1:DELTA_W]),
+      .i_b('0),
+      .i_carry(1'b1),
+      .o_sum(high_up),
+      .o_carry(unused_up_carry)
+    );
 
-      assign delta = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
-      assign extended = {{(ELEMENT_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
-      assign addend = zero_base[element] ? ELEMENT_W'(0) : base;
+    imc_comp_adder #(
+      .WIDTH(HIGH_W)
+    ) u_down (
+      .i_a(base[ELEMENT_W-1:DELTA_W]),
+      .i_b('1),
+      .i_carry(1'b0),
+      .o_sum(high_down),
+      .o_carry(unused_down_carry)
+    );
+
+    // Add each delta to the low bits, and take the high bits by its sign and carry
+    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
+      logic [DELTA_W-1:0] delta;
+      logic [DELTA_W-1:0] addend;
+      logic [DELTA_W-1:0] low;
+      logic [HIGH_W-1:0] high;
+      logic carry;
+      logic sign;
+
+      assign delta  = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
+      assign sign   = delta[DELTA_W-1];
+      assign addend = zero_base[element] ? DELTA_W'(0) : base[DELTA_W-1:0];
 
       imc_comp_adder #(
-        .WIDTH(ELEMENT_W)
+        .WIDTH(DELTA_W)
       ) u_add (
-        .i_a(extended),
+        .i_a(delta),
         .i_b(addend),
         .i_carry(1'b0),
-        .o_sum(delta_line[variant][element*ELEMENT_W+:ELEMENT_W])
+        .o_sum(low),
+        .o_carry(carry)
       );
-    end
-  end
 
-  // Sum the group counts in a prefix tree
-  for (genvar group = 0; group < GROUPS; group++) begin : g_prefix_start
-    assign prefix[0][group] = BASE_COUNT_W'(s1_group_count_r[group]);
-  end
-
-  for (genvar level = 0; level < PREFIX_LEVELS; level++) begin : g_prefix_level
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      if (group[level]) begin : g_add
-        assign prefix[level+1][group] = prefix[level][group]
-            + prefix[level][((group>>level)<<level)-1];
-      end else begin : g_keep
-        assign prefix[level+1][group] = prefix[level][group];
+      always_comb begin
+        if (zero_base[element]) high = {HIGH_W{sign}};
+        else if (carry == sign) high = base[ELEMENT_W-1:DELTA_W];
+        else if (carry) high = high_up;
+        else high = high_down;
       end
+
+      assign delta_line[variant][element*ELEMENT_W+:ELEMENT_W] = {high, low};
     end
   end
-
   // Rank each byte among the differing bytes of a BASE mask
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      group_offset[group] = (group == 0) ? '0 : prefix[PREFIX_LEVELS][group-1];
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        rank[group*8+bit_index] = group_offset[group]
+        rank[group*8+bit_index] = s1_group_offset_r[group]
             + BASE_COUNT_W'(s1_within_r[group*8+bit_index]);
       end
     end
