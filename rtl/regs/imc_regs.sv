@@ -69,6 +69,7 @@ module imc_regs
   localparam int unsigned RING_ENTRY_ALIGN_BITS = 4;
   localparam int unsigned ADDR_HI_W = ADDR_W - 32;
   localparam int unsigned REPORTS_W = $clog2(ERR_SOURCES + 1);
+  localparam int unsigned COUNT_BYTE_W = 8;
   localparam int unsigned STEP_W = $clog2(DN_ERR_REPORTS + 1);
   localparam logic [31:0] RESERVE_MIN = 32'd8;
   localparam logic [31:0] RESERVE_RESET = 32'd8;
@@ -98,7 +99,9 @@ module imc_regs
   logic [11:0] addr;
   logic [11:0] addr_r;
   logic [ERR_KINDS-1:0] write_bits;
+  logic in_plain;
   logic mapped;
+  logic mapped_r;
   logic [WORD_W-1:0] read_data;
   logic in_base_data;
   logic in_counters;
@@ -160,10 +163,7 @@ module imc_regs
   addr_t err_addr_r;
   logic [31:0] err_count_r;
   logic [WORD_W-1:0] setup_data_r;
-  logic [31:0] err_count_written;
-  logic [32:0] err_count_kept_sum;
-  logic [32:0] err_count_written_sum;
-  logic [32:0] err_count_sum;
+  logic [31:0] err_count_nxt;
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic [IRQ_BITS-1:0] irq_enable_nxt;
   logic [IRQ_POOL_LOW-1:0] irq_status_r;
@@ -185,6 +185,22 @@ module imc_regs
   assign in_active = (addr >= REG_ACTIVE_BASE) && (addr < REG_ACTIVE_END);
   assign counter_index = 4'((addr - REG_CNT_BASE) >> 2);
 
+  // Check the map in the setup phase as well, because the access phase gates every
+  // read bit, the writes and PSLVERR with it. The list holds the read mux's single
+  // registers, and the unit testbench reads each of them and probes the gaps.
+  assign in_plain = addr inside {
+      REG_ID, REG_VERSION, REG_PARAMS0, REG_PARAMS1, REG_CTRL, REG_STATUS,
+      REG_META_BASE_LO, REG_META_BASE_HI, REG_RING_BASE_LO, REG_RING_BASE_HI,
+      REG_RING_ENTRIES, REG_PAGE_COUNT, REG_RESERVE, REG_MIG_SHARE,
+      REG_HOT_THRESH, REG_COLD_THRESH, REG_DEAD_THRESH,
+      REG_CMD, REG_CMD_BUSY, REG_CMD_DONE, REG_CMD_ERROR,
+      REG_INIT_FIRST, REG_INIT_COUNT, REG_POOL_BASE, REG_POOL_COUNT,
+      REG_WALK_FIRST, REG_WALK_COUNT, REG_PAGE_OP_PAGE, REG_PAGE_OP_KIND, REG_BASE_INDEX,
+      REG_ERR_STATUS, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT,
+      REG_IRQ_ENABLE, REG_IRQ_STATUS};
+  assign mapped = (addr[1:0] == 2'b00)
+      && (in_plain || in_base_data || in_counters || in_shadow || in_active);
+
   // Hold the decode for the access phase, which then only muxes. The setup phase of the
   // first transfer can fall in the last cycle of reset, so these registers take no reset.
   always_ff @(posedge i_clk) begin
@@ -195,6 +211,7 @@ module imc_regs
       in_shadow_r <= in_shadow;
       in_active_r <= in_active;
       counter_index_r <= counter_index;
+      mapped_r <= mapped;
     end
   end
 
@@ -206,9 +223,10 @@ module imc_regs
     end
   end
 
-  // Decode the access phase
+  // Decode the access phase. A write needs no reset term, because every register
+  // it changes takes the reset first.
   assign access = i_apb_psel && i_apb_penable && i_rst_n;
-  assign write = access && i_apb_pwrite && mapped;
+  assign write = i_apb_psel && i_apb_penable && i_apb_pwrite && mapped_r;
   assign o_apb_pready = i_rst_n;
   assign write_bits = ERR_KINDS'(i_apb_pwdata);
 
@@ -233,13 +251,10 @@ module imc_regs
     end
   end
 
-  // Read mux and map check
+  // Read mux
   always_comb begin
     read_data = '0;
-    mapped = 1'b1;
-    if (addr_r[1:0] != 2'b00) begin
-      mapped = 1'b0;
-    end else if (in_base_data_r) begin
+    if (in_base_data_r) begin
       read_data = base_data_r[base_word];
     end else if (in_counters_r) begin
       case (int'(counter_index_r))
@@ -289,13 +304,15 @@ module imc_regs
         REG_ERR_COUNT: read_data = err_count_r;
         REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
         REG_IRQ_STATUS: read_data = {28'd0, i_pool_low, irq_status_r};
-        default: mapped = 1'b0;
+        default: read_data = '0;
       endcase
     end
   end
 
-  assign o_apb_prdata  = (access && !i_apb_pwrite && mapped) ? read_data : '0;
-  assign o_apb_pslverr = access && !mapped;
+  // Leave reset out of the read data, which PREADY low already marks as invalid in reset.
+  // The reset net fans out to every register, and its buffer tree cost the read path 0.5 ns.
+  assign o_apb_prdata = (i_apb_psel && i_apb_penable && !i_apb_pwrite && mapped_r) ? read_data : '0;
+  assign o_apb_pslverr = access && !mapped_r;
 
   // One word of a region entry
   function automatic logic [WORD_W-1:0] region_word_value(region_t region, logic [1:0] word);
@@ -427,11 +444,33 @@ module imc_regs
   assign err_status_nxt = (err_status_r & ~err_clear) | err_seen;
 
   // Reports add on top of a value written in the same cycle, and the sum saturates
-  assign err_count_written = setup_data_r;
-  assign err_count_kept_sum = {1'b0, err_count_r} + 33'(err_reports);
-  assign err_count_written_sum = {1'b0, err_count_written} + 33'(err_reports);
-  assign err_count_sum = (write && addr_r == REG_ERR_COUNT) ? err_count_written_sum
-                                                             : err_count_kept_sum;
+  assign err_count_nxt = (write && addr_r == REG_ERR_COUNT) ? add_reports(
+      setup_data_r, err_reports
+  ) : add_reports(
+      err_count_r, err_reports
+  );
+
+  // Add the reports of one cycle to a count, saturating
+  // Only the low byte adds the reports. The bits above flip by a chain of ones that
+  // starts at the value, and the carry out of the low byte joins at the end of it.
+  // Synthesis built the plain saturating add as a carry chain through all 32 bits.
+  function automatic logic [31:0] add_reports(logic [31:0] value, logic [REPORTS_W-1:0] reports);
+    logic [COUNT_BYTE_W:0] low;
+    logic [31:0] ones_below;
+    logic [31:0] sum;
+
+    low = {1'b0, value[COUNT_BYTE_W-1:0]} + (COUNT_BYTE_W + 1)'(reports);
+    sum[COUNT_BYTE_W-1:0] = low[COUNT_BYTE_W-1:0];
+    ones_below = '0;
+    ones_below[COUNT_BYTE_W] = 1'b1;
+    for (int bit_index = COUNT_BYTE_W + 1; bit_index < 32; bit_index++) begin
+      ones_below[bit_index] = ones_below[bit_index-1] && value[bit_index-1];
+    end
+    for (int bit_index = COUNT_BYTE_W; bit_index < 32; bit_index++) begin
+      sum[bit_index] = value[bit_index] ^ (low[COUNT_BYTE_W] && ones_below[bit_index]);
+    end
+    add_reports = (low[COUNT_BYTE_W] && ones_below[31] && value[31]) ? '1 : sum;
+  endfunction
 
   // Sticky error status, the address of the first error and the report count
   always_ff @(posedge i_clk) begin
@@ -442,7 +481,7 @@ module imc_regs
     end else begin
       err_status_r <= err_status_nxt;
       if (err_any && (err_status_r & ~err_clear) == '0) err_addr_r <= err_first_addr;
-      err_count_r <= err_count_sum[32] ? '1 : err_count_sum[31:0];
+      err_count_r <= err_count_nxt;
     end
   end
 
