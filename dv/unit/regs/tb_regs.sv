@@ -6,6 +6,13 @@ module tb_regs;
   localparam int unsigned REGIONS = 8;
   localparam int unsigned ERR_SOURCES = 7;
   localparam logic [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam logic [31:0] COUNT_CARRY_STARTS[5] = '{
+      32'h0000_00FE,
+      32'h0000_FFFF,
+      32'h00FF_FFFD,
+      32'h7FFF_FFFF,
+      32'hFEFF_FFFF
+  };
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
   logic clk = 1'b0;
@@ -704,6 +711,16 @@ module tb_regs;
     write_with_reports(REG_ERR_COUNT, 32'hAABB_CCDD, 4'b1010, '0);
     expect_error_registers("count write with partial strobes");
     if (model_count != 32'hAABB_CCDD) fail("model count did not take the whole word");
+
+    // Carries out of each byte of the count, from several reports in one cycle
+    foreach (COUNT_CARRY_STARTS[start]) begin
+      write_reg(REG_ERR_COUNT, COUNT_CARRY_STARTS[start]);
+      reports = '0;
+      for (int source = 0; source < 3; source++) reports[source] = report(ERR_FILL, ++serial);
+      pulse_reports(reports);
+      expect_error_registers($sformatf(
+                             "reports carried out of count %08h", COUNT_CARRY_STARTS[start]));
+    end
 
     // Saturation from a written value near the top, also with several reports at once
     write_reg(REG_ERR_COUNT, COUNT_MAX - 2);
