@@ -196,7 +196,9 @@ Commands
 ~~~~~~~~
 
 Every command must complete and be refused while traffic runs. FLUSH must be
-issued without traffic, so its points do not ask for it.
+issued without traffic, so its points do not ask for it. A CMD_ERROR point
+is hit both by a command that its unit refuses or fails and by one that the
+registers refuse because it was started while busy.
 
 .. list-table::
    :header-rows: 1

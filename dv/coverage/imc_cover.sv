@@ -50,6 +50,7 @@ module imc_cover
   input logic [CMD_COUNT-1:0] i_cmd_busy,
   input logic [CMD_COUNT-1:0] i_cmd_done,
   input logic [CMD_COUNT-1:0] i_cmd_error,
+  input logic [CMD_COUNT-1:0] i_cmd_refuse,
   input cmd_args_t i_cmd_args,
   input err_report_t [ERR_SOURCES-1:0] i_err_report,
   input logic [CNT_COUNT-1:0] i_cnt_pulse,
@@ -332,6 +333,11 @@ module imc_cover
   assign mig_line_write = i_mig_w_valid && i_mig_w_ready && (i_mig_w.len == 1'b0)
                           && ((i_mig_w.addr < i_meta_base) || (i_mig_w.addr >= meta_end));
 
+  // Commands that end with CMD_ERROR, failed by their unit or refused by the registers while busy
+  logic [CMD_COUNT-1:0] cmd_failed;
+
+  assign cmd_failed = i_cmd_error | i_cmd_refuse;
+
   // Line events
   logic code_written;
   logic code_read;
@@ -400,41 +406,41 @@ module imc_cover
 
   // Commands completing under traffic; FLUSH must be issued without traffic
   c_cmd_done_init :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_INIT] && !i_cmd_error[CMD_INIT] && traffic);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_INIT] && !cmd_failed[CMD_INIT] && traffic);
   c_cmd_done_pool_add :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_POOL_ADD] && !i_cmd_error[CMD_POOL_ADD] && traffic);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_POOL_ADD] && !cmd_failed[CMD_POOL_ADD] && traffic);
   c_cmd_done_flush :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_FLUSH] && !i_cmd_error[CMD_FLUSH]);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_FLUSH] && !cmd_failed[CMD_FLUSH]);
   c_cmd_done_region_commit :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_REGION_COMMIT] && !i_cmd_error[CMD_REGION_COMMIT]
+  cover property (@(posedge i_clk) i_cmd_done[CMD_REGION_COMMIT] && !cmd_failed[CMD_REGION_COMMIT]
                                    && traffic);
   c_cmd_done_walk :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_WALK] && !i_cmd_error[CMD_WALK] && traffic);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_WALK] && !cmd_failed[CMD_WALK] && traffic);
   c_cmd_done_page_op :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_PAGE_OP] && !i_cmd_error[CMD_PAGE_OP] && traffic);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_PAGE_OP] && !cmd_failed[CMD_PAGE_OP] && traffic);
   c_cmd_done_base_load :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_LOAD] && !i_cmd_error[CMD_BASE_LOAD] && traffic);
+  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_LOAD] && !cmd_failed[CMD_BASE_LOAD] && traffic);
   c_cmd_done_base_retire :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_RETIRE] && !i_cmd_error[CMD_BASE_RETIRE]
+  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_RETIRE] && !cmd_failed[CMD_BASE_RETIRE]
                                    && traffic);
 
   // Commands refused or failed under traffic
   c_cmd_error_init :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_INIT] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_INIT] && traffic);
   c_cmd_error_pool_add :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_POOL_ADD] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_POOL_ADD] && traffic);
   c_cmd_error_flush :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_FLUSH]);
+  cover property (@(posedge i_clk) cmd_failed[CMD_FLUSH]);
   c_cmd_error_region_commit :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_REGION_COMMIT] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_REGION_COMMIT] && traffic);
   c_cmd_error_walk :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_WALK] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_WALK] && traffic);
   c_cmd_error_page_op :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_PAGE_OP] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_PAGE_OP] && traffic);
   c_cmd_error_base_load :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_BASE_LOAD] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_BASE_LOAD] && traffic);
   c_cmd_error_base_retire :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_BASE_RETIRE] && traffic);
+  cover property (@(posedge i_clk) cmd_failed[CMD_BASE_RETIRE] && traffic);
 
   // Corner cases of the requirements
   c_corner_zero_line_raw_inflates :
@@ -497,7 +503,7 @@ module imc_cover
   c_review18_foreground_write_error :
   cover property (@(posedge i_clk) err_kinds[ERR_FG_WRITE]);
   c_review19_pool_add_refused :
-  cover property (@(posedge i_clk) i_cmd_error[CMD_POOL_ADD]);
+  cover property (@(posedge i_clk) cmd_failed[CMD_POOL_ADD]);
   c_review20_reset_with_dn_reads_held :
   cover property (@(posedge i_clk) reset_falls && (dn_reads_r != '0));
   c_review21_reset_with_up_w_owed :
@@ -505,7 +511,7 @@ module imc_cover
   c_review22_reset_with_two_up_w_owed :
   cover property (@(posedge i_clk) reset_falls && (up_w_owed_r > COUNT_BITS'(1)));
   c_review23_base_load_beside_reader :
-  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_LOAD] && !i_cmd_error[CMD_BASE_LOAD]
+  cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_LOAD] && !cmd_failed[CMD_BASE_LOAD]
                                    && ((i_comp_base_idx == i_cmd_args.base_index)
                                        || (i_dec_base_idx == i_cmd_args.base_index)));
 

@@ -40,6 +40,7 @@ bind imc_top imc_cover #(
   .i_cmd_busy(cmd_busy),
   .i_cmd_done(cmd_done),
   .i_cmd_error(cmd_error),
+  .i_cmd_refuse(u_regs.cmd_refuse),
   .i_cmd_args(cmd_args),
   .i_err_report(err_report),
   .i_cnt_pulse(cnt_pulse),
