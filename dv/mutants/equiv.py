@@ -23,10 +23,8 @@ PROOFS = {
             "harness": ["dv/mutants/harness/imc_meta_lock_view.sv"]},
     "M22": {"top": "imc_tracker_wr", "engine": "pdr",
             "nomatch": ["ltail_r", "ltail_nxt", "valid_r", "valid_nxt"]},
-    "M30": {"top": "imc_alloc", "engine": "pdr",
-            "nomatch": ["u_reader.stage_pos_r", "u_reader.stage_left_r", "u_reader.o_stage_chunk",
-                        "u_reader.o_stage_left", "stage_chunk", "stage_left", "pf_push0",
-                        "u_prefetch.i_chunk0", "u_prefetch.i_push0"]},
+    "M30": {"top": "imc_alloc_reader_view", "engine": "miter",
+            "harness": ["dv/mutants/harness/imc_alloc_reader_view.sv"]},
 }
 
 
