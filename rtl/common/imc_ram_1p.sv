@@ -147,10 +147,11 @@ module imc_ram_1p #(
     end
   end
 
-  // Accesses stay inside the array
+  // Accesses stay inside the array. The wrapper has no reset, so each check starts a cycle
+  // late, once the first clock edge of reset has replaced the registers' power-up values.
   if (DEPTH < 2 ** ADDR_W) begin : g_range_check
     a_addr_range :
-    assert property (@(posedge i_clk) (i_en === 1'b1) |-> (i_addr <= ADDR_W'(DEPTH - 1)));
+    assert property (@(posedge i_clk) ##1 (i_en === 1'b1) |-> (i_addr <= ADDR_W'(DEPTH - 1)));
   end
 
 endmodule

@@ -153,13 +153,14 @@ module imc_ram_1r1w #(
     end
   end
 
-  // Accesses stay inside the array
+  // Accesses stay inside the array. The wrapper has no reset, so each check starts a cycle
+  // late, once the first clock edge of reset has replaced the registers' power-up values.
   if (DEPTH < 2 ** ADDR_W) begin : g_range_check
     a_read_range :
-    assert property (@(posedge i_clk) (i_re === 1'b1) |-> (i_raddr <= ADDR_W'(DEPTH - 1)));
+    assert property (@(posedge i_clk) ##1 (i_re === 1'b1) |-> (i_raddr <= ADDR_W'(DEPTH - 1)));
 
     a_write_range :
-    assert property (@(posedge i_clk) (i_we === 1'b1) |-> (i_waddr <= ADDR_W'(DEPTH - 1)));
+    assert property (@(posedge i_clk) ##1 (i_we === 1'b1) |-> (i_waddr <= ADDR_W'(DEPTH - 1)));
   end
 
 endmodule
