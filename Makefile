@@ -135,8 +135,7 @@ formal-%:
 # Line, branch and cover-point coverage under Verilator, merged over the chosen runs
 COV_DIR := $(BUILD_DIR)/coverage
 COV_SEED := 1
-# The registers' testbench uses ++ inside a conditional operator, which Verilator does not build
-COV_UNITS ?= $(filter-out regs,$(UNITS))
+COV_UNITS ?= $(UNITS)
 # Long throughput runs add time but no coverage the other modules miss
 COV_SKIP ?= test_perf
 COV_JOBS ?= 4

@@ -79,10 +79,8 @@ leaves out what adds time but little coverage.
      - Each build costs a second Verilator compile of the top. The builds
        change sizes and RAM shapes, not control paths.
    * - Unit testbenches
-     - every unit but ``regs``, seed 1
-     - They reach error and stall paths that the ports cannot force. The
-       registers' testbench increments a counter inside a conditional
-       operator, which Verilator refuses to build.
+     - every unit, seed 1
+     - They reach error and stall paths that the ports cannot force.
 
 You can choose other runs with ``COV_TESTS`` (only these modules),
 ``COV_SKIP`` (modules left out) and ``COV_UNITS``.
@@ -101,6 +99,11 @@ Under coverage the top-level tests start every register at zero, while
 samples the RAM wrappers' address-range assertions at the clock edge of time
 0, before reset has cleared the write enables, and stops on them. The unit
 testbenches start from random values in both runs.
+
+Every run under Verilator uses a time scale of 1ns/1ps, as the simulator
+does. The unit testbenches sample their outputs a fraction of a nanosecond
+into a cycle, and Verilator's own default of 1ps/1ps rounds those delays to
+zero, so a sampling loop would never advance.
 
 .. list-table:: Exclusions
    :header-rows: 1

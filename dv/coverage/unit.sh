@@ -19,7 +19,9 @@ echo fail > "$result"
 echo "coverage unit $unit seed $seed: building"
 
 # Build the testbench with line, branch and user coverage
-if ! verilator --binary --timing --assert --coverage-line --coverage-user \
+# The testbenches sample inside a cycle with fractional delays, which Verilator's
+# default of 1ps/1ps rounds to zero, so give them the simulator's time scale.
+if ! verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --build-jobs "$jobs" -Mdir "$build" -o tb \
   --top-module "tb_$unit" -f "dv/unit/$unit/tb.f" > "$log" 2>&1; then

@@ -187,12 +187,14 @@ module tb_regs;
     if (value !== '0) fail($sformatf("read of unmapped %03h is not zero", address));
   endtask
 
+  // Register and its value after reset
+  typedef struct {
+    logic [11:0] address;
+    logic [31:0] value;
+  } reset_entry_t;
+
   // Reset values, from the register map of the specification
   task automatic check_reset_values();
-    typedef struct {
-      logic [11:0] address;
-      logic [31:0] value;
-    } reset_entry_t;
     reset_entry_t table_entries[$];
 
     // List the single registers
@@ -635,8 +637,12 @@ module tb_regs;
     @(negedge clk);
     for (int step = 0; step < 300; step++) begin
       for (int source = 0; source < ERR_SOURCES; source++) begin
-        err[source] = ($urandom_range(0, 2) == 0) ?
-            report($urandom_range(0, ERR_KINDS - 1), ++serial) : '0;
+        if ($urandom_range(0, 2) == 0) begin
+          serial++;
+          err[source] = report($urandom_range(0, ERR_KINDS - 1), serial);
+        end else begin
+          err[source] = '0;
+        end
       end
       @(negedge clk);
     end
