@@ -49,8 +49,9 @@ First review
      - The prefetch buffer refills straight from the gather line. Free count,
        RESERVE and POOL_LOW count allocatable chunks only. Every refill wakes
        chunk waiters.
-     - ``test_review.test_finding3_drained_ring_then_inflation``. The formal
-       no-leak proof is not run yet.
+     - ``test_review.test_finding3_drained_ring_then_inflation``,
+       ``test_review.test_finding3_frees_gather_with_prefetch_full``. The
+       formal no-leak proof is not run yet.
    * - 4
      - Two page operations each claim part of their chunks and wait for the
        rest, which the other holds.

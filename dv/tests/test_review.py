@@ -22,6 +22,10 @@ PAGE_BYTES = 4096
 LINE_BYTES = 64
 LONG_WAIT_NS = 400000
 
+# Free-chunk prefetch buffer of the allocator, and the chunk entries of one ring line
+PREFETCH_CHUNKS = 32
+RING_LINE_CHUNKS = LINE_BYTES // 4
+
 
 def _high(signal):
     try:
@@ -144,8 +148,19 @@ async def test_finding2_unpack_zero_lines_into_used_chunks(dut):
 @cocotb.test()
 async def test_finding3_drained_ring_then_inflation(dut):
     """Finding 3: chunks freed by an unpack, with the ring drained, serve a later inflation that needs the reserve."""
-    rng = random.Random(SEED + 3)
-    env = await started(dut, page_count=16, pool_count=24, reserve=8)
+    await unpack_then_inflation(dut, random.Random(SEED + 3), pool_count=24)
+
+
+@cocotb.test()
+async def test_finding3_frees_gather_with_prefetch_full(dut):
+    """Finding 3: with the prefetch buffer full and the ring empty, chunks gathered in the free line serve allocations."""
+    # Fill the prefetch buffer and put the rest in the gather line, short of a whole ring line
+    pool_count = PREFETCH_CHUNKS + RING_LINE_CHUNKS // 2
+    await unpack_then_inflation(dut, random.Random(SEED + 30), pool_count=pool_count)
+
+
+async def unpack_then_inflation(dut, rng, pool_count):
+    env = await started(dut, page_count=16, pool_count=pool_count, reserve=8)
     failures = []
 
     first = 6
