@@ -13,7 +13,21 @@ module imc_up_arb #(
   output logic [N-1:0] o_grant
 );
 
-  logic [IDX_W-1:0] last_r;
+  // The last grant is held as a group and a member within it
+  localparam int unsigned MEMBER_W = (IDX_W > 1) ? IDX_W / 2 : 1;
+  localparam int unsigned MEMBERS = 1 << MEMBER_W;
+  localparam int unsigned GROUPS = (N + MEMBERS - 1) / MEMBERS;
+
+  typedef struct packed {
+    logic [GROUPS-1:0]  group_above;
+    logic [GROUPS-1:0]  group_last;
+    logic [MEMBERS-1:0] member_above;
+  } mask_t;
+
+  mask_t mask_r;
+  mask_t mask_nxt;
+  mask_t masked_mask;
+  mask_t all_mask;
   logic [N-1:0] above;
   logic masked_any;
   logic [N-1:0] masked_onehot;
@@ -22,11 +36,27 @@ module imc_up_arb #(
   logic [N-1:0] all_onehot;
   logic [IDX_W-1:0] all_idx;
 
-  // Decode the requests above the last grant from its index, so no search feeds the
-  // priority register
+  // Decode an index into the groups above its own, its group and the members above it
+  function automatic mask_t decode(logic [IDX_W-1:0] index);
+    int unsigned group;
+    int unsigned member;
+    group  = int'(index) / MEMBERS;
+    member = int'(index) % MEMBERS;
+    for (int g = 0; g < GROUPS; g++) begin
+      decode.group_above[g] = (g > group);
+      decode.group_last[g]  = (g == group);
+    end
+    for (int m = 0; m < MEMBERS; m++) begin
+      decode.member_above[m] = (m > member);
+    end
+  endfunction
+
+  // Mark the requests above the last grant with one gate from the mask flops, so the search
+  // does not start behind a compare on the last index
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      above[i] = (IDX_W'(i) > last_r);
+      above[i] = mask_r.group_above[i/MEMBERS]
+        || (mask_r.group_last[i/MEMBERS] && mask_r.member_above[i%MEMBERS]);
     end
   end
 
@@ -49,17 +79,33 @@ module imc_up_arb #(
     .o_idx(all_idx)
   );
 
-  assign o_any   = all_any;
+  assign o_any = all_any;
   assign o_grant = masked_any ? masked_onehot : all_onehot;
-  assign o_idx   = masked_any ? masked_idx : all_idx;
+  assign o_idx = masked_any ? masked_idx : all_idx;
 
-  // Move the priority past the grant; the reset value puts every request above it
+  // Decode both indices before the select, so the small compares run beside it
+  assign masked_mask = decode(masked_idx);
+  assign all_mask = decode(all_idx);
+  assign mask_nxt = masked_any ? masked_mask : all_mask;
+
+  // Move the priority past the grant; the empty reset mask starts the search from the bottom
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_r <= '1;
+      mask_r <= '0;
     end else if (i_advance && o_any) begin
-      last_r <= o_idx;
+      mask_r <= mask_nxt;
     end
   end
+
+`ifndef SYNTHESIS
+  a_group_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(mask_r.group_last))
+  else $error("round-robin mask holds more than one last group");
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_grant
+  ) && (o_any == (o_grant != '0)))
+  else $error("round-robin grant is not one request");
+`endif
 
 endmodule

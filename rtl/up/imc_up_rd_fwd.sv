@@ -49,11 +49,13 @@ module imc_up_rd_fwd #(
     else ready_r <= ready_nxt;
   end
 
-  // Arbitrate forwards whose source line is merged, leaving out the held candidate
+  // Arbitrate forwards whose source line is merged, leaving out the held candidate. A read
+  // leaves the wait only when it is taken or its source fails, and both clear its ready flag,
+  // so the request is taken from flops alone, ahead of the state decode.
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      ready_nxt[r] = i_waiting[r] && i_w_merged[i_wtag[r]] && !i_w_fail[i_wtag[r]];
-      req[r] = i_waiting[r] && ready_r[r] && !cand_grant_r[r];
+      ready_nxt[r] = i_waiting[r] && i_w_merged[i_wtag[r]] && !i_w_fail[i_wtag[r]] && !o_taken[r];
+      req[r] = ready_r[r] && !cand_grant_r[r];
     end
   end
 
@@ -129,6 +131,9 @@ module imc_up_rd_fwd #(
   a_taken_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_taken & ~i_waiting) == '0)
   else $error("forward taken for a read that does not wait");
+  a_ready_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & ~i_waiting) == '0)
+  else $error("forward request for a read that does not wait");
 `endif
 
 endmodule
