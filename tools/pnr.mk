@@ -15,28 +15,29 @@ pnr:
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) gate
 	@$(MAKE) --no-print-directory pnr-summary
 
-# Synthesize, lay out and check one run; the macros are those the netlist uses
+# Synthesize, lay out and check one run with the top and file list of its synthesis unit;
+# the macros are those the netlist uses
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr: $* synthesis started"
 	@$(SYNTH_ENV) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_FIGURES= \
 	  SYNTH_PARAMS='$(PNR_PARAMS_$*)' SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/eq/stages) \
-	  gatesyn $(SYNTH_SCRIPT) $(PNR_TOP_$*) $(PNR_DIR)/$*/synth $(PNR_SDC) \
-	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  gatesyn $(SYNTH_SCRIPT) $(SYNTH_TOP_$*) $(PNR_DIR)/$*/synth $(PNR_SDC) \
+	  $(SYNTH_COMMON) -f $(SYNTH_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
 	  || { echo "pnr: $* synthesis failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
 	@echo "pnr: $* layout started"
 	@macros="$$(grep -o -w -E 'fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
-	$(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) \
+	$(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) PNR_RUN=$* PNR_TOP=$(SYNTH_TOP_$*) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(PNR_UTILIZATION_$*) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { echo "pnr: $* layout failed, see $(PNR_DIR)/$*/flow.log"; tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@python3 pnr/check_layout.py $* $(PNR_DIR)/$*/flow | tee $(PNR_DIR)/$*/check.txt; \
 	[ $${PIPESTATUS[0]} -eq 0 ] || exit 1
 	@echo "pnr: $* equivalence check started"
-	@tools/pnr_equiv.sh $(PNR_DIR)/$*/eq $(PNR_TOP_$*) \
+	@tools/pnr_equiv.sh $(PNR_DIR)/$*/eq $(SYNTH_TOP_$*) \
 	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v '$(PNR_PARAMS_$*)' \
-	  $(SYNTH_COMMON) -f $(PNR_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
+	  $(SYNTH_COMMON) -f $(SYNTH_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
 	exit $${PIPESTATUS[0]}
 
 # Gate-level checks of the synthesized top from unknown state: the system
