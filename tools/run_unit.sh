@@ -8,7 +8,12 @@ outdir=$3
 name="$unit.s$seed"
 log="$outdir/$name.log"
 result="$outdir/$name.result"
-tb_list="dv/unit/$unit/tb.f"
+# Units of the encryption engine are named mee_UNIT and live under dv/mee/unit
+if [[ $unit == mee_* ]]; then
+  tb_list="dv/mee/unit/${unit#mee_}/tb.f"
+else
+  tb_list="dv/unit/$unit/tb.f"
+fi
 time_limit=${UNIT_TIME_LIMIT:-600}
 
 mkdir -p "$outdir"
