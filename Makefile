@@ -17,7 +17,8 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv')
 FORMAT_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
 	--named_parameter_indentation=indent --formal_parameters_indentation=indent
 
-UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)) \
+	$(patsubst dv/mee/unit/%/tb.f,mee_%,$(wildcard dv/mee/unit/*/tb.f))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(TEST_DIR)/$(unit).s$(seed).result))
 
 .PHONY: all lint elab test unit model-tests top summary formal model format clean \
