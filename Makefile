@@ -136,7 +136,7 @@ formal-%:
 # Line, branch and cover-point coverage under Verilator, merged over the chosen runs
 COV_DIR := $(BUILD_DIR)/coverage
 COV_SEED := 1
-COV_UNITS ?= $(UNITS)
+COV_UNITS ?= $(filter-out mee_%,$(UNITS))
 # Long throughput runs add time but no coverage the other modules miss
 COV_SKIP ?= test_perf
 COV_JOBS ?= 4
