@@ -14,8 +14,8 @@ module tb_codec;
   localparam int unsigned MAX_VECTORS = 8192;
   localparam int unsigned MIN_VECTORS = 1000;
   localparam int unsigned VECTOR_W = 8 + 4 + 4 + 2 * DATA_W;
-  localparam string VECTOR_FILE = "dv/unit/codec/cases/comp_vectors.hex";
-  localparam string BASE_FILE = "dv/unit/codec/cases/base_lines.hex";
+  localparam string VECTOR_FILE = "dv/tests/cases/codec/comp_vectors.hex";
+  localparam string BASE_FILE = "dv/tests/cases/codec/base_lines.hex";
 
   // Codes and sizes as the specification lists them
   localparam logic [3:0] ZERO = 4'd0;
