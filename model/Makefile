@@ -9,13 +9,17 @@ TIME_LIMIT ?= 300
 RUMUR_FLAGS := --deadlock-detection stuck --counterexample-trace diff
 
 # Configurations: a model and the constants changed from its defaults
-RUNS := imc_protocol imc_protocol_pageop imc_protocol_reset imc_pipeline
+RUNS := imc_protocol imc_protocol_pageop imc_protocol_reset imc_pipeline imc_mee_tree \
+	imc_mee_tree_two_tops
 MODEL_imc_protocol := imc_protocol
 MODEL_imc_protocol_pageop := imc_protocol
 MODEL_imc_protocol_reset := imc_protocol
 MODEL_imc_pipeline := imc_pipeline
+MODEL_imc_mee_tree := imc_mee_tree
+MODEL_imc_mee_tree_two_tops := imc_mee_tree
 SET_imc_protocol_pageop := ERRORS=0 PAGE_OPS=1 OPS=2 BUDGET=2
 SET_imc_protocol_reset := ERRORS=0 RESETS=1
+SET_imc_mee_tree_two_tops := LEAVES=4 TOPS=2 CHANGES=2
 
 # Rules whose counterexamples are replayed, each with the run that finds it
 COUNTEREXAMPLES := \
@@ -28,7 +32,12 @@ COUNTEREXAMPLES := \
 	imc_pipeline:RMW_BYPASS \
 	imc_pipeline:VICTIM_SEES_LOOKUP \
 	imc_pipeline:PIN_UNTIL_FIELD_WRITTEN \
-	imc_pipeline:UPDATE_AGING
+	imc_pipeline:UPDATE_AGING \
+	imc_mee_tree:PARENT_FIRST \
+	imc_mee_tree:FILL_WAITS_WRITEBACK \
+	imc_mee_tree:PIN_LIMIT \
+	imc_mee_tree:FLUSH_CLEANS \
+	imc_mee_tree:PATH_AT_ONCE
 
 .PHONY: all counterexamples replay clean $(RUNS)
 

@@ -206,3 +206,11 @@ counter that its parent holds for it, in the cache or in DRAM.
    victim. The write-back queue drains without waiting for any fill.
 5. A fill of a node or tag block whose write-back is queued or waits for its
    B takes the queued copy or waits for the B.
+
+Two further rules follow from the tree cache model (see the model document).
+A miss takes fill buffers for its whole missing path at once, or waits for
+them, so buffers never all hold nodes whose parents cannot be fetched. A fill
+takes its parent's counter when it starts, from the cache, a queued
+write-back or the root, or from its parent as that is accepted, and keeps it,
+so the parent need not stay cached until the child arrives. FLUSH leaves each
+entry it writes back clean, so the entry's next change goes through rule 2.

@@ -537,7 +537,9 @@ Configuration rules
 
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
-ignored. TREE_LEVELS and TREE_BYTES follow DATA_PAGES in the next cycle.
+ignored. TREE_LEVELS and TREE_BYTES follow DATA_PAGES within two cycles, so an
+APB read that follows the write sees the new values. A write to ERR_COUNT
+clears it, and reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
 every check below passes. Otherwise ENABLE stays clear and
@@ -554,8 +556,9 @@ get SLVERR.
 Commands
 ~~~~~~~~
 
-A command is started by writing its bit in CMD. A command that is refused
-does nothing and sets its error bit at once. A command that is taken sets its
+A command is started by writing its bit in CMD. When several bits are
+written at once, the lowest is considered and the others are refused. A
+command that is refused does nothing and sets its error bit at once. A command that is taken sets its
 busy bit, and when it ends clears busy and sets its done bit, and its error bit
 as well when it failed. Done and error bits stay set until firmware writes
 them with one.
@@ -568,14 +571,17 @@ them with one.
      - What it does
    * - KEY_LOAD
      - enabled, or any command busy
-     - Expands KEY0 to KEY7 into the round keys, computes H and its powers,
-       and sets KEY_VALID and KEY_FRESH. It takes under 100 cycles.
+     - Clears KEY_VALID, KEY_FRESH and INIT_DONE, expands KEY0 to KEY7 into
+       the round keys, computes H and its powers, and then sets KEY_VALID
+       and KEY_FRESH. It takes under 100 cycles.
    * - INIT
      - enabled, any command busy, or KEY_FRESH clear
-     - Writes every leaf block and internal node with zero counters and its
-       tag under a zero parent counter, clears the root and both caches,
-       clears KEY_FRESH and sets INIT_DONE. The data and tag regions are not
-       written. It ends with an error when a write got an error B.
+     - Clears KEY_FRESH when it is taken, writes every leaf block and
+       internal node with zero counters and its tag under a zero parent
+       counter, and clears the root and both caches. The data and tag
+       regions are not written. It ends with an error when a write got an
+       error B, and otherwise sets INIT_DONE. A failed INIT therefore needs
+       a new KEY_LOAD.
    * - FLUSH
      - any command busy, or KEY_VALID clear
      - Writes back every entry of both caches that is dirty when FLUSH
@@ -652,8 +658,10 @@ Lockdown
 With FAIL_LOCK set, the first data or node tag mismatch locks the engine down
 (STATUS.LOCKDOWN). From the next cycle every line operation that has not yet
 answered ends with SLVERR and zero data, every new upstream access gets SLVERR,
-and no AW or W beat leaves the engine. Reads already sent downstream are
-still taken. Only reset clears the lockdown. With FAIL_LOCK clear, a failure
+and no new AW leaves the engine. An AW that was already presented stays valid
+until it is taken, as AXI4 requires, and the W of every AW that has left is
+still sent, so the DRAM controller is never left with an AW and no W. Reads
+already sent downstream are still taken. Only reset clears the lockdown. With FAIL_LOCK clear, a failure
 answers only the operations it concerns.
 
 Performance
