@@ -1,0 +1,3 @@
+rtl/mee/imc_mee_pkg.sv
+-f rtl/mee/regs/regs.f
+dv/mee/unit/regs/tb_regs.sv

@@ -1,0 +1,1 @@
+rtl/mee/regs/imc_mee_regs.sv
