@@ -1,0 +1,2 @@
+rtl/mee/rekey/imc_mee_rekey_init.sv
+rtl/mee/rekey/imc_mee_rekey_engine.sv
