@@ -40,6 +40,19 @@ SYNTH_LIST_dn := rtl/dn/dn.f
 SYNTH_LIST_regs := rtl/regs/regs.f
 SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
 
+# Units of the encryption engine, on the engine's own package
+SYNTH_MEE_UNITS := mee_verify mee_sign mee_aes mee_tag
+SYNTH_UNITS += $(SYNTH_MEE_UNITS)
+SYNTH_TOP_mee_verify := imc_mee_hash_verify
+SYNTH_TOP_mee_sign := imc_mee_hash_sign
+SYNTH_TOP_mee_aes := imc_mee_aes_engine
+SYNTH_TOP_mee_tag := imc_mee_tag_cache
+SYNTH_LIST_mee_verify := rtl/mee/hash/hash.f
+SYNTH_LIST_mee_sign := rtl/mee/hash/hash.f
+SYNTH_LIST_mee_aes := rtl/mee/hash/hash.f -f rtl/mee/aes/aes.f
+SYNTH_LIST_mee_tag := rtl/mee/tag/tag.f
+$(foreach unit,$(SYNTH_MEE_UNITS),$(eval SYNTH_COMMON_$(unit) := rtl/mee/imc_mee_pkg.sv -f rtl/common/common.f))
+
 # Largest array built from flops, in bits. The metadata cache keeps its tags
 # and its 512 page headers of 32 bits in flops by design; runs that hold them
 # take its size. Every other array past 4,096 bits must go to a macro.
@@ -84,7 +97,7 @@ synth-top:
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
-	$(call synth_run,$*,$(SYNTH_TOP_$*),$(SYNTH_COMMON) -f $(SYNTH_LIST_$*))
+	$(call synth_run,$*,$(SYNTH_TOP_$*),$(or $(SYNTH_COMMON_$*),$(SYNTH_COMMON)) -f $(SYNTH_LIST_$*))
 
 # Summarize every run: the netlist's own timing, and the layout estimate of
 # the log, which adds the clock tree and port buffers. A missing report or a
