@@ -1,6 +1,6 @@
 // Encryption engine register unit testbench
 
-module tb_mee_regs;
+module tb_regs;
   import imc_mee_pkg::*;
 
   localparam int unsigned ERR_PORTS = 8;

@@ -1,6 +1,6 @@
 // Re-encryption and INIT engine unit testbench
 
-module tb_mee_rekey;
+module tb_rekey;
   import imc_mee_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
