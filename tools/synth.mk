@@ -42,6 +42,13 @@ SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
 
 # Units of the encryption engine, on the engine's own package
 SYNTH_MEE_UNITS := mee_verify mee_sign mee_aes mee_tag
+SYNTH_MEE_UNITS += mee_regs mee_rekey mee_dn
+SYNTH_TOP_mee_regs := imc_mee_regs
+SYNTH_TOP_mee_rekey := imc_mee_rekey_engine
+SYNTH_TOP_mee_dn := imc_mee_dn_axi
+SYNTH_LIST_mee_regs := rtl/mee/regs/regs.f
+SYNTH_LIST_mee_rekey := rtl/mee/rekey/rekey.f
+SYNTH_LIST_mee_dn := rtl/mee/hash/hash.f -f rtl/mee/dn/dn.f
 SYNTH_UNITS += $(SYNTH_MEE_UNITS)
 SYNTH_TOP_mee_verify := imc_mee_hash_verify
 SYNTH_TOP_mee_sign := imc_mee_hash_sign
