@@ -95,14 +95,6 @@ module imc_mee_regs
   localparam int unsigned IRQ_EN_W = IRQ_EN_CMD + 1;
   localparam logic [IRQ_EN_W-1:0] IRQ_EN_MASK = IRQ_EN_W'((1 << IRQ_EN_CMD) | ((1 << ERR_KINDS) - 1));
 
-  // Geometry widths: page counts, tree lines and line addresses with their carry
-  localparam int unsigned LEVELS = MAX_LEVELS;
-  localparam int unsigned SUM_W = PAGES_W + 3 * LEVELS;
-  localparam int unsigned TREE_LINES_W = PAGES_W;
-  localparam int unsigned END_W = LINE_ADDR_W + 1;
-  localparam logic [PAGES_W-1:0] PAGES_MAX = PAGES_W'(1) << PAGE_W;
-  localparam logic [PAGES_W-1:0] ROOT_NODES = PAGES_W'(ROOT_CTRS);
-  localparam int unsigned REGIONS = 4;
   localparam int unsigned REPORTS_W = $clog2(ERR_PORTS + 1);
   localparam int unsigned COUNT_BYTE_W = 8;
 
@@ -143,24 +135,13 @@ module imc_mee_regs
   logic [2:0] rekey_share_r;
   logic [IRQ_EN_W-1:0] irq_en_r;
 
-  // Geometry pipeline
-  logic [LEVELS:1][PAGES_W-1:0] setup_nodes;
-  logic [LEVELS:1][PAGES_W-1:0] setup_nodes_r;
-  logic [LEVELS:1][PAGES_W-1:0] nodes_r;
-  logic [LEVELS+1:1][TREE_LINES_W-1:0] offsets;
-  logic [LEVELS+1:1][TREE_LINES_W-1:0] offsets_r;
+  // Geometry
+  logic [MAX_LEVELS:1][PAGES_W-1:0] nodes;
   level_t tree_levels;
-  level_t tree_levels_r;
-  logic [TREE_LINES_W-1:0] tree_lines_r;
-  logic [LEVELS:1][LINE_ADDR_W-1:0] level_base_r;
-
-  // Region checks
-  logic [REGIONS-1:0][END_W-1:0] region_start;
-  logic [REGIONS-1:0][END_W-1:0] region_size;
-  logic [REGIONS-1:0][END_W-1:0] region_end;
+  logic [PAGES_W-1:0] tree_lines;
+  logic [MAX_LEVELS:1][LINE_ADDR_W-1:0] level_base;
   logic layout_ok;
-  logic layout_ok_r;
-  logic pages_ok_r;
+  logic pages_ok;
 
   // Commands
   logic [COMMANDS-1:0] cmd_request;
@@ -282,9 +263,9 @@ module imc_mee_regs
         REG_TAG_BASE_HI: read_data = 32'(tag_base_r[LINE_ADDR_W-1:26]);
         REG_TREE_BASE_LO: read_data = {tree_base_r[25:0], 6'd0};
         REG_TREE_BASE_HI: read_data = 32'(tree_base_r[LINE_ADDR_W-1:26]);
-        REG_TREE_LEVELS: read_data = 32'(tree_levels_r);
-        REG_TREE_BYTES_LO: read_data = 32'({tree_lines_r, 6'd0});
-        REG_TREE_BYTES_HI: read_data = 32'(ADDR_W'({tree_lines_r, 6'd0}) >> 32);
+        REG_TREE_LEVELS: read_data = 32'(tree_levels);
+        REG_TREE_BYTES_LO: read_data = 32'({tree_lines, 6'd0});
+        REG_TREE_BYTES_HI: read_data = 32'(ADDR_W'({tree_lines, 6'd0}) >> 32);
         REG_REKEY_SHARE: read_data = 32'(rekey_share_r);
         REG_ERR_STATUS: read_data = 32'(err_status_r);
         REG_ERR_ADDR_LO: read_data = err_addr_r[31:0];
@@ -351,100 +332,25 @@ module imc_mee_regs
     end
   end
 
-  // Level node counts: N(k) = ceil(N / 8^k), one add each from the write data held
-  // through the transfer, so a DATA_PAGES write loads them with the page count
-  always_comb begin
-    for (int level = 1; level <= LEVELS; level++) begin
-      logic [SUM_W-1:0] sum;
-      sum = SUM_W'(wdata[PAGES_W-1:0]) + ((SUM_W'(1) << (3 * level)) - 1'b1);
-      setup_nodes[level] = PAGES_W'(sum >> (3 * level));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_apb_psel) setup_nodes_r <= setup_nodes;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int level = 1; level <= LEVELS; level++) nodes_r[level] <= PAGES_W'(1);
-    end else if (config_write && addr_r == REG_DATA_PAGES) begin
-      nodes_r <= setup_nodes_r;
-    end
-  end
-
-  // Levels stop at the first one of at most 64 nodes. Offsets count lines from TREE_BASE.
-  always_comb begin
-    tree_levels = '0;
-    if (data_pages_r > ROOT_NODES) tree_levels = tree_levels + 1'b1;
-    for (int level = 1; level < LEVELS; level++) begin
-      if (nodes_r[level] > ROOT_NODES) tree_levels = tree_levels + 1'b1;
-    end
-    for (int level = 1; level <= LEVELS + 1; level++) begin
-      offsets[level] = '0;
-      for (int below = 1; below < level; below++) begin
-        offsets[level] = offsets[level] + nodes_r[below];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tree_levels_r <= '0;
-      tree_lines_r <= '0;
-      offsets_r <= '0;
-    end else begin
-      tree_levels_r <= tree_levels;
-      tree_lines_r <= offsets[int'(tree_levels)+1];
-      offsets_r <= offsets;
-    end
-  end
-
-  // Region starts and sizes in lines: data, counter, tag and tree
-  always_comb begin
-    region_start[0] = END_W'({data_base_r, 6'd0});
-    region_start[1] = END_W'(ctr_base_r);
-    region_start[2] = END_W'(tag_base_r);
-    region_start[3] = END_W'(tree_base_r);
-    region_size[0]  = END_W'(data_pages_r) << 6;
-    region_size[1]  = END_W'(data_pages_r);
-    region_size[2]  = END_W'(data_pages_r) << 3;
-    region_size[3]  = END_W'(tree_lines_r);
-    for (int region = 0; region < REGIONS; region++) begin
-      region_end[region] = region_start[region] + region_size[region];
-    end
-  end
-
-  // No region past the top of the address space, and no two overlapping
-  always_comb begin
-    layout_ok = 1'b1;
-    for (int region = 0; region < REGIONS; region++) begin
-      if (region_end[region][LINE_ADDR_W] && region_end[region][LINE_ADDR_W-1:0] != '0) begin
-        layout_ok = 1'b0;
-      end
-      for (int other = region + 1; other < REGIONS; other++) begin
-        if (region_size[region] != '0 && region_size[other] != '0
-            && region_start[region] < region_end[other]
-            && region_start[other] < region_end[region]) begin
-          layout_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      layout_ok_r  <= 1'b0;
-      pages_ok_r   <= 1'b0;
-      level_base_r <= '0;
-    end else begin
-      layout_ok_r <= layout_ok;
-      pages_ok_r  <= (data_pages_r != '0) && (data_pages_r <= PAGES_MAX);
-      for (int level = 1; level <= LEVELS; level++) begin
-        level_base_r[level] <= tree_base_r + LINE_ADDR_W'(offsets_r[level]);
-      end
-    end
-  end
+  // Tree shape, level bases and the layout checks of ENABLE
+  imc_mee_regs_geometry u_geometry (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_capture(i_apb_psel),
+    .i_setup_pages(wdata[PAGES_W-1:0]),
+    .i_load(config_write && addr_r == REG_DATA_PAGES),
+    .i_data_pages(data_pages_r),
+    .i_data_base(data_base_r),
+    .i_ctr_base(ctr_base_r),
+    .i_tag_base(tag_base_r),
+    .i_tree_base(tree_base_r),
+    .o_nodes(nodes),
+    .o_tree_levels(tree_levels),
+    .o_tree_lines(tree_lines),
+    .o_level_base(level_base),
+    .o_layout_ok(layout_ok),
+    .o_pages_ok(pages_ok)
+  );
 
   // Commands: the lowest bit of a write is considered first, and the others of the
   // same write are refused as it makes a command busy
@@ -525,7 +431,7 @@ module imc_mee_regs
 
   // CTRL: enabling needs every check, and clearing ENABLE is always taken
   assign enable_request = write && addr_r == REG_CTRL && wdata[CTRL_ENABLE] && !enable_r;
-  assign enable_allowed = init_ok_r && !any_busy && pages_ok_r && layout_ok_r;
+  assign enable_allowed = init_ok_r && !any_busy && pages_ok && layout_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -651,10 +557,10 @@ module imc_mee_regs
     o_cfg.ctr_base = ctr_base_r;
     o_cfg.tag_base = tag_base_r;
     o_cfg.tree_base = tree_base_r;
-    o_cfg.tree_levels = tree_levels_r;
-    o_cfg.level_base = level_base_r;
+    o_cfg.tree_levels = tree_levels;
+    o_cfg.level_base = level_base;
     o_cfg.level_nodes[0] = data_pages_r;
-    for (int level = 1; level <= LEVELS; level++) o_cfg.level_nodes[level] = nodes_r[level];
+    for (int level = 1; level <= MAX_LEVELS; level++) o_cfg.level_nodes[level] = nodes[level];
     o_cfg.rekey_share = rekey_share_r;
   end
 

@@ -1,1 +1,2 @@
+rtl/mee/regs/imc_mee_regs_geometry.sv
 rtl/mee/regs/imc_mee_regs.sv
