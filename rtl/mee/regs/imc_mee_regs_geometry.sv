@@ -31,7 +31,8 @@ module imc_mee_regs_geometry
   localparam int unsigned SUM_W = PAGES_W + 3 * LEVELS;
   localparam int unsigned TREE_LINES_W = PAGES_W;
   localparam int unsigned END_W = LINE_ADDR_W + 1;
-  localparam int unsigned REGIONS = 4;
+  localparam int unsigned PAGE_REGIONS = 3;
+  localparam logic [END_W-1:0] ADDR_SPACE = END_W'(1) << LINE_ADDR_W;
   localparam logic [PAGES_W-1:0] PAGES_MAX = PAGES_W'(1) << PAGE_W;
   localparam logic [PAGES_W-1:0] ROOT_NODES = PAGES_W'(ROOT_CTRS);
 
@@ -44,9 +45,13 @@ module imc_mee_regs_geometry
   level_t tree_levels_r;
   logic [TREE_LINES_W-1:0] tree_lines_r;
   logic [LEVELS:1][LINE_ADDR_W-1:0] level_base_r;
-  logic [REGIONS-1:0][END_W-1:0] region_start;
-  logic [REGIONS-1:0][END_W-1:0] region_size;
-  logic [REGIONS-1:0][END_W-1:0] region_end;
+  logic [PAGE_REGIONS-1:0][END_W-1:0] region_start;
+  logic [PAGE_REGIONS-1:0][END_W-1:0] region_size;
+  logic [PAGE_REGIONS-1:0][END_W-1:0] region_end_r;
+  logic [PAGE_REGIONS-1:0][END_W-1:0] tree_gap_r;
+  logic [PAGE_REGIONS-1:0] tree_below_r;
+  logic [END_W-1:0] tree_start;
+  logic [END_W-1:0] tree_room_r;
   logic layout_ok;
   logic layout_ok_r;
   logic pages_ok_r;
@@ -104,36 +109,54 @@ module imc_mee_regs_geometry
     end
   end
 
-  // Region starts and sizes in lines: data, counter, tag and tree
+  // Region starts and sizes in lines: data, counter and tag, then the tree
   always_comb begin
     region_start[0] = END_W'({i_data_base, 6'd0});
     region_start[1] = END_W'(i_ctr_base);
     region_start[2] = END_W'(i_tag_base);
-    region_start[3] = END_W'(i_tree_base);
-    region_size[0]  = END_W'(i_data_pages) << 6;
-    region_size[1]  = END_W'(i_data_pages);
-    region_size[2]  = END_W'(i_data_pages) << 3;
-    region_size[3]  = END_W'(tree_lines_r);
-    for (int region = 0; region < REGIONS; region++) begin
-      region_end[region] = region_start[region] + region_size[region];
+    region_size[0] = END_W'(i_data_pages) << 6;
+    region_size[1] = END_W'(i_data_pages);
+    region_size[2] = END_W'(i_data_pages) << 3;
+    tree_start = END_W'(i_tree_base);
+  end
+
+  // Take every add out of the compare stage. The tree size is known a cycle after the
+  // others, so the tree is compared through the distance of each start from TREE_BASE
+  // and the room above it, which leave only compares once the size arrives.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_end_r <= '0;
+      tree_gap_r   <= '0;
+      tree_below_r <= '0;
+      tree_room_r  <= '0;
+    end else begin
+      for (int region = 0; region < PAGE_REGIONS; region++) begin
+        region_end_r[region] <= region_start[region] + region_size[region];
+        tree_gap_r[region]   <= region_start[region] - tree_start;
+        tree_below_r[region] <= region_start[region] < tree_start;
+      end
+      tree_room_r <= ADDR_SPACE - tree_start;
     end
   end
 
   // No region past the top of the address space, and no two overlapping
   always_comb begin
     layout_ok = 1'b1;
-    for (int region = 0; region < REGIONS; region++) begin
-      if (region_end[region][LINE_ADDR_W] && region_end[region][LINE_ADDR_W-1:0] != '0) begin
-        layout_ok = 1'b0;
-      end
-      for (int other = region + 1; other < REGIONS; other++) begin
+    for (int region = 0; region < PAGE_REGIONS; region++) begin
+      if (region_end_r[region] > ADDR_SPACE) layout_ok = 1'b0;
+      for (int other = region + 1; other < PAGE_REGIONS; other++) begin
         if (region_size[region] != '0 && region_size[other] != '0
-            && region_start[region] < region_end[other]
-            && region_start[other] < region_end[region]) begin
+            && region_start[region] < region_end_r[other]
+            && region_start[other] < region_end_r[region]) begin
           layout_ok = 1'b0;
         end
       end
+      if (region_size[region] != '0 && tree_lines_r != '0 && tree_start < region_end_r[region]
+          && (tree_below_r[region] || tree_gap_r[region] < END_W'(tree_lines_r))) begin
+        layout_ok = 1'b0;
+      end
     end
+    if (END_W'(tree_lines_r) > tree_room_r) layout_ok = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin

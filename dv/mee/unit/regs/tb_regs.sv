@@ -435,15 +435,20 @@ module tb_regs;
     shape = tree_shape(pages);
     tree_base = 64'(cfg.tree_base) * 64;
     write_reg(REG_DATA_PAGES, 32'(pages));
-    @(posedge clk);
-    #0.1;
-    if (cfg.tree_levels !== 3'(shape.levels))
-      fail($sformatf(
-           "pages %0d: TREE_LEVELS %0d in the cycle after DATA_PAGES, expected %0d",
-           pages,
-           cfg.tree_levels,
-           shape.levels
-           ));
+    fork
+      expect_reg(REG_TREE_BYTES_LO, 32'(shape.bytes), $sformatf("pages %0d, first read", pages));
+      begin
+        @(posedge clk);
+        #0.1;
+        if (cfg.tree_levels !== 3'(shape.levels))
+          fail($sformatf(
+               "pages %0d: TREE_LEVELS %0d in the cycle after DATA_PAGES, expected %0d",
+               pages,
+               cfg.tree_levels,
+               shape.levels
+               ));
+      end
+    join
     expect_reg(REG_TREE_LEVELS, 32'(shape.levels), $sformatf("pages %0d", pages));
     expect_reg(REG_TREE_BYTES_LO, 32'(shape.bytes), $sformatf("pages %0d", pages));
     expect_reg(REG_TREE_BYTES_HI, 32'(shape.bytes >> 32), $sformatf("pages %0d", pages));
@@ -541,23 +546,27 @@ module tb_regs;
   endfunction
 
   // Write a page count and four bases, aligned as the registers keep them
-  task automatic set_layout(longint unsigned pages, ref longint unsigned bases[4]);
+  // The last write can come right before ENABLE, so the page count goes last on some calls
+  task automatic set_layout(longint unsigned pages, ref longint unsigned bases[4],
+                            input logic pages_last = 1'b0);
     bases[0] &= ~64'hFFF;
     for (int region = 1; region < 4; region++) bases[region] &= ~64'h3F;
-    write_reg(REG_DATA_PAGES, 32'(pages));
+    if (!pages_last) write_reg(REG_DATA_PAGES, 32'(pages));
     for (int region = 0; region < 4; region++) begin
       write_reg(base_reg(region, 0), 32'(bases[region]));
       write_reg(base_reg(region, 1), 32'(bases[region] >> 32));
     end
+    if (pages_last) write_reg(REG_DATA_PAGES, 32'(pages));
   endtask
 
   // Try ENABLE on one layout and compare with the independent check
-  task automatic try_layout(string name, longint unsigned pages, longint unsigned bases[4]);
+  task automatic try_layout(string name, longint unsigned pages, longint unsigned bases[4],
+                            input int pages_last = -1);
     logic allowed;
     logic [31:0] value;
-    set_layout(pages, bases);
-    allowed = layout_allowed(pages, bases);
     write_reg(REG_CMD_STATUS, ENABLE_ERROR);
+    set_layout(pages, bases, (pages_last < 0) ? 1'($urandom_range(0, 1)) : 1'(pages_last));
+    allowed = layout_allowed(pages, bases);
     write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
     read_reg(REG_CTRL, value);
     if (value[0] !== allowed)
@@ -647,6 +656,19 @@ module tb_regs;
                '{64'h0, 64'h1_0000_0000, 64'h2_0000_0000, top - shape.bytes});
     try_layout("tree past the top", pages,
                '{64'h0, 64'h1_0000_0000, 64'h2_0000_0000, top - shape.bytes + 64});
+
+    // Only the page count changes, written right before ENABLE, and the tree grows into
+    // the data region or past the top
+    try_layout("tree just below data", 1000,
+               '{64'h10_0000_0000, 64'h20_0000_0000, 64'h30_0000_0000, 64'h10_0000_0000 - 9024}, 1);
+    try_layout("tree grown into data", 1001,
+               '{64'h10_0000_0000, 64'h20_0000_0000, 64'h30_0000_0000, 64'h10_0000_0000 - 9024}, 1);
+    try_layout("tree just below the top", 1000,
+               '{64'h10_0000_0000, 64'h20_0000_0000, 64'h30_0000_0000, top - 9024}, 1);
+    try_layout("tree grown past the top", 1001,
+               '{64'h10_0000_0000, 64'h20_0000_0000, 64'h30_0000_0000, top - 9024}, 1);
+    try_layout("tree shrunk back", 1000,
+               '{64'h10_0000_0000, 64'h20_0000_0000, 64'h30_0000_0000, top - 9024}, 1);
 
     // Page counts out of range, and the ends of the range
     try_layout("no pages", 0,
