@@ -115,6 +115,8 @@ module imc_mee_regs
   logic in_counters_r;
   logic in_root_r;
   logic [WORD_W-1:0] wdata;
+  logic [WORD_W-1:0] wdata_r;
+  logic write_r;
   logic [WORD_W-1:0] read_data;
   logic [WORD_W-1:0] prdata_r;
   logic [WORD_W-1:0] root_word;
@@ -195,8 +197,9 @@ module imc_mee_regs
       REG_TREE_BYTES_LO, REG_TREE_BYTES_HI, REG_REKEY_SHARE,
       REG_ERR_STATUS, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT, REG_IRQ_EN});
 
-  // Hold the decode for the access phase. The setup phase of the first transfer
-  // can fall in the last cycle of reset, so these registers take no reset.
+  // Hold the decode, direction and write data for the access phase, which APB keeps
+  // stable. The setup phase of the first transfer can fall in the last cycle of reset,
+  // so these registers take no reset.
   always_ff @(posedge i_clk) begin
     if (setup) begin
       addr_r <= addr;
@@ -204,6 +207,8 @@ module imc_mee_regs
       in_key_r <= in_key;
       in_counters_r <= in_counters;
       in_root_r <= in_root;
+      write_r <= i_apb_pwrite;
+      wdata_r <= i_apb_pwdata;
     end
   end
 
@@ -218,9 +223,11 @@ module imc_mee_regs
     end
   end
 
-  assign commit = access && ready_r;
-  assign write = commit && i_apb_pwrite && mapped_r;
-  assign wdata = i_apb_pwdata;
+  // The access completes in the cycle after its wait state. Writes take effect from
+  // flops only, because the select and data inputs arrive late in the cycle.
+  assign commit = ready_r;
+  assign write = ready_r && write_r && mapped_r;
+  assign wdata = wdata_r;
   assign config_write = write && !enable_r;
   assign o_apb_pready = ready_r && i_rst_n;
   assign o_apb_pslverr = commit && !mapped_r;
@@ -337,7 +344,7 @@ module imc_mee_regs
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_capture(i_apb_psel),
-    .i_setup_pages(wdata[PAGES_W-1:0]),
+    .i_setup_pages(i_apb_pwdata[PAGES_W-1:0]),
     .i_load(config_write && addr_r == REG_DATA_PAGES),
     .i_data_pages(data_pages_r),
     .i_data_base(data_base_r),
@@ -569,6 +576,9 @@ module imc_mee_regs
   a_apb_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access && !ready_r |=> access && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
     else $error("APB transfer changed in its wait state");
+  a_access_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r |-> access)
+    else $error("APB transfer dropped before it completed");
   a_setup_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup |=> access)
     else $error("APB setup phase not followed by its access phase");

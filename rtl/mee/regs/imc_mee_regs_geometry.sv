@@ -38,6 +38,7 @@ module imc_mee_regs_geometry
 
   logic [LEVELS:1][PAGES_W-1:0] setup_nodes;
   logic [LEVELS:1][PAGES_W-1:0] setup_nodes_r;
+  logic [PAGES_W-1:0] setup_pages_r;
   logic [LEVELS:1][PAGES_W-1:0] nodes_r;
   logic [LEVELS+1:1][TREE_LINES_W-1:0] offsets;
   logic [LEVELS+1:1][TREE_LINES_W-1:0] offsets_r;
@@ -67,13 +68,16 @@ module imc_mee_regs_geometry
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_capture) setup_nodes_r <= setup_nodes;
+    if (i_capture) begin
+      setup_nodes_r <= setup_nodes;
+      setup_pages_r <= i_setup_pages;
+    end
   end
 
   // Levels stop at the first one of at most 64 nodes, counted from the same write data
   always_comb begin
     tree_levels = '0;
-    if (i_setup_pages > ROOT_NODES) tree_levels = tree_levels + 1'b1;
+    if (setup_pages_r > ROOT_NODES) tree_levels = tree_levels + 1'b1;
     for (int level = 1; level < LEVELS; level++) begin
       if (setup_nodes_r[level] > ROOT_NODES) tree_levels = tree_levels + 1'b1;
     end
