@@ -534,6 +534,7 @@ module tb_rekey;
     if (idle !== !rekey_done_valid) fail("not idle after reset");
 
     $display("INIT over tree shapes, random stalls");
+    run_init("no pages", 0);
     run_init("one page", 1);
     run_init("64 pages", 64);
     run_init("65 pages", 65);
