@@ -1,0 +1,719 @@
+// Tag cache
+
+module imc_mee_tag_cache
+  import imc_mee_pkg::*;
+#(
+  parameter int unsigned ENTRIES = 512,
+  parameter int unsigned MSHRS   = 8
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input mee_cfg_t i_cfg,
+  input logic i_req_valid,
+  input tag_req_t i_req,
+  output logic o_req_ready,
+  output logic o_rsp_valid,
+  output tag_rsp_t o_rsp,
+  input logic i_rk_req_valid,
+  input tag_req_t i_rk_req,
+  output logic o_rk_req_ready,
+  output logic o_rk_rsp_valid,
+  output tag_rsp_t o_rk_rsp,
+  output logic o_dn_rd_valid,
+  output dn_rd_req_t o_dn_rd,
+  input logic i_dn_rd_ready,
+  input logic i_dn_rsp_valid,
+  input dn_rd_rsp_t i_dn_rsp,
+  output logic o_dn_wr_valid,
+  output dn_wr_req_t o_dn_wr,
+  input logic i_dn_wr_ready,
+  input logic i_dn_b_valid,
+  input dn_b_t i_dn_b,
+  input logic i_init_clear,
+  input logic i_flush_start,
+  output logic o_flush_done,
+  output logic o_flush_error,
+  output err_rpt_t o_err_rd,
+  output err_rpt_t o_err_wr,
+  output logic o_evt_miss,
+  output logic o_idle
+);
+
+  localparam int unsigned WAYS = 4;
+  localparam int unsigned WAY_W = 2;
+  localparam int unsigned SETS = ENTRIES / WAYS;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned ADDR_TAG_W = TAGBLK_W - SET_W;
+  localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
+  localparam int unsigned WB_DEPTH = 8;
+  localparam int unsigned WB_W = $clog2(WB_DEPTH);
+  localparam int unsigned WAITS = 2 * MSHRS;
+  localparam int unsigned SLOTS = TAGS_PER_BLOCK;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned PORT_UP = 0;
+  localparam int unsigned PORT_RK = 1;
+
+  typedef logic [TAGBLK_W-1:0] block_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  // Request in the lookup stage
+  typedef struct packed {
+    logic port;
+    req_tag_t tag;
+    tag_kind_e kind;
+    block_t block;
+    logic [SLOT_W-1:0] slot;
+    mac_t mac;
+  } lookup_t;
+
+  function automatic entry_t entry_of(logic [WAY_W-1:0] way, logic [SET_W-1:0] set);
+    return {way, set};
+  endfunction
+
+  function automatic addr_t block_addr(line_addr_t base, block_t block);
+    return {base + LINE_ADDR_W'(block), 6'h0};
+  endfunction
+
+  // Entry state
+  logic [ENTRIES-1:0] valid_r;
+  logic [ENTRIES-1:0] dirty_r;
+  logic [ENTRIES-1:0] pending_r;
+  logic [ENTRIES-1:0] flush_r;
+
+  // Intake and lookup stage
+  logic [PORTS-1:0] port_blocked;
+  logic intake_ok;
+  logic running_r;
+  logic prefer_rk_r;
+  logic pick_rk;
+  logic accept;
+  tag_req_t chosen;
+  logic s1_valid_r;
+  logic s1_first_r;
+  lookup_t s1_r;
+  logic s1_stall;
+  logic s1_act;
+  logic [SET_W-1:0] s1_set;
+  logic [ADDR_TAG_W-1:0] s1_addr_tag;
+  logic [WAYS-1:0][ADDR_TAG_W-1:0] ram_tags;
+  logic [WAYS-1:0][ADDR_TAG_W-1:0] s1_tags;
+  logic [WAYS-1:0][ADDR_TAG_W-1:0] s1_tags_held_r;
+  logic fwd_valid_r;
+  logic [SET_W-1:0] fwd_set_r;
+  logic [WAY_W-1:0] fwd_way_r;
+  logic [ADDR_TAG_W-1:0] fwd_tag_r;
+  logic tag_re;
+  logic [SET_W-1:0] tag_raddr;
+
+  // Lookup decisions
+  logic [WAYS-1:0] way_hit;
+  logic hit;
+  logic [WAY_W-1:0] hit_way;
+  entry_t hit_entry;
+  logic is_read;
+  logic case_mshr;
+  logic case_miss;
+  logic mshr_answer;
+  logic mshr_wait;
+  logic victim_found;
+  logic [WAY_W-1:0] victim_way;
+  logic [WAY_W-1:0] victim_ptr_r;
+  entry_t victim_entry;
+  logic victim_dirty;
+  logic miss_ready;
+  logic alloc;
+  logic evict;
+
+  // Miss registers, waiting reads and write-backs
+  logic mshr_match;
+  logic [MSHR_W-1:0] mshr_match_index;
+  logic mshr_filled;
+  logic mshr_error;
+  logic [SLOTS-1:0] mshr_merged;
+  data_t mshr_data;
+  logic mshr_free;
+  logic [MSHR_W-1:0] mshr_free_index;
+  logic mshr_write;
+  logic [MSHR_W-1:0] mshr_write_index;
+  logic fill_valid;
+  logic [MSHR_W-1:0] fill_index;
+  block_t fill_block;
+  logic mshr_rd_valid;
+  logic [MSHR_W-1:0] mshr_rd_index;
+  block_t mshr_rd_block;
+  logic install_valid;
+  logic [MSHR_W-1:0] install_index;
+  entry_t install_entry;
+  data_t install_data;
+  logic install_dirty;
+  logic install_error;
+  logic [MSHRS-1:0] mshr_busy;
+  logic [MSHRS-1:0] mshr_dirty;
+  logic [MSHRS-1:0][ENTRY_W-1:0] mshr_entry;
+  logic wait_room;
+  logic wait_add;
+  logic [PORTS-1:0] wait_answer_valid;
+  tag_rsp_t [PORTS-1:0] wait_answer;
+  logic [PORTS-1:0] wait_take;
+  logic wait_empty;
+  logic wbq_room;
+  logic wbq_alloc;
+  block_t wbq_alloc_block;
+  logic wbq_alloc_flush;
+  logic [WB_W-1:0] wbq_alloc_index;
+  logic wbq_match;
+  logic [WB_W-1:0] wbq_match_index;
+  data_t wbq_data;
+  logic wbq_take;
+  logic wbq_flush_busy;
+  logic wbq_flush_fail;
+  logic wbq_empty;
+
+  // Answer stage
+  logic s2_valid_r;
+  logic s2_port_r;
+  req_tag_t s2_tag_r;
+  logic s2_from_ram_r;
+  logic [SLOT_W-1:0] s2_slot_r;
+  mac_t s2_mac_r;
+  tag_status_e s2_status_r;
+  logic s2_push_r;
+  logic [WB_W-1:0] s2_push_index_r;
+  tag_rsp_t s2_rsp;
+  logic [PORTS-1:0] s2_answer;
+
+  // Data banks, one per tag of a block
+  logic [SLOTS-1:0] bank_re;
+  logic [SLOTS-1:0] bank_we;
+  entry_t bank_raddr;
+  entry_t bank_waddr;
+  logic [SLOTS-1:0][MAC_W-1:0] bank_wdata;
+  logic [SLOTS-1:0][MAC_W-1:0] bank_rdata;
+  logic read_all;
+  entry_t read_all_entry;
+
+  // Installation and flush slots
+  logic maint_now_r;
+  logic maint_install_r;
+  logic [MSHR_W-1:0] maint_mshr_r;
+  entry_t maint_entry_r;
+  logic install_pick;
+  logic flush_pick;
+  logic maint_next;
+  logic flush_active_r;
+  logic flush_error_r;
+  logic flush_done_r;
+  entry_t scan_r;
+  logic flush_candidate;
+  logic flush_now;
+  block_t flush_block;
+  err_rpt_t err_rd_r;
+  logic evt_miss_r;
+
+  // Choose between the upstream and re-encryption ports
+  // A port with a waiting answer pauses while its lookup stage holds a read of its own, so
+  // the answer finds a free cycle.
+  for (genvar port = 0; port < PORTS; port++) begin : g_block
+    assign port_blocked[port] = wait_answer_valid[port] && s1_valid_r && s1_r.port == 1'(port)
+                                && s1_r.kind == TAG_READ;
+  end
+
+  assign intake_ok = running_r && !(s1_valid_r && s1_stall) && !maint_next;
+  assign pick_rk = intake_ok && !port_blocked[PORT_RK] && i_rk_req_valid
+                   && (prefer_rk_r || !i_req_valid || port_blocked[PORT_UP]);
+  assign o_req_ready = intake_ok && !port_blocked[PORT_UP] && !pick_rk;
+  assign o_rk_req_ready = pick_rk;
+  assign accept = (i_req_valid && o_req_ready) || pick_rk;
+  assign chosen = pick_rk ? i_rk_req : i_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r   <= 1'b0;
+      prefer_rk_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+      if (accept) prefer_rk_r <= !pick_rk;
+    end
+  end
+
+  // Lookup stage register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_first_r <= 1'b0;
+    end else begin
+      if (accept) s1_valid_r <= 1'b1;
+      else if (s1_act) s1_valid_r <= 1'b0;
+      s1_first_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      s1_r.port  <= pick_rk;
+      s1_r.tag   <= chosen.tag;
+      s1_r.kind  <= chosen.kind;
+      s1_r.block <= block_t'(chosen.line >> SLOT_W);
+      s1_r.slot  <= chosen.line[SLOT_W-1:0];
+      s1_r.mac   <= chosen.mac;
+    end
+    s1_tags_held_r <= s1_tags;
+  end
+
+  // Address tags, one RAM per way, read at intake or for the flush scan
+  assign tag_re = accept || flush_pick;
+  assign tag_raddr = accept ? chosen.line[SLOT_W+:SET_W] : scan_r[SET_W-1:0];
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_tag_ram
+    imc_ram_1r1w #(
+      .WIDTH(ADDR_TAG_W),
+      .DEPTH(SETS)
+    ) u_tag_ram (
+      .i_clk(i_clk),
+      .i_re(tag_re),
+      .i_raddr(tag_raddr),
+      .o_rdata(ram_tags[way]),
+      .i_we(alloc && victim_way == WAY_W'(way)),
+      .i_waddr(s1_set),
+      .i_wdata(s1_addr_tag)
+    );
+  end
+
+  // The RAM returns the old row when the previous lookup allocated in it, so take that
+  // allocation from its register. A stalled lookup keeps its own copy.
+  assign s1_set = s1_r.block[SET_W-1:0];
+  assign s1_addr_tag = s1_r.block[TAGBLK_W-1:SET_W];
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (!s1_first_r) begin
+        s1_tags[way] = s1_tags_held_r[way];
+      end else if (fwd_valid_r && fwd_set_r == s1_set && fwd_way_r == WAY_W'(way)) begin
+        s1_tags[way] = fwd_tag_r;
+      end else begin
+        s1_tags[way] = ram_tags[way];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      fwd_set_r <= s1_set;
+      fwd_way_r <= victim_way;
+      fwd_tag_r <= s1_addr_tag;
+    end
+  end
+
+  // Hit in the array
+  always_comb begin
+    hit = 1'b0;
+    hit_way = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      way_hit[way] = valid_r[entry_of(WAY_W'(way), s1_set)] && (s1_tags[way] == s1_addr_tag);
+      if (way_hit[way]) begin
+        hit = 1'b1;
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  assign hit_entry = entry_of(hit_way, s1_set);
+
+  // Victim: a free way first, else the next way that no fill holds
+  always_comb begin
+    logic [WAY_W-1:0] way;
+    victim_found = 1'b0;
+    victim_way   = '0;
+    for (int unsigned offset = 0; offset < WAYS; offset++) begin
+      way = victim_ptr_r + WAY_W'(offset);
+      if (!victim_found && !pending_r[entry_of(
+              way, s1_set
+          )] && !valid_r[entry_of(
+              way, s1_set
+          )]) begin
+        victim_found = 1'b1;
+        victim_way   = way;
+      end
+    end
+    for (int unsigned offset = 0; offset < WAYS; offset++) begin
+      way = victim_ptr_r + WAY_W'(offset);
+      if (!victim_found && !pending_r[entry_of(way, s1_set)]) begin
+        victim_found = 1'b1;
+        victim_way   = way;
+      end
+    end
+  end
+
+  assign victim_entry = entry_of(victim_way, s1_set);
+  assign victim_dirty = valid_r[victim_entry] && dirty_r[victim_entry];
+
+  // Decide the lookup: hit, merge into a miss register, or a new miss
+  assign is_read = (s1_r.kind == TAG_READ);
+  assign case_mshr = !hit && mshr_match;
+  assign case_miss = !hit && !mshr_match;
+  assign mshr_answer = case_mshr && is_read && (mshr_filled || mshr_merged[s1_r.slot]);
+  assign mshr_wait = case_mshr && is_read && !mshr_answer;
+  assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_room)
+                      && (!is_read || wbq_match || wait_room);
+
+  assign s1_stall = maint_now_r || (mshr_wait && !wait_room) || (case_miss && !miss_ready);
+  assign s1_act = s1_valid_r && !s1_stall;
+  assign alloc = s1_act && case_miss;
+  assign evict = alloc && victim_dirty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      victim_ptr_r <= '0;
+    end else if (alloc) begin
+      victim_ptr_r <= victim_ptr_r + 1'b1;
+    end
+  end
+
+  // Miss registers
+  assign mshr_write = s1_act && !hit && !is_read;
+  assign mshr_write_index = case_mshr ? mshr_match_index : mshr_free_index;
+  assign fill_valid = i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
+  assign fill_index = MSHR_W'(i_dn_rsp.tag);
+
+  imc_mee_tag_mshr #(
+    .MSHRS  (MSHRS),
+    .ENTRY_W(ENTRY_W)
+  ) u_mshr (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_lookup_block(s1_r.block),
+    .o_match(mshr_match),
+    .o_match_index(mshr_match_index),
+    .o_match_filled(mshr_filled),
+    .o_match_error(mshr_error),
+    .o_match_merged(mshr_merged),
+    .o_match_data(mshr_data),
+    .o_free(mshr_free),
+    .o_free_index(mshr_free_index),
+    .i_alloc(alloc),
+    .i_alloc_block(s1_r.block),
+    .i_alloc_entry(victim_entry),
+    .i_alloc_copy(wbq_match),
+    .i_alloc_data(wbq_data),
+    .i_write(mshr_write),
+    .i_write_index(mshr_write_index),
+    .i_write_slot(s1_r.slot),
+    .i_write_mac(s1_r.mac),
+    .i_fill_valid(fill_valid),
+    .i_fill_index(fill_index),
+    .i_fill_data(i_dn_rsp.data),
+    .i_fill_error(i_dn_rsp.error),
+    .o_fill_block(fill_block),
+    .o_rd_valid(mshr_rd_valid),
+    .o_rd_index(mshr_rd_index),
+    .o_rd_block(mshr_rd_block),
+    .i_rd_taken(o_dn_rd_valid && i_dn_rd_ready),
+    .o_install_valid(install_valid),
+    .o_install_index(install_index),
+    .i_install(maint_now_r && maint_install_r),
+    .i_install_index(maint_mshr_r),
+    .o_install_entry(install_entry),
+    .o_install_data(install_data),
+    .o_install_dirty(install_dirty),
+    .o_install_error(install_error),
+    .o_busy(mshr_busy),
+    .o_dirty(mshr_dirty),
+    .o_entry(mshr_entry)
+  );
+
+  // Fill reads
+  assign o_dn_rd_valid = mshr_rd_valid;
+
+  always_comb begin
+    o_dn_rd = '0;
+    o_dn_rd.tag = req_tag_t'(mshr_rd_index);
+    o_dn_rd.kind = DN_TAGBLK;
+    o_dn_rd.addr = block_addr(i_cfg.tag_base, mshr_rd_block);
+  end
+
+  // Reads waiting on a fill
+  assign wait_add = s1_act && is_read && ((case_miss && !wbq_match) || mshr_wait);
+
+  imc_mee_tag_wait #(
+    .WAITS (WAITS),
+    .MSHR_W(MSHR_W)
+  ) u_wait (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_room(wait_room),
+    .i_add(wait_add),
+    .i_add_port(s1_r.port),
+    .i_add_mshr(case_mshr ? mshr_match_index : mshr_free_index),
+    .i_add_slot(s1_r.slot),
+    .i_add_tag(s1_r.tag),
+    .i_fill_valid(fill_valid),
+    .i_fill_index(fill_index),
+    .i_fill_data(i_dn_rsp.data),
+    .i_fill_error(i_dn_rsp.error),
+    .o_answer_valid(wait_answer_valid),
+    .o_answer(wait_answer),
+    .i_answer_take(wait_take),
+    .o_empty(wait_empty)
+  );
+
+  // Write-back queue
+  assign wbq_alloc = evict || flush_now;
+  assign wbq_alloc_block = flush_now ? flush_block : {s1_tags[victim_way], s1_set};
+  assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && flush_r[victim_entry]);
+  assign wbq_take = alloc && wbq_match;
+  assign flush_block = {ram_tags[maint_entry_r[ENTRY_W-1-:WAY_W]], maint_entry_r[SET_W-1:0]};
+
+  imc_mee_tag_wbq #(
+    .DEPTH(WB_DEPTH)
+  ) u_wbq (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_tag_base(i_cfg.tag_base),
+    .o_room(wbq_room),
+    .i_alloc(wbq_alloc),
+    .i_alloc_block(wbq_alloc_block),
+    .i_alloc_flush(wbq_alloc_flush),
+    .o_alloc_index(wbq_alloc_index),
+    .i_data_valid(s2_push_r),
+    .i_data_index(s2_push_index_r),
+    .i_data(bank_rdata),
+    .i_lookup_block(s1_r.block),
+    .o_match(wbq_match),
+    .o_match_index(wbq_match_index),
+    .o_match_data(wbq_data),
+    .i_take(wbq_take),
+    .o_wr_valid(o_dn_wr_valid),
+    .o_wr(o_dn_wr),
+    .i_wr_ready(i_dn_wr_ready),
+    .i_b_valid(i_dn_b_valid),
+    .i_b(i_dn_b),
+    .o_flush_busy(wbq_flush_busy),
+    .o_flush_fail(wbq_flush_fail),
+    .o_err(o_err_wr),
+    .o_empty(wbq_empty)
+  );
+
+  // Data banks: a hit reads or writes one bank, an eviction or flush reads all, an install
+  // writes all
+  assign read_all = evict || flush_now;
+  assign read_all_entry = flush_now ? maint_entry_r : victim_entry;
+  assign bank_raddr = read_all ? read_all_entry : hit_entry;
+  assign bank_waddr = maint_now_r ? install_entry : hit_entry;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_bank
+    assign bank_re[slot] = read_all || (s1_act && hit && is_read && s1_r.slot == SLOT_W'(slot));
+    assign bank_we[slot] = (maint_now_r && maint_install_r && !install_error)
+                           || (s1_act && hit && !is_read && s1_r.slot == SLOT_W'(slot));
+    assign bank_wdata[slot] = maint_now_r ? install_data[MAC_W*slot+:MAC_W] : s1_r.mac;
+
+    imc_ram_1r1w #(
+      .WIDTH(MAC_W),
+      .DEPTH(ENTRIES)
+    ) u_bank (
+      .i_clk(i_clk),
+      .i_re(bank_re[slot]),
+      .i_raddr(bank_raddr),
+      .o_rdata(bank_rdata[slot]),
+      .i_we(bank_we[slot]),
+      .i_waddr(bank_waddr),
+      .i_wdata(bank_wdata[slot])
+    );
+  end
+
+  // Answer stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_push_r  <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_act && is_read && (hit || mshr_answer || (case_miss && wbq_match));
+      s2_push_r  <= read_all;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_act) begin
+      s2_port_r <= s1_r.port;
+      s2_tag_r <= s1_r.tag;
+      s2_slot_r <= s1_r.slot;
+      s2_from_ram_r <= hit;
+      s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1_r.slot]) ? TAG_FAIL_READ : TAG_OK;
+      s2_mac_r <= case_miss ? wbq_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
+    end
+    if (read_all) s2_push_index_r <= wbq_alloc_index;
+  end
+
+  always_comb begin
+    s2_rsp.tag = s2_tag_r;
+    s2_rsp.status = s2_status_r;
+    s2_rsp.mac = s2_from_ram_r ? bank_rdata[s2_slot_r] : s2_mac_r;
+    if (s2_status_r != TAG_OK) s2_rsp.mac = '0;
+  end
+
+  // Each port answers from the lookup first, else from the waiting reads
+  for (genvar port = 0; port < PORTS; port++) begin : g_answer
+    assign s2_answer[port] = s2_valid_r && s2_port_r == 1'(port);
+    assign wait_take[port] = wait_answer_valid[port] && !s2_answer[port];
+  end
+
+  assign o_rsp_valid = s2_answer[PORT_UP] || wait_answer_valid[PORT_UP];
+  assign o_rsp = s2_answer[PORT_UP] ? s2_rsp : wait_answer[PORT_UP];
+  assign o_rk_rsp_valid = s2_answer[PORT_RK] || wait_answer_valid[PORT_RK];
+  assign o_rk_rsp = s2_answer[PORT_RK] ? s2_rsp : wait_answer[PORT_RK];
+
+  // Install a filled block, or write back a flushed entry, in a cycle without a lookup
+  assign install_pick = !maint_now_r && install_valid;
+  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r];
+  assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
+  assign maint_next = install_pick || flush_pick;
+  assign flush_now = maint_now_r && !maint_install_r && valid_r[maint_entry_r]
+                     && dirty_r[maint_entry_r] && wbq_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_now_r <= 1'b0;
+      maint_install_r <= 1'b0;
+    end else begin
+      maint_now_r <= maint_next;
+      maint_install_r <= install_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (install_pick) maint_mshr_r <= install_index;
+    if (flush_pick) maint_entry_r <= scan_r;
+  end
+
+  // Entry state
+  // FLUSH takes every dirty entry, and every fill that will install dirty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear) begin
+      valid_r   <= '0;
+      dirty_r   <= '0;
+      pending_r <= '0;
+      flush_r   <= '0;
+    end else begin
+      if (i_flush_start) begin
+        flush_r <= valid_r & dirty_r;
+        for (int unsigned index = 0; index < MSHRS; index++) begin
+          if (mshr_dirty[index]) flush_r[mshr_entry[index]] <= 1'b1;
+        end
+      end
+      if (s1_act && hit && !is_read) dirty_r[hit_entry] <= 1'b1;
+      if (alloc) begin
+        valid_r[victim_entry]   <= 1'b0;
+        dirty_r[victim_entry]   <= 1'b0;
+        pending_r[victim_entry] <= 1'b1;
+        flush_r[victim_entry]   <= 1'b0;
+      end
+      if (maint_now_r && maint_install_r) begin
+        valid_r[install_entry]   <= !install_error;
+        dirty_r[install_entry]   <= !install_error && install_dirty;
+        pending_r[install_entry] <= 1'b0;
+        if (install_error || !install_dirty) flush_r[install_entry] <= 1'b0;
+      end
+      if (flush_now) begin
+        dirty_r[maint_entry_r] <= 1'b0;
+        flush_r[maint_entry_r] <= 1'b0;
+      end
+    end
+  end
+
+  // Flush scan, completion and error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear) begin
+      flush_active_r <= 1'b0;
+      flush_error_r <= 1'b0;
+      flush_done_r <= 1'b0;
+      scan_r <= '0;
+    end else begin
+      flush_done_r <= 1'b0;
+      if (i_flush_start) begin
+        flush_active_r <= 1'b1;
+        flush_error_r <= 1'b0;
+        scan_r <= '0;
+      end else if (flush_active_r) begin
+        if (wbq_flush_fail) flush_error_r <= 1'b1;
+        if (flush_r == '0 && !wbq_flush_busy && !wbq_flush_fail) begin
+          flush_active_r <= 1'b0;
+          flush_done_r   <= 1'b1;
+        end
+        if ((maint_now_r && !maint_install_r) || (!maint_now_r && !install_valid && !flush_candidate))
+        begin
+          scan_r <= scan_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_flush_done  = flush_done_r;
+  assign o_flush_error = flush_error_r;
+
+  // Reports and events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_rd_r   <= '0;
+      evt_miss_r <= 1'b0;
+    end else begin
+      err_rd_r.valid <= fill_valid && i_dn_rsp.error;
+      err_rd_r.kind <= ERR_READ;
+      err_rd_r.addr <= block_addr(i_cfg.tag_base, fill_block);
+      evt_miss_r <= s1_act && !hit;
+    end
+  end
+
+  assign o_err_rd = err_rd_r;
+  assign o_evt_miss = evt_miss_r;
+  assign o_idle = !s1_valid_r && !s2_valid_r && !s2_push_r && !maint_now_r && (mshr_busy == '0)
+                  && wait_empty && wbq_empty && !flush_active_r && !flush_done_r;
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, wbq_match_index};
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req))
+    else $error("tag request changed while waiting");
+  a_rk_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rk_req_valid && !o_rk_req_ready |=> i_rk_req_valid && $stable(i_rk_req))
+    else $error("re-encryption tag request changed while waiting");
+  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_req_ready && o_rk_req_ready))
+    else $error("both tag ports granted");
+  a_rd_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
+    else $error("fill read changed while waiting");
+  a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> $onehot0(way_hit))
+    else $error("tag block present in two ways");
+  a_hit_not_missing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && hit |-> !mshr_match)
+    else $error("tag block both present and missing");
+  a_pending_not_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pending_r & valid_r) == '0)
+    else $error("entry both valid and awaiting its fill");
+  a_dirty_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dirty_r & ~valid_r) == '0)
+    else $error("dirty entry that is not valid");
+  a_maint_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_now_r |-> !s1_act)
+    else $error("install or flush slot shared with a lookup");
+  a_install_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_now_r && maint_install_r |-> pending_r[install_entry])
+    else $error("install into an entry that awaits no fill");
+  // verilog_format: on
+`endif
+
+endmodule
