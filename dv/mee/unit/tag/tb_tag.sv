@@ -162,6 +162,8 @@ module tb_tag #(
   int unsigned write_backs;
   int unsigned read_errors;
   int unsigned write_errors;
+  int unsigned copies_taken;
+  int unsigned merges;
 
   function automatic mac_t model_read(rline_t line, output bit known);
     int unsigned index;
@@ -359,6 +361,10 @@ module tb_tag #(
     logic [PORTS-1:0] taken;
     cycle++;
     if (evt_miss) miss_count++;
+
+    // Cases the traffic must reach, counted inside the cache
+    if (u_dut.alloc && u_dut.wbq_match) copies_taken++;
+    if (u_dut.s1_act && u_dut.case_mshr) merges++;
 
     // Answers
     if (rsp_valid) check_answer(0, rsp);
@@ -808,6 +814,11 @@ module tb_tag #(
       check_dram_image();
     end
 
+    if (copies_taken == 0 || merges == 0) begin
+      $error("%s: %0d fills from queued write-backs and %0d merges into miss registers", NAME,
+             copies_taken, merges);
+      errors++;
+    end
     if (expected_err_rd.size() != 0 || expected_err_wr.size() != 0) begin
       $error("%s: %0d read and %0d write errors not reported", NAME, expected_err_rd.size(),
              expected_err_wr.size());
@@ -815,6 +826,8 @@ module tb_tag #(
     end
     $display("%s: %0d reads (%0d failed), %0d writes, %0d misses, %0d fills, %0d write-backs",
              NAME, read_count, fail_count, write_count, miss_count, fill_reads, write_backs);
+    $display("%s: %0d fills from queued write-backs, %0d merges into miss registers", NAME,
+             copies_taken, merges);
     $display("%s: %0d fill errors, %0d write errors, %0d errors found", NAME, read_errors,
              write_errors, errors);
     o_errors = errors;
