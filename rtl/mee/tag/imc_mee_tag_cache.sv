@@ -467,6 +467,8 @@ module imc_mee_tag_cache
   );
 
   // Write-back queue
+  // A miss on a block still queued or awaiting its B takes the queued copy instead of reading
+  // DRAM. The copy installs dirty, so a write-back that fails is written again later.
   assign wbq_alloc = evict || flush_now;
   assign wbq_alloc_block = flush_now ? flush_block : {s1_tags[victim_way], s1_set};
   assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && flush_r[victim_entry]);
