@@ -135,6 +135,7 @@ module imc_mee_tag_cache
   data_t mshr_data;
   logic mshr_free;
   logic [MSHR_W-1:0] mshr_free_index;
+  logic mshr_prepare;
   logic mshr_write;
   logic [MSHR_W-1:0] mshr_write_index;
   logic fill_valid;
@@ -209,6 +210,8 @@ module imc_mee_tag_cache
   logic flush_candidate;
   logic flush_now;
   block_t flush_block;
+  logic fill_fail_r;
+  block_t fill_fail_block_r;
   err_rpt_t err_rd_r;
   logic evt_miss_r;
 
@@ -380,7 +383,11 @@ module imc_mee_tag_cache
   end
 
   // Miss registers
-  assign mshr_write = s1_act && !hit && !is_read;
+  // A new miss prepares its register and merges its write before the stall is known, which
+  // keeps the stall off the path to the 512-bit buffers. A register that stays free is
+  // prepared again when it is taken.
+  assign mshr_prepare = s1_valid_r && !maint_now_r && case_miss && mshr_free;
+  assign mshr_write = s1_valid_r && !maint_now_r && !is_read && (case_mshr || mshr_prepare);
   assign mshr_write_index = case_mshr ? mshr_match_index : mshr_free_index;
   assign fill_valid = i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
   assign fill_index = MSHR_W'(i_dn_rsp.tag);
@@ -400,6 +407,7 @@ module imc_mee_tag_cache
     .o_match_data(mshr_data),
     .o_free(mshr_free),
     .o_free_index(mshr_free_index),
+    .i_prepare(mshr_prepare),
     .i_alloc(alloc),
     .i_alloc_block(s1_r.block),
     .i_alloc_entry(victim_entry),
@@ -662,16 +670,24 @@ module imc_mee_tag_cache
   assign o_flush_error = flush_error_r;
 
   // Reports and events
+  // A failed fill takes its block in one cycle and adds the region base in the next, to keep
+  // the adder off the response input.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_rd_r   <= '0;
+      fill_fail_r <= 1'b0;
+      err_rd_r <= '0;
       evt_miss_r <= 1'b0;
     end else begin
-      err_rd_r.valid <= fill_valid && i_dn_rsp.error;
+      fill_fail_r <= fill_valid && i_dn_rsp.error;
+      err_rd_r.valid <= fill_fail_r;
       err_rd_r.kind <= ERR_READ;
-      err_rd_r.addr <= block_addr(i_cfg.tag_base, fill_block);
+      err_rd_r.addr <= block_addr(i_cfg.tag_base, fill_fail_block_r);
       evt_miss_r <= s1_act && !hit;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_valid) fill_fail_block_r <= fill_block;
   end
 
   assign o_err_rd = err_rd_r;

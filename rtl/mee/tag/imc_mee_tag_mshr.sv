@@ -20,6 +20,7 @@ module imc_mee_tag_mshr
 
   output logic o_free,
   output logic [MSHR_W-1:0] o_free_index,
+  input logic i_prepare,
   input logic i_alloc,
   input logic [TAGBLK_W-1:0] i_alloc_block,
   input logic [ENTRY_W-1:0] i_alloc_entry,
@@ -139,12 +140,14 @@ module imc_mee_tag_mshr
           if (!merged_r[index][slot]) data_r[index][slot] <= i_fill_data[SLOT_W*slot+:SLOT_W];
         end
       end
-      if (i_alloc && o_free_index == MSHR_W'(index)) begin
-        block_r[index]  <= i_alloc_block;
-        entry_r[index]  <= i_alloc_entry;
-        copy_r[index]   <= i_alloc_copy;
+      if (i_prepare && o_free_index == MSHR_W'(index)) begin
         merged_r[index] <= '0;
         data_r[index]   <= i_alloc_data;
+      end
+      if (i_alloc && o_free_index == MSHR_W'(index)) begin
+        block_r[index] <= i_alloc_block;
+        entry_r[index] <= i_alloc_entry;
+        copy_r[index]  <= i_alloc_copy;
       end
       if (i_write && i_write_index == MSHR_W'(index)) begin
         merged_r[index][i_write_slot] <= 1'b1;
@@ -206,7 +209,7 @@ module imc_mee_tag_mshr
     $onehot0(match))
     else $error("block held by two miss registers");
   a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> o_free && !o_match)
+    i_alloc |-> o_free && !o_match && i_prepare)
     else $error("miss register allocated with none free, or for a block already missing");
   a_fill_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_valid |-> busy_r[i_fill_index] && !filled_r[i_fill_index] && !copy_r[i_fill_index])
@@ -214,8 +217,11 @@ module imc_mee_tag_mshr
   a_install_filled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_install |-> filled_r[i_install_index])
     else $error("install of a miss register that is not filled");
+  a_prepare_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prepare |-> o_free && !busy_r[o_free_index])
+    else $error("miss register prepared while busy");
   a_write_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_write |-> busy_r[i_write_index] || (i_alloc && o_free_index == i_write_index))
+    i_write |-> busy_r[i_write_index] || (i_prepare && o_free_index == i_write_index))
     else $error("merge into a free miss register");
   a_rd_fifo: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc && !i_alloc_copy |-> !rd_full)

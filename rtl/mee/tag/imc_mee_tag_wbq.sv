@@ -51,6 +51,8 @@ module imc_mee_tag_wbq
   logic send_empty;
   logic [INDEX_W-1:0] send_index;
   logic [$clog2(DEPTH+1)-1:0] send_count;
+  logic b_fail_r;
+  logic [TAGBLK_W-1:0] b_fail_block_r;
   err_rpt_t err_r;
 
   function automatic addr_t block_addr(line_addr_t base, logic [TAGBLK_W-1:0] block);
@@ -143,16 +145,24 @@ module imc_mee_tag_wbq
     o_wr.strb = '1;
   end
 
-  // Write errors, and the flush writes still owed
+  // Write errors take their block in one cycle and add the region base in the next
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      b_fail_r <= 1'b0;
       err_r <= '0;
     end else begin
-      err_r.valid <= b_mine && i_b.error;
-      err_r.kind  <= ERR_WRITE;
-      err_r.addr  <= block_addr(i_tag_base, block_r[b_index]);
+      b_fail_r <= b_mine && i_b.error;
+      err_r.valid <= b_fail_r;
+      err_r.kind <= ERR_WRITE;
+      err_r.addr <= block_addr(i_tag_base, b_fail_block_r);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (b_mine) b_fail_block_r <= block_r[b_index];
+  end
+
+  // Flush writes still owed
 
   assign o_flush_busy = (flush_r != '0);
   assign o_flush_fail = b_mine && i_b.error && flush_r[b_index];
