@@ -19,6 +19,7 @@ module imc_mee_hash_poly
   logic [WORDS-1:0][MAC_W-1:0] words_r;
   logic [WORDS-1:0][MAC_W-1:0] products;
   logic [WORDS-1:0][MAC_W-1:0] products_r;
+  logic [HASH_POWERS-1:0][MAC_W-1:0] hash_pow_r;
   mac_t sum;
   mac_t hash_r;
   logic [HASH_LAT-1:0] valid_r;
@@ -38,7 +39,7 @@ module imc_mee_hash_poly
   for (genvar word = 0; word < WORDS; word++) begin : g_word
     imc_mee_hash_gf_mul u_mul (
       .i_a(words_r[word]),
-      .i_b(i_hash_pow[WORDS-1-word]),
+      .i_b(hash_pow_r[WORDS-1-word]),
       .o_product(products[word])
     );
   end
@@ -58,6 +59,13 @@ module imc_mee_hash_poly
     end else begin
       valid_r <= {valid_r[HASH_LAT-2:0], i_valid};
     end
+  end
+
+  // Keep a local copy of the powers
+  // They change only at KEY_LOAD, before any beat, and the copy takes the long route from
+  // the AES engine off the multiplier paths.
+  always_ff @(posedge i_clk) begin
+    hash_pow_r <= i_hash_pow;
   end
 
   // Words, products and sum

@@ -72,9 +72,6 @@ module imc_mee_tag_cache
     return {way, set};
   endfunction
 
-  function automatic addr_t block_addr(line_addr_t base, block_t block);
-    return {base + LINE_ADDR_W'(block), 6'h0};
-  endfunction
 
   // Entry state
   logic [ENTRIES-1:0] valid_r;
@@ -87,6 +84,7 @@ module imc_mee_tag_cache
   logic intake_ok;
   logic running_r;
   logic prefer_rk_r;
+  logic rk_first;
   logic pick_rk;
   logic accept;
   tag_req_t chosen;
@@ -140,10 +138,11 @@ module imc_mee_tag_cache
   logic [MSHR_W-1:0] mshr_write_index;
   logic fill_valid;
   logic [MSHR_W-1:0] fill_index;
-  block_t fill_block;
+  addr_t fill_addr;
+  line_addr_t tag_base_r;
   logic mshr_rd_valid;
   logic [MSHR_W-1:0] mshr_rd_index;
-  block_t mshr_rd_block;
+  addr_t mshr_rd_addr;
   logic install_valid;
   logic [MSHR_W-1:0] install_index;
   entry_t install_entry;
@@ -211,7 +210,7 @@ module imc_mee_tag_cache
   logic flush_now;
   block_t flush_block;
   logic fill_fail_r;
-  block_t fill_fail_block_r;
+  addr_t fill_fail_addr_r;
   err_rpt_t err_rd_r;
   logic evt_miss_r;
 
@@ -223,9 +222,10 @@ module imc_mee_tag_cache
                                 && s1_r.kind == TAG_READ;
   end
 
+  assign rk_first = !port_blocked[PORT_RK] && i_rk_req_valid
+                    && (prefer_rk_r || !i_req_valid || port_blocked[PORT_UP]);
   assign intake_ok = running_r && !(s1_valid_r && s1_stall) && !maint_next;
-  assign pick_rk = intake_ok && !port_blocked[PORT_RK] && i_rk_req_valid
-                   && (prefer_rk_r || !i_req_valid || port_blocked[PORT_UP]);
+  assign pick_rk = intake_ok && rk_first;
   assign o_req_ready = intake_ok && !port_blocked[PORT_UP] && !pick_rk;
   assign o_rk_req_ready = pick_rk;
   assign accept = (i_req_valid && o_req_ready) || pick_rk;
@@ -239,6 +239,11 @@ module imc_mee_tag_cache
       running_r <= 1'b1;
       if (accept) prefer_rk_r <= !pick_rk;
     end
+  end
+
+  // The region base changes only while the engine is disabled, so a registered copy serves
+  always_ff @(posedge i_clk) begin
+    tag_base_r <= i_cfg.tag_base;
   end
 
   // Lookup stage register
@@ -265,9 +270,11 @@ module imc_mee_tag_cache
     s1_tags_held_r <= s1_tags;
   end
 
-  // Address tags, one RAM per way, read at intake or for the flush scan
-  assign tag_re = accept || flush_pick;
-  assign tag_raddr = accept ? chosen.line[SLOT_W+:SET_W] : scan_r[SET_W-1:0];
+  // Address tags, one RAM per way, read for the request that would be taken or for the flush
+  // scan. Only the first cycle of a lookup uses the read.
+  assign tag_re = i_req_valid || i_rk_req_valid || flush_pick;
+  assign tag_raddr = flush_pick ? scan_r[SET_W-1:0]
+                     : rk_first ? i_rk_req.line[SLOT_W+:SET_W] : i_req.line[SLOT_W+:SET_W];
 
   for (genvar way = 0; way < WAYS; way++) begin : g_tag_ram
     imc_ram_1r1w #(
@@ -398,6 +405,7 @@ module imc_mee_tag_cache
   ) u_mshr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_tag_base(tag_base_r),
     .i_lookup_block(s1_r.block),
     .o_match(mshr_match),
     .o_match_index(mshr_match_index),
@@ -421,10 +429,10 @@ module imc_mee_tag_cache
     .i_fill_index(fill_index),
     .i_fill_data(i_dn_rsp.data),
     .i_fill_error(i_dn_rsp.error),
-    .o_fill_block(fill_block),
+    .o_fill_addr(fill_addr),
     .o_rd_valid(mshr_rd_valid),
     .o_rd_index(mshr_rd_index),
-    .o_rd_block(mshr_rd_block),
+    .o_rd_addr(mshr_rd_addr),
     .i_rd_taken(o_dn_rd_valid && i_dn_rd_ready),
     .o_install_valid(install_valid),
     .o_install_index(install_index),
@@ -446,7 +454,7 @@ module imc_mee_tag_cache
     o_dn_rd = '0;
     o_dn_rd.tag = req_tag_t'(mshr_rd_index);
     o_dn_rd.kind = DN_TAGBLK;
-    o_dn_rd.addr = block_addr(i_cfg.tag_base, mshr_rd_block);
+    o_dn_rd.addr = mshr_rd_addr;
   end
 
   // Reads waiting on a fill
@@ -488,7 +496,7 @@ module imc_mee_tag_cache
   ) u_wbq (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_tag_base(i_cfg.tag_base),
+    .i_tag_base(tag_base_r),
     .o_room(wbq_room),
     .i_alloc(wbq_alloc),
     .i_alloc_block(wbq_alloc_block),
@@ -670,8 +678,7 @@ module imc_mee_tag_cache
   assign o_flush_error = flush_error_r;
 
   // Reports and events
-  // A failed fill takes its block in one cycle and adds the region base in the next, to keep
-  // the adder off the response input.
+  // A failed fill reports a cycle after its response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_fail_r <= 1'b0;
@@ -681,13 +688,13 @@ module imc_mee_tag_cache
       fill_fail_r <= fill_valid && i_dn_rsp.error;
       err_rd_r.valid <= fill_fail_r;
       err_rd_r.kind <= ERR_READ;
-      err_rd_r.addr <= block_addr(i_cfg.tag_base, fill_fail_block_r);
+      err_rd_r.addr <= fill_fail_addr_r;
       evt_miss_r <= s1_act && !hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fill_valid) fill_fail_block_r <= fill_block;
+    if (fill_valid) fill_fail_addr_r <= fill_addr;
   end
 
   assign o_err_rd = err_rd_r;

@@ -9,6 +9,7 @@ module imc_mee_tag_mshr
 ) (
   input logic i_clk,
   input logic i_rst_n,
+  input line_addr_t i_tag_base,
 
   input logic [TAGBLK_W-1:0] i_lookup_block,
   output logic o_match,
@@ -36,11 +37,11 @@ module imc_mee_tag_mshr
   input logic [MSHR_W-1:0] i_fill_index,
   input data_t i_fill_data,
   input logic i_fill_error,
-  output logic [TAGBLK_W-1:0] o_fill_block,
+  output addr_t o_fill_addr,
 
   output logic o_rd_valid,
   output logic [MSHR_W-1:0] o_rd_index,
-  output logic [TAGBLK_W-1:0] o_rd_block,
+  output addr_t o_rd_addr,
   input logic i_rd_taken,
 
   output logic o_install_valid,
@@ -69,6 +70,9 @@ module imc_mee_tag_mshr
   logic [MSHRS-1:0][TAGS_PER_BLOCK-1:0][SLOT_W-1:0] data_r;
   logic [MSHRS-1:0] match;
   logic [MSHRS-1:0] arrive;
+  addr_t [MSHRS-1:0] addr_r;
+  logic alloc_late_r;
+  logic [MSHR_W-1:0] alloc_late_index_r;
   logic rd_full;
   logic rd_empty;
   logic [$clog2(MSHRS+1)-1:0] rd_count;
@@ -156,6 +160,22 @@ module imc_mee_tag_mshr
     end
   end
 
+  // Form the block address in the cycle after allocation, then queue the fill read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_late_r <= 1'b0;
+    end else begin
+      alloc_late_r <= i_alloc && !i_alloc_copy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) alloc_late_index_r <= o_free_index;
+    if (alloc_late_r) begin
+      addr_r[alloc_late_index_r] <= {i_tag_base + LINE_ADDR_W'(block_r[alloc_late_index_r]), 6'h0};
+    end
+  end
+
   // Fill reads leave in allocation order
   imc_fifo #(
     .WIDTH(MSHR_W),
@@ -163,8 +183,8 @@ module imc_mee_tag_mshr
   ) u_rd_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_alloc && !i_alloc_copy),
-    .i_data (o_free_index),
+    .i_push (alloc_late_r),
+    .i_data (alloc_late_index_r),
     .o_full (rd_full),
     .i_pop  (i_rd_taken),
     .o_data (o_rd_index),
@@ -172,9 +192,9 @@ module imc_mee_tag_mshr
     .o_count(rd_count)
   );
 
-  assign o_rd_valid   = !rd_empty;
-  assign o_fill_block = block_r[i_fill_index];
-  assign o_rd_block   = block_r[o_rd_index];
+  assign o_rd_valid  = !rd_empty;
+  assign o_fill_addr = addr_r[i_fill_index];
+  assign o_rd_addr   = addr_r[o_rd_index];
 
   // Offer the first filled register for installation
   always_comb begin
@@ -224,7 +244,7 @@ module imc_mee_tag_mshr
     i_write |-> busy_r[i_write_index] || (i_prepare && o_free_index == i_write_index))
     else $error("merge into a free miss register");
   a_rd_fifo: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc && !i_alloc_copy |-> !rd_full)
+    alloc_late_r |-> !rd_full)
     else $error("fill read queue overflow");
   // verilog_format: on
 `endif

@@ -44,6 +44,7 @@ module imc_mee_tag_wbq
   logic [DEPTH-1:0] flush_r;
   logic [DEPTH-1:0][TAGBLK_W-1:0] block_r;
   data_t data_r[DEPTH];
+  addr_t [DEPTH-1:0] addr_r;
   logic [DEPTH-1:0] match;
   logic b_mine;
   logic [INDEX_W-1:0] b_index;
@@ -52,12 +53,8 @@ module imc_mee_tag_wbq
   logic [INDEX_W-1:0] send_index;
   logic [$clog2(DEPTH+1)-1:0] send_count;
   logic b_fail_r;
-  logic [TAGBLK_W-1:0] b_fail_block_r;
+  addr_t b_fail_addr_r;
   err_rpt_t err_r;
-
-  function automatic addr_t block_addr(line_addr_t base, logic [TAGBLK_W-1:0] block);
-    return {base + LINE_ADDR_W'(block), 6'h0};
-  endfunction
 
   // First free entry, and the current copy of a block
   always_comb begin
@@ -114,7 +111,10 @@ module imc_mee_tag_wbq
   always_ff @(posedge i_clk) begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
       if (i_alloc && o_alloc_index == INDEX_W'(index)) block_r[index] <= i_alloc_block;
-      if (i_data_valid && i_data_index == INDEX_W'(index)) data_r[index] <= i_data;
+      if (i_data_valid && i_data_index == INDEX_W'(index)) begin
+        data_r[index] <= i_data;
+        addr_r[index] <= {i_tag_base + LINE_ADDR_W'(block_r[index]), 6'h0};
+      end
     end
   end
 
@@ -140,12 +140,12 @@ module imc_mee_tag_wbq
     o_wr = '0;
     o_wr.tag = req_tag_t'(send_index);
     o_wr.kind = DN_TAGBLK;
-    o_wr.addr = block_addr(i_tag_base, block_r[send_index]);
+    o_wr.addr = addr_r[send_index];
     o_wr.data = data_r[send_index];
     o_wr.strb = '1;
   end
 
-  // Write errors take their block in one cycle and add the region base in the next
+  // Write errors report a cycle after their B
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_fail_r <= 1'b0;
@@ -154,12 +154,12 @@ module imc_mee_tag_wbq
       b_fail_r <= b_mine && i_b.error;
       err_r.valid <= b_fail_r;
       err_r.kind <= ERR_WRITE;
-      err_r.addr <= block_addr(i_tag_base, b_fail_block_r);
+      err_r.addr <= b_fail_addr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_mine) b_fail_block_r <= block_r[b_index];
+    if (b_mine) b_fail_addr_r <= addr_r[b_index];
   end
 
   // Flush writes still owed
