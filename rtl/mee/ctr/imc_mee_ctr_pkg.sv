@@ -1,0 +1,91 @@
+// Counter cache local definitions
+
+package imc_mee_ctr_pkg;
+  import imc_mee_pkg::*;
+
+  // Sizes shared by the cache's modules
+  localparam int unsigned WAYS = 4;
+  localparam int unsigned WAY_W = 2;
+  localparam int unsigned MAX_ROW_W = 9;
+  localparam int unsigned MAX_MSHR_W = 5;
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned JOB_W = 3;
+  localparam int unsigned WAITERS = 32;
+  localparam int unsigned WAITER_W = 5;
+  localparam int unsigned WB_SLOTS = 8;
+  localparam int unsigned WB_W = 3;
+  localparam int unsigned PATH_NODES = MAX_LEVELS;
+  localparam int unsigned ENTRY_W = BODY_W + NODE_CTR_W;
+
+  // AES tags: fills carry their MSHR, write-backs their slot with the top bit set
+  localparam int unsigned AES_TAG_WB_BIT = REQ_TAG_W - 1;
+
+  // Request of a client, kept while it waits on a walk
+  typedef struct packed {
+    logic leaf_port;
+    op_t op;
+    logic inc;
+    line_t line;
+    logic slot;
+    ctr_leaf_kind_e leaf_kind;
+  } client_t;
+
+  typedef enum logic [2:0] {
+    PK_CLIENT  = 3'd0,
+    PK_REPLAY  = 3'd1,
+    PK_PROBE   = 3'd2,
+    PK_STEP    = 3'd3,
+    PK_INSTALL = 3'd4,
+    PK_FLUSH   = 3'd5
+  } pipe_kind_e;
+
+  // One operation of the cache pipeline
+  typedef struct packed {
+    pipe_kind_e kind;
+    client_t client;
+    node_id_t node;
+    logic [ROOT_IDX_W-1:0] child;
+    logic [JOB_W-1:0] job;
+    logic dirty_mode;
+    logic fail;
+    ctr_status_e fail_status;
+    logic [MAX_MSHR_W-1:0] mshr;
+    node_ctr_t nonce;
+    logic top;
+    logic [MAX_ROW_W-1:0] row;
+  } pipe_op_t;
+
+  // Outcome of an operation in the decision stage, for the walks
+  typedef enum logic [2:0] {
+    RES_DONE    = 3'd0,
+    RES_HIT     = 3'd1,
+    RES_ROOT    = 3'd2,
+    RES_FETCH   = 3'd3,
+    RES_RETRY   = 3'd4,
+    RES_REJECT  = 3'd5,
+    RES_PIN_OUT = 3'd6
+  } pipe_res_e;
+
+  typedef struct packed {
+    logic valid;
+    pipe_kind_e kind;
+    logic [JOB_W-1:0] job;
+    pipe_res_e res;
+    logic dirty;
+    logic [MAX_MSHR_W-1:0] mshr;
+    logic want_dirty;
+  } pipe_result_t;
+
+  // Set of a node: the low index bits, spread by level
+  function automatic logic [MAX_ROW_W-1:0] node_set(node_id_t node, int unsigned set_w);
+    logic [MAX_ROW_W-1:0] spread;
+    spread = {node.level, node.level, node.level};
+    return (MAX_ROW_W'(node.index) ^ spread) & MAX_ROW_W'((1 << set_w) - 1);
+  endfunction
+
+  // Index of a leaf's ancestor at a level
+  function automatic page_t path_index(page_t page, level_t level);
+    return page >> (5'({level, 1'b0}) + 5'(level));
+  endfunction
+
+endpackage

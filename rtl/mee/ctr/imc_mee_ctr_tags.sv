@@ -1,0 +1,247 @@
+// Counter cache tags and entry state
+
+module imc_mee_ctr_tags
+  import imc_mee_pkg::*;
+  import imc_mee_ctr_pkg::*;
+#(
+  parameter int unsigned ENTRIES = 256,
+  localparam int unsigned SETS = ENTRIES / WAYS,
+  localparam int unsigned SET_W = $clog2(SETS),
+  localparam int unsigned ROW_W = SET_W + WAY_W,
+  localparam int unsigned TAG_ROW_W = WAYS * $bits(node_id_t)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_init_clear,
+
+  // Tag read of the first stage
+  input logic i_rd_valid,
+  input logic [SET_W-1:0] i_rd_set,
+
+  // Set and node of the decision stage
+  input logic [SET_W-1:0] i_set,
+  input node_id_t i_node,
+  output logic o_hit,
+  output logic [WAY_W-1:0] o_hit_way,
+  output logic o_hit_dirty,
+  output logic o_hit_pinned,
+  output node_id_t [WAYS-1:0] o_way_node,
+  output logic [WAYS-1:0] o_way_valid,
+  output logic [WAYS-1:0] o_way_dirty,
+  output logic [WAYS-1:0] o_way_pinned,
+
+  // Victim of the decision stage's set
+  output logic o_victim_found,
+  output logic [WAY_W-1:0] o_victim_way,
+  output logic o_victim_valid,
+  output logic o_victim_dirty,
+  output node_id_t o_victim_node,
+
+  // Updates of the decision stage
+  input logic i_install,
+  input logic [WAY_W-1:0] i_install_way,
+  input logic i_set_dirty,
+  input logic [ROW_W-1:0] i_set_dirty_row,
+  input logic i_clear_dirty,
+  input logic [ROW_W-1:0] i_clear_dirty_row,
+  input logic i_walk_pin,
+  input logic [ROW_W-1:0] i_walk_pin_row,
+  input logic i_walk_unpin_all,
+  input logic i_slot_pin,
+  input logic i_slot_unpin,
+  input logic i_slot,
+  input logic [ROW_W-1:0] i_slot_row,
+
+  // Whole-array views for FLUSH and the checks
+  output logic [ENTRIES-1:0] o_valid,
+  output logic [ENTRIES-1:0] o_dirty
+);
+
+  logic [ENTRIES-1:0] valid_r;
+  logic [ENTRIES-1:0] dirty_r;
+  logic [ENTRIES-1:0] walk_pin_r;
+  logic [REKEY_SLOTS-1:0] slot_pin_r;
+  logic [REKEY_SLOTS-1:0][ROW_W-1:0] slot_row_r;
+  logic [SETS-1:0][WAY_W-1:0] next_way_r;
+
+  logic [TAG_ROW_W-1:0] ram_row;
+  logic tag_wr_valid_r;
+  logic [SET_W-1:0] tag_wr_set_r;
+  logic [TAG_ROW_W-1:0] tag_wr_row_r;
+  node_id_t [WAYS-1:0] row_nodes;
+  node_id_t [WAYS-1:0] new_nodes;
+  logic [WAYS-1:0] way_hit;
+  logic [WAYS-1:0] candidate;
+  logic [WAYS-1:0] free_way;
+  logic [WAY_W-1:0] start_way;
+  logic tag_we;
+
+  assign o_valid = valid_r;
+  assign o_dirty = dirty_r;
+
+  // Tag rows
+  imc_ram_1r1w #(
+    .WIDTH(TAG_ROW_W),
+    .DEPTH(SETS)
+  ) u_tag_ram (
+    .i_clk(i_clk),
+    .i_re(i_rd_valid),
+    .i_raddr(i_rd_set),
+    .o_rdata(ram_row),
+    .i_we(tag_we),
+    .i_waddr(i_set),
+    .i_wdata(new_nodes)
+  );
+
+  // Take the row written last cycle, which the read of that cycle missed
+  assign row_nodes = (tag_wr_valid_r && tag_wr_set_r == i_set) ? tag_wr_row_r : ram_row;
+
+  // Ways of the set
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      logic [ROW_W-1:0] row;
+      row = {i_set, WAY_W'(way)};
+      o_way_node[way] = row_nodes[way];
+      o_way_valid[way] = valid_r[row];
+      o_way_dirty[way] = dirty_r[row];
+      o_way_pinned[way] = walk_pin_r[row]
+                          || (slot_pin_r[0] && slot_row_r[0] == row)
+                          || (slot_pin_r[1] && slot_row_r[1] == row);
+      way_hit[way] = valid_r[row] && row_nodes[way] == i_node;
+    end
+  end
+
+  // Hit
+  always_comb begin
+    o_hit = |way_hit;
+    o_hit_way = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (way_hit[way]) o_hit_way = WAY_W'(way);
+    end
+    o_hit_dirty = o_way_dirty[o_hit_way];
+    o_hit_pinned = o_way_pinned[o_hit_way];
+  end
+
+  // Pick a victim: a free way first, else the next unpinned way in turn
+  assign candidate = ~o_way_pinned;
+  assign free_way = candidate & ~o_way_valid;
+  assign start_way = next_way_r[i_set];
+
+  always_comb begin
+    o_victim_found = |candidate;
+    o_victim_way = '0;
+    for (int step = WAYS - 1; step >= 0; step--) begin
+      logic [WAY_W-1:0] way;
+      way = start_way + WAY_W'(step);
+      if (candidate[way]) o_victim_way = way;
+    end
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (free_way[way]) o_victim_way = WAY_W'(way);
+    end
+    o_victim_valid = o_way_valid[o_victim_way];
+    o_victim_dirty = o_way_dirty[o_victim_way];
+    o_victim_node = row_nodes[o_victim_way];
+  end
+
+  // New tag row on an install
+  always_comb begin
+    new_nodes = row_nodes;
+    new_nodes[i_install_way] = i_node;
+  end
+
+  assign tag_we = i_install;
+
+  // Remember the row written, for the forward
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_wr_valid_r <= 1'b0;
+    end else begin
+      tag_wr_valid_r <= tag_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tag_we) begin
+      tag_wr_set_r <= i_set;
+      tag_wr_row_r <= new_nodes;
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear) begin
+      valid_r <= '0;
+      dirty_r <= '0;
+      walk_pin_r <= '0;
+      slot_pin_r <= '0;
+      next_way_r <= '0;
+    end else begin
+      if (i_install) begin
+        valid_r[{i_set, i_install_way}] <= 1'b1;
+        dirty_r[{i_set, i_install_way}] <= 1'b0;
+        next_way_r[i_set] <= i_install_way + 1'b1;
+      end
+      if (i_clear_dirty) dirty_r[i_clear_dirty_row] <= 1'b0;
+      if (i_set_dirty) dirty_r[i_set_dirty_row] <= 1'b1;
+      if (i_walk_unpin_all) begin
+        walk_pin_r <= '0;
+      end else if (i_walk_pin) begin
+        walk_pin_r[i_walk_pin_row] <= 1'b1;
+      end
+      if (i_slot_pin) slot_pin_r[i_slot] <= 1'b1;
+      if (i_slot_unpin) slot_pin_r[i_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_slot_pin) slot_row_r[i_slot] <= i_slot_row;
+  end
+
+`ifndef SYNTHESIS
+  // Pins per set, counted over every set
+  logic [SETS-1:0] set_over_pinned;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      int unsigned pinned;
+      pinned = 0;
+      for (int way = 0; way < WAYS; way++) begin
+        logic [ROW_W-1:0] row;
+        row = {SET_W'(set), WAY_W'(way)};
+        if (walk_pin_r[row] || (slot_pin_r[0] && slot_row_r[0] == row)
+            || (slot_pin_r[1] && slot_row_r[1] == row)) begin
+          pinned++;
+        end
+      end
+      set_over_pinned[set] = (pinned > WAYS - 1);
+    end
+  end
+
+  a_pin_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_over_pinned == '0)
+  else $error("more than three ways of a set pinned");
+
+  a_victim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_install |-> !o_way_pinned[i_install_way])
+  else $error("install over a pinned way");
+
+  a_install_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_install |-> o_victim_found)
+  else $error("install without a victim");
+
+  a_install_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_install |-> !o_hit)
+  else $error("install of a node already cached");
+
+  a_no_duplicate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(way_hit))
+  else $error("two ways hold one node");
+
+  a_pinned_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (walk_pin_r & ~valid_r) == '0)
+  else $error("pin on an empty entry");
+`endif
+
+endmodule

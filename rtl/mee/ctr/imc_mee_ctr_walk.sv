@@ -1,0 +1,527 @@
+// Counter cache walks and their waiting requests
+
+module imc_mee_ctr_walk
+  import imc_mee_pkg::*;
+  import imc_mee_ctr_pkg::*;
+#(
+  parameter int unsigned MSHRS = 16,
+  localparam int unsigned MSHR_W = $clog2(MSHRS),
+  localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input mee_cfg_t i_cfg,
+
+  // Walk of a leaf, and room for new requests
+  input page_t i_cam_page,
+  output logic o_cam_hit,
+  output logic [JOB_W-1:0] o_cam_job,
+  output logic [JOB_W-1:0] o_free_job,
+  output logic o_room,
+
+  // Requests parked in the decision stage
+  input logic i_park,
+  input logic i_park_new,
+  input logic [JOB_W-1:0] i_park_job,
+  input page_t i_park_page,
+  input client_t i_park_client,
+  input logic i_park_dirty,
+
+  // Outcome of the walks' own operations in the decision stage
+  input pipe_result_t i_res,
+
+  // Parent counters read in the last stage and from fetched parents
+  input logic i_pc_write,
+  input logic [JOB_W-1:0] i_pc_write_job,
+  input level_t i_pc_write_level,
+  input node_ctr_t i_pc_write_value,
+  input logic i_arrive,
+  input logic [JOB_W-1:0] i_arrive_job,
+  input level_t i_arrive_level,
+  input node_body_t i_arrive_body,
+  input logic [JOB_W-1:0] i_pc_job,
+  input level_t i_pc_level,
+  output node_ctr_t o_pc,
+  output logic o_pc_valid,
+
+  // MSHRs
+  input logic [COUNT_W-1:0] i_mshr_free_count,
+  output page_t o_path_page,
+  input logic i_path_busy,
+  input logic [MSHRS-1:0] i_resolved,
+  input logic [MSHRS-1:0] i_read_error,
+  input logic [MSHRS-1:0] i_match,
+  output logic [MSHRS-1:0] o_release,
+
+  // Operations for the pipeline
+  output logic o_walk_valid,
+  output pipe_op_t o_walk_op,
+  input logic i_walk_grant,
+  output logic o_install_valid,
+  output pipe_op_t o_install_op,
+  input logic i_install_grant,
+  output logic o_replay_valid,
+  output pipe_op_t o_replay_op,
+  input logic i_replay_grant,
+
+  output logic o_unpin_all,
+  output logic o_walking,
+  output err_rpt_t o_err_rd,
+  output logic o_idle
+);
+
+  typedef enum logic [2:0] {
+    J_IDLE   = 3'd0,
+    J_TOKEN  = 3'd1,
+    J_PROBE  = 3'd2,
+    J_FETCH  = 3'd3,
+    J_STEP   = 3'd4,
+    J_REPLAY = 3'd5,
+    J_FAIL   = 3'd6
+  } job_state_e;
+
+  // Walks
+  job_state_e [JOBS-1:0] state_r;
+  page_t [JOBS-1:0] page_r;
+  logic [JOBS-1:0] want_dirty_r;
+  logic [JOBS-1:0] pass_dirty_r;
+  logic [JOBS-1:0] inflight_r;
+  level_t [JOBS-1:0] level_r;
+  level_t [JOBS-1:0] top_r;
+  logic [JOBS-1:0][PATH_NODES-1:0] fetch_r;
+  logic [JOBS-1:0][PATH_NODES-1:0][MSHR_W-1:0] mshr_r;
+  node_ctr_t [JOBS-1:0][PATH_NODES-1:0] pc_r;
+  logic [JOBS-1:0][PATH_NODES-1:0] pc_valid_r;
+  ctr_status_e [JOBS-1:0] fail_status_r;
+  logic [JOBS-1:0][WAITER_W-1:0] head_r;
+  logic [JOBS-1:0][WAITER_W-1:0] tail_r;
+  logic [JOBS-1:0][WAITER_W:0] count_r;
+
+  // Waiting requests, one list per walk
+  logic [WAITERS-1:0] waiter_valid_r;
+  client_t [WAITERS-1:0] waiter_r;
+  logic [WAITERS-1:0][WAITER_W-1:0] next_r;
+
+  // Walk token: probing and dirtying run one walk at a time
+  logic token_r;
+  logic [JOB_W-1:0] token_job_r;
+  logic [JOB_W-1:0] token_next_r;
+  logic step_last_r;
+
+  level_t tree_top;
+  logic [WAITER_W-1:0] free_waiter;
+  logic [WAITER_W:0] free_waiters;
+  logic [JOB_W:0] free_jobs;
+  logic token_candidate;
+  logic [JOB_W-1:0] token_pick;
+  logic token_grant;
+  logic token_release;
+  logic [JOBS-1:0] accept_bad;
+  logic [JOBS-1:0] accept_ok;
+  logic [JOBS-1:0] accept_skip;
+  logic fail_found;
+  logic [JOB_W-1:0] fail_job;
+  logic install_found;
+  logic [JOB_W-1:0] install_job;
+  logic replay_found;
+  logic [JOB_W-1:0] replay_job;
+  logic [JOB_W-1:0] replay_next_r;
+  logic res_mine;
+  logic probe_stop;
+  logic probe_keep;
+
+  assign tree_top = i_cfg.tree_levels;
+  assign o_walking = token_r;
+
+  // Walk of a page
+  always_comb begin
+    o_cam_hit = 1'b0;
+    o_cam_job = '0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (state_r[job] != J_IDLE && page_r[job] == i_cam_page) begin
+        o_cam_hit = 1'b1;
+        o_cam_job = JOB_W'(job);
+      end
+    end
+  end
+
+  // Free walks and waiters; two of each leave room for the request in the decision stage
+  always_comb begin
+    free_jobs = '0;
+    o_free_job = '0;
+    for (int job = JOBS - 1; job >= 0; job--) begin
+      if (state_r[job] == J_IDLE) begin
+        free_jobs = free_jobs + 1'b1;
+        o_free_job = JOB_W'(job);
+      end
+    end
+    free_waiters = '0;
+    free_waiter = '0;
+    for (int waiter = WAITERS - 1; waiter >= 0; waiter--) begin
+      if (!waiter_valid_r[waiter]) begin
+        free_waiters = free_waiters + 1'b1;
+        free_waiter = WAITER_W'(waiter);
+      end
+    end
+  end
+
+  assign o_room = free_jobs >= 2 && free_waiters >= 2;
+
+  // Parent counter for a mask request
+  assign o_pc = pc_r[i_pc_job][i_pc_level];
+  assign o_pc_valid = pc_valid_r[i_pc_job][i_pc_level];
+
+  // Next walk to take the token, checked against the fetches in flight
+  always_comb begin
+    token_candidate = 1'b0;
+    token_pick = '0;
+    for (int step = JOBS - 1; step >= 0; step--) begin
+      logic [JOB_W-1:0] job;
+      job = token_next_r + JOB_W'(step);
+      if (state_r[job] == J_TOKEN) begin
+        token_candidate = 1'b1;
+        token_pick = job;
+      end
+    end
+  end
+
+  assign o_path_page = page_r[token_pick];
+  assign token_grant = !token_r && token_candidate && !i_path_busy
+                       && i_mshr_free_count > COUNT_W'(tree_top);
+
+  // Probe and step operations of the token holder
+  always_comb begin
+    job_state_e state;
+    level_t level;
+    state = state_r[token_job_r];
+    level = level_r[token_job_r];
+    o_walk_valid = token_r && !inflight_r[token_job_r] && (state == J_PROBE || state == J_STEP);
+    o_walk_op = '0;
+    o_walk_op.kind = (state == J_STEP) ? PK_STEP : PK_PROBE;
+    o_walk_op.job = token_job_r;
+    o_walk_op.node.level = level;
+    o_walk_op.node.index = path_index(page_r[token_job_r], level);
+    o_walk_op.child = ROOT_IDX_W'(path_index(page_r[token_job_r], level - 1'b1));
+    o_walk_op.dirty_mode = pass_dirty_r[token_job_r];
+    o_walk_op.top = (level == top_r[token_job_r]);
+  end
+
+  // Verdicts of the next node down each fetching walk
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      logic [MSHR_W-1:0] mshr;
+      level_t level;
+      level = level_r[job];
+      mshr = mshr_r[job][level];
+      accept_skip[job] = state_r[job] == J_FETCH && !fetch_r[job][level];
+      accept_bad[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
+                        && (i_read_error[mshr] || !i_match[mshr]);
+      accept_ok[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
+                       && !i_read_error[mshr] && i_match[mshr] && !inflight_r[job];
+    end
+  end
+
+  // One failure reported per cycle
+  always_comb begin
+    fail_found = 1'b0;
+    fail_job = '0;
+    for (int job = JOBS - 1; job >= 0; job--) begin
+      if (accept_bad[job]) begin
+        fail_found = 1'b1;
+        fail_job = JOB_W'(job);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [MSHR_W-1:0] mshr;
+    level_t level;
+    level = level_r[fail_job];
+    mshr = mshr_r[fail_job][level];
+    o_err_rd = '0;
+    o_err_rd.valid = fail_found;
+    o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
+    o_err_rd.addr = {node_line(i_cfg, level, path_index(page_r[fail_job], level)), 6'b0};
+    o_release = '0;
+    for (int node = 0; node < PATH_NODES; node++) begin
+      if (fail_found && fetch_r[fail_job][node]) o_release[mshr_r[fail_job][node]] = 1'b1;
+    end
+  end
+
+  // Installs, top down
+  always_comb begin
+    install_found = 1'b0;
+    install_job = '0;
+    for (int job = JOBS - 1; job >= 0; job--) begin
+      if (accept_ok[job]) begin
+        install_found = 1'b1;
+        install_job = JOB_W'(job);
+      end
+    end
+  end
+
+  always_comb begin
+    level_t level;
+    level = level_r[install_job];
+    o_install_valid = install_found;
+    o_install_op = '0;
+    o_install_op.kind = PK_INSTALL;
+    o_install_op.job = install_job;
+    o_install_op.node.level = level;
+    o_install_op.node.index = path_index(page_r[install_job], level);
+    o_install_op.mshr = MAX_MSHR_W'(mshr_r[install_job][level]);
+    o_install_op.nonce = pc_r[install_job][level];
+  end
+
+  // Replays of waiting requests, one walk after another
+  always_comb begin
+    replay_found = 1'b0;
+    replay_job = '0;
+    for (int step = JOBS - 1; step >= 0; step--) begin
+      logic [JOB_W-1:0] job;
+      job = replay_next_r + JOB_W'(step);
+      if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
+          && !inflight_r[job]) begin
+        replay_found = 1'b1;
+        replay_job = job;
+      end
+    end
+  end
+
+  always_comb begin
+    o_replay_valid = replay_found;
+    o_replay_op = '0;
+    o_replay_op.kind = PK_REPLAY;
+    o_replay_op.job = replay_job;
+    o_replay_op.client = waiter_r[head_r[replay_job]];
+    o_replay_op.node.level = '0;
+    o_replay_op.node.index = page_r[replay_job];
+    o_replay_op.fail = (state_r[replay_job] == J_FAIL);
+    o_replay_op.fail_status = fail_status_r[replay_job];
+  end
+
+  assign res_mine = i_res.valid && i_res.kind != PK_CLIENT && i_res.kind != PK_FLUSH;
+
+  // A probe pass stops at the lowest cached ancestor, or in a dirtying pass at the lowest
+  // dirty one. A dirtying pass that fetched nothing keeps the token for its steps.
+  assign probe_stop = i_res.res == RES_ROOT || i_res.res == RES_PIN_OUT
+                      || (i_res.res == RES_HIT && (!pass_dirty_r[token_job_r] || i_res.dirty));
+  assign probe_keep = probe_stop && i_res.res != RES_PIN_OUT && pass_dirty_r[token_job_r]
+                      && fetch_r[token_job_r] == '0 && level_r[token_job_r] != '0;
+
+  assign token_release = token_r && res_mine && i_res.job == token_job_r
+                         && ((i_res.kind == PK_STEP && step_last_r)
+                             || (i_res.kind == PK_PROBE && probe_stop && !probe_keep));
+
+  assign o_unpin_all = token_release;
+
+  // Walk states
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= '{default: J_IDLE};
+      inflight_r <= '0;
+      token_r <= 1'b0;
+      token_next_r <= '0;
+      replay_next_r <= '0;
+      step_last_r <= 1'b0;
+    end else begin
+      // Token
+      if (token_grant) begin
+        token_r <= 1'b1;
+        token_job_r <= token_pick;
+        token_next_r <= token_pick + 1'b1;
+        state_r[token_pick] <= J_PROBE;
+        level_r[token_pick] <= '0;
+        pass_dirty_r[token_pick] <= want_dirty_r[token_pick];
+        fetch_r[token_pick] <= '0;
+      end else if (token_candidate && !token_r) begin
+        token_next_r <= token_pick + 1'b1;
+      end
+      if (token_release) token_r <= 1'b0;
+
+      // Probes and steps of the token holder
+      if (o_walk_valid && i_walk_grant) begin
+        if (state_r[token_job_r] == J_STEP) begin
+          if (level_r[token_job_r] == '0) begin
+            inflight_r[token_job_r] <= 1'b1;
+            step_last_r <= 1'b1;
+          end else begin
+            level_r[token_job_r] <= level_r[token_job_r] - 1'b1;
+          end
+        end else begin
+          inflight_r[token_job_r] <= 1'b1;
+        end
+      end
+      if (res_mine && i_res.kind == PK_STEP && step_last_r) begin
+        step_last_r <= 1'b0;
+        inflight_r[i_res.job] <= 1'b0;
+        state_r[i_res.job] <= J_REPLAY;
+      end
+      if (res_mine && i_res.kind == PK_PROBE) begin
+        logic [JOB_W-1:0] job;
+        level_t level;
+        job = i_res.job;
+        level = level_r[job];
+        inflight_r[job] <= 1'b0;
+        if (i_res.res == RES_FETCH) begin
+          fetch_r[job][level] <= 1'b1;
+          mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+          level_r[job] <= level + 1'b1;
+        end else if (!probe_stop) begin
+          level_r[job] <= level + 1'b1;
+        end else begin
+          top_r[job] <= level;
+          if (fetch_r[job] != '0) begin
+            state_r[job] <= J_FETCH;
+            level_r[job] <= level - 1'b1;
+          end else if (i_res.res == RES_PIN_OUT) begin
+            state_r[job] <= J_TOKEN;
+          end else if (probe_keep) begin
+            state_r[job] <= J_STEP;
+          end else begin
+            state_r[job] <= J_REPLAY;
+          end
+        end
+      end
+
+      // Accept fetched nodes top down
+      for (int job = 0; job < JOBS; job++) begin
+        if (accept_skip[job]) begin
+          if (level_r[job] == '0) state_r[job] <= want_dirty_r[job] ? J_TOKEN : J_REPLAY;
+          else level_r[job] <= level_r[job] - 1'b1;
+        end
+      end
+      if (o_install_valid && i_install_grant) inflight_r[install_job] <= 1'b1;
+      if (res_mine && i_res.kind == PK_INSTALL) begin
+        inflight_r[i_res.job] <= 1'b0;
+        if (i_res.res == RES_DONE) begin
+          if (level_r[i_res.job] == '0) begin
+            state_r[i_res.job] <= want_dirty_r[i_res.job] ? J_TOKEN : J_REPLAY;
+          end else begin
+            level_r[i_res.job] <= level_r[i_res.job] - 1'b1;
+          end
+        end
+      end
+      if (fail_found) begin
+        state_r[fail_job] <= J_FAIL;
+        fail_status_r[fail_job] <= i_read_error[mshr_r[fail_job][level_r[fail_job]]]
+                                   ? CTR_FAIL_READ : CTR_FAIL_TAG;
+      end
+
+      // Replays
+      if (o_replay_valid && i_replay_grant) begin
+        inflight_r[replay_job] <= 1'b1;
+        replay_next_r <= replay_job + 1'b1;
+      end
+      if (res_mine && i_res.kind == PK_REPLAY) begin
+        inflight_r[i_res.job] <= 1'b0;
+        if (i_res.res == RES_REJECT) begin
+          state_r[i_res.job] <= J_TOKEN;
+          if (i_res.want_dirty) want_dirty_r[i_res.job] <= 1'b1;
+        end
+      end
+
+      // New walks and parked requests
+      if (i_park && i_park_new) begin
+        state_r[i_park_job] <= J_TOKEN;
+        page_r[i_park_job] <= i_park_page;
+        want_dirty_r[i_park_job] <= i_park_dirty;
+      end else if (i_park && i_park_dirty) begin
+        want_dirty_r[i_park_job] <= 1'b1;
+      end
+
+      // A walk ends when its last request has gone
+      for (int job = 0; job < JOBS; job++) begin
+        if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] == '0
+            && !(i_park && i_park_job == JOB_W'(job))) begin
+          state_r[job] <= J_IDLE;
+        end
+      end
+    end
+  end
+
+  // Parent counters, forgotten when a pass starts
+  always_ff @(posedge i_clk) begin
+    if (token_grant) pc_valid_r[token_pick] <= '0;
+    if (i_pc_write) begin
+      pc_r[i_pc_write_job][i_pc_write_level] <= i_pc_write_value;
+      pc_valid_r[i_pc_write_job][i_pc_write_level] <= 1'b1;
+    end
+    if (i_arrive && i_arrive_level != '0) begin
+      level_t child_level;
+      logic [2:0] slot;
+      node_body_t body;
+      child_level = i_arrive_level - 1'b1;
+      slot = 3'(path_index(page_r[i_arrive_job], child_level));
+      body = i_arrive_body;
+      pc_r[i_arrive_job][child_level] <= body[slot];
+      pc_valid_r[i_arrive_job][child_level] <= 1'b1;
+    end
+  end
+
+  // Waiter lists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiter_valid_r <= '0;
+      count_r <= '0;
+    end else begin
+      if (i_park) begin
+        waiter_valid_r[free_waiter] <= 1'b1;
+        waiter_r[free_waiter] <= i_park_client;
+        if (i_park_new || count_r[i_park_job] == '0) begin
+          head_r[i_park_job] <= free_waiter;
+        end else begin
+          next_r[tail_r[i_park_job]] <= free_waiter;
+        end
+        tail_r[i_park_job] <= free_waiter;
+        count_r[i_park_job] <= (i_park_new ? '0 : count_r[i_park_job]) + 1'b1;
+      end
+      if (res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE) begin
+        waiter_valid_r[head_r[i_res.job]] <= 1'b0;
+        head_r[i_res.job] <= next_r[head_r[i_res.job]];
+        count_r[i_res.job] <= count_r[i_res.job] - 1'b1;
+      end
+    end
+  end
+
+  // Idle when no walk is open
+  always_comb begin
+    o_idle = !token_r;
+    for (int job = 0; job < JOBS; job++) begin
+      if (state_r[job] != J_IDLE) o_idle = 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park |-> !waiter_valid_r[free_waiter])
+  else $error("request parked without a free waiter");
+  a_park_new_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park && i_park_new |-> state_r[i_park_job] == J_IDLE)
+  else $error("new walk over a busy one");
+  a_park_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park && !i_park_new |-> state_r[i_park_job] != J_IDLE)
+  else $error("request parked on an idle walk");
+  a_one_walk_per_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park && i_park_new |-> !o_cam_hit || i_cam_page != i_park_page)
+  else $error("two walks for one leaf");
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE |-> count_r[i_res.job] != '0)
+  else $error("replay from an empty list");
+  a_probe_in_tree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> o_walk_op.node.level <= tree_top + 1'b1)
+  else $error("walk above the root");
+  a_token_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_mine && (i_res.kind == PK_PROBE || i_res.kind == PK_STEP) |-> token_r
+    && i_res.job == token_job_r)
+  else $error("probe or step without the token");
+`endif
+
+endmodule
