@@ -156,7 +156,7 @@ module imc_mee_ctr_cache
   ) u_pipe (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_cfg(i_cfg),
+    .i_tree_levels(i_cfg.tree_levels),
     .i_init_clear(i_init_clear),
     .i_walk_valid(walk_valid),
     .i_walk_op(walk_op),
@@ -311,7 +311,9 @@ module imc_mee_ctr_cache
     .o_aes_req(fill_aes_req),
     .i_aes_grant(fill_aes_grant),
     .i_aes_rsp_valid(i_aes_rsp_valid),
-    .i_aes_rsp(i_aes_rsp),
+    .i_aes_rsp_src(i_aes_rsp.src),
+    .i_aes_rsp_tag(i_aes_rsp.tag),
+    .i_aes_rsp_mask(i_aes_rsp.mask),
     .o_resolved(resolved),
     .o_read_error(read_error),
     .o_match(match),
@@ -342,7 +344,9 @@ module imc_mee_ctr_cache
     .o_aes_req(wb_aes_req),
     .i_aes_grant(wb_aes_grant),
     .i_aes_rsp_valid(i_aes_rsp_valid),
-    .i_aes_rsp(i_aes_rsp),
+    .i_aes_rsp_src(i_aes_rsp.src),
+    .i_aes_rsp_tag(i_aes_rsp.tag),
+    .i_aes_rsp_mask(i_aes_rsp.mask),
     .o_dn_wr_valid(o_dn_wr_valid),
     .o_dn_wr(o_dn_wr),
     .i_dn_wr_ready(i_dn_wr_ready),
@@ -382,6 +386,10 @@ module imc_mee_ctr_cache
     .o_error(o_flush_error),
     .o_active(flush_active)
   );
+
+  // Node masks carry no keystream
+  logic unused_keystream;
+  assign unused_keystream = ^i_aes_rsp.keystream;
 
   assign o_idle = walk_idle && !mshr_busy && wb_empty && !pipe_busy && !flush_active;
 

@@ -47,7 +47,9 @@ module imc_mee_ctr_mshr
   output aes_req_t o_aes_req,
   input logic i_aes_grant,
   input logic i_aes_rsp_valid,
-  input aes_rsp_t i_aes_rsp,
+  input aes_src_e i_aes_rsp_src,
+  input req_tag_t i_aes_rsp_tag,
+  input mac_t i_aes_rsp_mask,
 
   // Verdicts
   output logic [MSHRS-1:0] o_resolved,
@@ -90,11 +92,14 @@ module imc_mee_ctr_mshr
   logic aes_hit;
   logic [MSHR_W-1:0] aes_idx;
   logic [MSHRS-1:0] drained;
+  logic [MSHRS-1:0] mask_ready;
 
   assign o_resolved = done_r & (error_r | checked_r);
   assign o_read_error = error_r;
   assign o_match = match_r;
   assign o_busy = |valid_r;
+
+  assign mask_ready = valid_r & ~released_r & done_r & ~error_r & ~mask_sent_r;
 
   // Free MSHRs
   always_comb begin
@@ -123,18 +128,16 @@ module imc_mee_ctr_mshr
   always_comb begin
     read_found = 1'b0;
     read_idx = '0;
+    for (int step = MSHRS - 1; step >= 0; step--) begin
+      if (valid_r[MSHR_W'(read_next_r + step)] && !sent_r[MSHR_W'(read_next_r + step)]
+          && !released_r[MSHR_W'(read_next_r + step)]) begin
+        read_found = 1'b1;
+        read_idx = MSHR_W'(read_next_r + step);
+      end
+    end
     if (read_hold_r) begin
       read_found = 1'b1;
       read_idx = read_hold_idx_r;
-    end else begin
-      for (int step = MSHRS - 1; step >= 0; step--) begin
-        logic [MSHR_W-1:0] idx;
-        idx = read_next_r + MSHR_W'(step);
-        if (valid_r[idx] && !sent_r[idx] && !released_r[idx]) begin
-          read_found = 1'b1;
-          read_idx = idx;
-        end
-      end
     end
   end
 
@@ -148,19 +151,15 @@ module imc_mee_ctr_mshr
   always_comb begin
     mask_found = 1'b0;
     mask_idx = '0;
+    for (int step = MSHRS - 1; step >= 0; step--) begin
+      if (mask_ready[MSHR_W'(mask_next_r + step)]) begin
+        mask_found = 1'b1;
+        mask_idx = MSHR_W'(mask_next_r + step);
+      end
+    end
     if (mask_hold_r) begin
       mask_found = 1'b1;
       mask_idx = mask_hold_idx_r;
-    end else begin
-      for (int step = MSHRS - 1; step >= 0; step--) begin
-        logic [MSHR_W-1:0] idx;
-        idx = mask_next_r + MSHR_W'(step);
-        if (valid_r[idx] && !released_r[idx] && done_r[idx] && !error_r[idx]
-            && !mask_sent_r[idx]) begin
-          mask_found = 1'b1;
-          mask_idx = idx;
-        end
-      end
     end
   end
 
@@ -180,9 +179,9 @@ module imc_mee_ctr_mshr
   // Responses
   assign rsp_hit = i_dn_rsp_valid && i_dn_rsp.src == DN_SRC_CTR;
   assign rsp_idx = i_dn_rsp.tag[MSHR_W-1:0];
-  assign aes_hit = i_aes_rsp_valid && i_aes_rsp.src == AES_SRC_CTR
-                   && !i_aes_rsp.tag[AES_TAG_WB_BIT];
-  assign aes_idx = i_aes_rsp.tag[MSHR_W-1:0];
+  assign aes_hit = i_aes_rsp_valid && i_aes_rsp_src == AES_SRC_CTR
+                   && !i_aes_rsp_tag[AES_TAG_WB_BIT];
+  assign aes_idx = i_aes_rsp_tag[MSHR_W-1:0];
 
   assign o_arrive = rsp_hit && !released_r[rsp_idx] && !i_dn_rsp.error;
   assign o_arrive_job = job_r[rsp_idx];
@@ -243,7 +242,7 @@ module imc_mee_ctr_mshr
       if (o_aes_valid && i_aes_grant) mask_sent_r[mask_idx] <= 1'b1;
       if (aes_hit) begin
         checked_r[aes_idx] <= 1'b1;
-        match_r[aes_idx] <= (hash_r[aes_idx] == i_aes_rsp.mask);
+        match_r[aes_idx] <= (hash_r[aes_idx] == i_aes_rsp_mask);
       end
       if (i_alloc) begin
         released_r[o_free_idx] <= 1'b0;

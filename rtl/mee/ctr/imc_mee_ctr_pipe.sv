@@ -14,7 +14,7 @@ module imc_mee_ctr_pipe
 ) (
   input logic i_clk,
   input logic i_rst_n,
-  input mee_cfg_t i_cfg,
+  input level_t i_tree_levels,
   input logic i_init_clear,
 
   // Sources, highest priority first
@@ -148,7 +148,13 @@ module imc_mee_ctr_pipe
 
   // Last stage
   logic c_valid_r;
-  pipe_op_t c_op_r;
+  client_t c_client_r;
+  logic [ROOT_IDX_W-1:0] c_child_r;
+  level_t c_level_r;
+  logic [JOB_W-1:0] c_job_r;
+  logic c_top_r;
+  node_ctr_t c_nonce_r;
+  ctr_status_e c_fail_status_r;
   action_e c_action_r;
   logic [ROW_W-1:0] c_row_r;
   logic c_write_r;
@@ -283,24 +289,26 @@ module imc_mee_ctr_pipe
     b_pin_room = b_hit_pinned || pinned < WAYS - 1;
   end
 
-  assign b_is_root = (b_op_r.node.level == i_cfg.tree_levels + 1'b1);
+  assign b_is_root = (b_op_r.node.level == i_tree_levels + 1'b1);
   assign b_flush_way = WAY_W'(b_op_r.row);
   assign o_cam_page = b_op_r.node.index;
 
   // Decide
   always_comb begin
-    client_t client;
+    logic leaf_port;
+    logic inc;
     logic leaf_get;
     logic leaf_bump;
     logic leaf_drop;
     logic needs_dirty;
     logic serve;
     logic retry;
-    client = b_op_r.client;
-    leaf_get = client.leaf_port && client.leaf_kind == CTR_LEAF_GET;
-    leaf_bump = client.leaf_port && client.leaf_kind == CTR_LEAF_BUMP;
-    leaf_drop = client.leaf_port && client.leaf_kind == CTR_LEAF_DROP;
-    needs_dirty = leaf_bump || (!client.leaf_port && client.inc);
+    leaf_port = b_op_r.client.leaf_port;
+    inc = !leaf_port && b_op_r.client.inc;
+    leaf_get = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_GET;
+    leaf_bump = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_BUMP;
+    leaf_drop = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_DROP;
+    needs_dirty = leaf_bump || inc;
 
     b_action = ACT_NONE;
     b_row = {b_set_r, b_hit_way};
@@ -342,7 +350,7 @@ module imc_mee_ctr_pipe
             b_action = ACT_FAIL;
           end else if (b_op_r.kind == PK_CLIENT && i_cam_hit) begin
             o_park = 1'b1;
-            b_action = client.leaf_port || client.inc ? ACT_NONE : ACT_MISS;
+            b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
           end else begin
             if (leaf_drop) begin
               serve = 1'b1;
@@ -357,7 +365,7 @@ module imc_mee_ctr_pipe
             if (serve) begin
               b_action = ACT_SERVE;
               b_read = 1'b1;
-              b_write = leaf_bump || client.inc;
+              b_write = leaf_bump || inc;
               b_slot_pin = leaf_get;
               b_slot_unpin = leaf_bump || leaf_drop;
             end else if (b_op_r.kind == PK_REPLAY) begin
@@ -366,7 +374,7 @@ module imc_mee_ctr_pipe
               o_park = 1'b1;
               o_park_new = 1'b1;
               o_park_job = i_free_job;
-              b_action = client.leaf_port || client.inc ? ACT_NONE : ACT_MISS;
+              b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
             end
           end
         end
@@ -405,7 +413,7 @@ module imc_mee_ctr_pipe
         PK_INSTALL: begin
           o_res.valid = 1'b1;
           b_row = {b_set_r, b_victim_way};
-          if (b_victim_valid && b_victim_dirty && !i_wb_space) begin
+          if (!b_victim_found || (b_victim_valid && b_victim_dirty && !i_wb_space)) begin
             o_res.res = RES_RETRY;
           end else begin
             o_res.res = RES_DONE;
@@ -469,7 +477,13 @@ module imc_mee_ctr_pipe
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      c_op_r <= b_op_r;
+      c_client_r <= b_op_r.client;
+      c_child_r <= b_op_r.child;
+      c_level_r <= b_op_r.node.level;
+      c_job_r <= b_op_r.job;
+      c_top_r <= b_op_r.top;
+      c_nonce_r <= b_op_r.nonce;
+      c_fail_status_r <= b_op_r.fail_status;
       c_row_r <= b_row;
       c_wb_slot_r <= i_wb_slot;
       c_root_r <= b_is_root;
@@ -495,7 +509,7 @@ module imc_mee_ctr_pipe
   assign c_body = c_entry[BODY_W-1:0];
   assign c_leaf = c_entry[BODY_W-1:0];
   assign c_nonce = c_entry[ENTRY_W-1:BODY_W];
-  assign c_minor = c_leaf.minors[c_op_r.client.line];
+  assign c_minor = c_leaf.minors[c_client_r.line];
   assign c_overflow = (c_minor == minor_t'(MINOR_MAX));
 
   // Root counters
@@ -503,7 +517,7 @@ module imc_mee_ctr_pipe
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_init_clear(i_init_clear),
-    .i_idx(c_op_r.child),
+    .i_idx(c_child_r),
     .o_value(root_value),
     .i_inc(root_inc),
     .o_inc_value(root_inc_value),
@@ -515,22 +529,22 @@ module imc_mee_ctr_pipe
   // New leaf after an increment or a bump
   always_comb begin
     c_new_leaf = c_leaf;
-    if (c_op_r.client.leaf_port) begin
+    if (c_client_r.leaf_port) begin
       c_new_leaf.major = c_leaf.major + 1'b1;
       c_new_leaf.minors = '0;
     end else begin
-      c_new_leaf.minors[c_op_r.client.line] = c_minor + 1'b1;
+      c_new_leaf.minors[c_client_r.line] = c_minor + 1'b1;
     end
   end
 
   // Node after a step: the child's counter goes up and the node takes its new nonce
   always_comb begin
     c_new_node = c_body;
-    c_new_node[c_op_r.child[2:0]] = c_body[c_op_r.child[2:0]] + 1'b1;
-    if (c_op_r.node.level == '0) c_new_node = c_body;
+    c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
+    if (c_level_r == '0) c_new_node = c_body;
   end
 
-  assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_op_r.child[2:0]];
+  assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_child_r[2:0]];
 
   // Writes of the last stage
   always_comb begin
@@ -538,16 +552,16 @@ module imc_mee_ctr_pipe
     c_wdata = c_entry;
     case (c_action_r)
       ACT_SERVE: begin
-        c_we = c_write_r && !(c_op_r.client.inc && c_overflow);
+        c_we = c_write_r && !(c_client_r.inc && c_overflow);
         c_wdata = {c_nonce, BODY_W'(c_new_leaf)};
       end
       ACT_STEP: begin
         c_we = c_write_r;
-        c_wdata = {c_op_r.top ? c_nonce : step_value_r, BODY_W'(c_new_node)};
+        c_wdata = {c_top_r ? c_nonce : step_value_r, BODY_W'(c_new_node)};
       end
       ACT_INSTALL: begin
         c_we = 1'b1;
-        c_wdata = {c_op_r.nonce, BODY_W'(i_mshr_install_body)};
+        c_wdata = {c_nonce_r, BODY_W'(i_mshr_install_body)};
       end
       default: ;
     endcase
@@ -566,7 +580,7 @@ module imc_mee_ctr_pipe
       wr_row_r <= c_row_r;
       wr_data_r <= c_wdata;
     end
-    if (c_action_r == ACT_STEP && (c_root_r || c_op_r.node.level != '0)) begin
+    if (c_action_r == ACT_STEP && (c_root_r || c_level_r != '0)) begin
       step_value_r <= c_step_value;
     end
   end
@@ -579,35 +593,35 @@ module imc_mee_ctr_pipe
 
   // Parent counters for the walks
   assign o_pc_write = c_action_r == ACT_PC;
-  assign o_pc_write_job = c_op_r.job;
-  assign o_pc_write_level = c_op_r.node.level - 1'b1;
-  assign o_pc_write_value = c_root_r ? root_value : c_body[c_op_r.child[2:0]];
+  assign o_pc_write_job = c_job_r;
+  assign o_pc_write_level = c_level_r - 1'b1;
+  assign o_pc_write_value = c_root_r ? root_value : c_body[c_child_r[2:0]];
 
   // Answers
   always_comb begin
     o_rsp_valid = 1'b0;
     o_rsp = '0;
-    o_rsp.op = c_op_r.client.op;
+    o_rsp.op = c_client_r.op;
     o_leaf_rsp_valid = 1'b0;
     o_leaf_rsp = '0;
-    o_leaf_rsp.slot = c_op_r.client.slot;
+    o_leaf_rsp.slot = c_client_r.slot;
     o_leaf_rsp.leaf = c_leaf;
     o_evt_miss = 1'b0;
     case (c_action_r)
       ACT_SERVE: begin
-        if (c_op_r.client.leaf_port) begin
+        if (c_client_r.leaf_port) begin
           o_leaf_rsp_valid = 1'b1;
           o_leaf_rsp.status = CTR_OK;
-          if (c_op_r.client.leaf_kind == CTR_LEAF_BUMP) o_leaf_rsp.leaf = c_new_leaf;
+          if (c_client_r.leaf_kind == CTR_LEAF_BUMP) o_leaf_rsp.leaf = c_new_leaf;
         end else begin
           o_rsp_valid = 1'b1;
           o_rsp.ctr.major = c_leaf.major;
-          if (c_op_r.client.inc && c_overflow) begin
+          if (c_client_r.inc && c_overflow) begin
             o_rsp.status = CTR_OVERFLOW;
             o_rsp.ctr.minor = c_minor;
           end else begin
             o_rsp.status = CTR_OK;
-            o_rsp.ctr.minor = c_op_r.client.inc ? c_minor + 1'b1 : c_minor;
+            o_rsp.ctr.minor = c_client_r.inc ? c_minor + 1'b1 : c_minor;
           end
         end
       end
@@ -617,10 +631,10 @@ module imc_mee_ctr_pipe
         o_evt_miss = 1'b1;
       end
       ACT_FAIL: begin
-        o_rsp_valid = !c_op_r.client.leaf_port;
-        o_leaf_rsp_valid = c_op_r.client.leaf_port;
-        o_rsp.status = c_op_r.fail_status;
-        o_leaf_rsp.status = c_op_r.fail_status;
+        o_rsp_valid = !c_client_r.leaf_port;
+        o_leaf_rsp_valid = c_client_r.leaf_port;
+        o_rsp.status = c_fail_status_r;
+        o_leaf_rsp.status = c_fail_status_r;
         o_leaf_rsp.leaf = '0;
       end
       default: ;

@@ -28,7 +28,9 @@ module imc_mee_ctr_wbq
   output aes_req_t o_aes_req,
   input logic i_aes_grant,
   input logic i_aes_rsp_valid,
-  input aes_rsp_t i_aes_rsp,
+  input aes_src_e i_aes_rsp_src,
+  input req_tag_t i_aes_rsp_tag,
+  input mac_t i_aes_rsp_mask,
 
   // Node writes and their responses
   output logic o_dn_wr_valid,
@@ -108,9 +110,9 @@ module imc_mee_ctr_wbq
     o_aes_req.nonce = NONCE_W'(nonce_r[aes_ptr_r]);
   end
 
-  assign mask_hit = i_aes_rsp_valid && i_aes_rsp.src == AES_SRC_CTR
-                    && i_aes_rsp.tag[AES_TAG_WB_BIT];
-  assign mask_slot = i_aes_rsp.tag[WB_W-1:0];
+  assign mask_hit = i_aes_rsp_valid && i_aes_rsp_src == AES_SRC_CTR
+                    && i_aes_rsp_tag[AES_TAG_WB_BIT];
+  assign mask_slot = i_aes_rsp_tag[WB_W-1:0];
   assign b_hit = i_dn_b_valid && i_dn_b.src == DN_SRC_CTR;
   assign b_slot = i_dn_b.tag[WB_W-1:0];
 
@@ -154,7 +156,7 @@ module imc_mee_ctr_wbq
       flush_r[tail_r] <= i_alloc_flush;
     end
     if (i_push) nonce_r[i_push_slot] <= i_push_nonce;
-    if (mask_hit) mask_r[mask_slot] <= i_aes_rsp.mask;
+    if (mask_hit) mask_r[mask_slot] <= i_aes_rsp_mask;
     if (start_read) read_slot_r <= wr_ptr_r;
     if (read_r) begin
       out_slot_r <= read_slot_r;

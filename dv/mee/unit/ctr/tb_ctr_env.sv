@@ -395,6 +395,7 @@ module tb_ctr_env
   int in_flight;
   int misses_seen;
   int answers;
+  longint direct_latency_max;
 
   function automatic leaf_model_t model_leaf(longint page);
     leaf_model_t leaf;
@@ -448,6 +449,9 @@ module tb_ctr_env
         end else if (rsp.status == CTR_OK && rsp.ctr != ops[id].ctr) begin
           fail($sformatf("op %0d page %0d: counter %0d.%0d, expected %0d.%0d", id, ops[id].page,
                          rsp.ctr.major, rsp.ctr.minor, ops[id].ctr.major, ops[id].ctr.minor));
+        end
+        if (!ops[id].miss_seen && cycle - ops[id].accepted > direct_latency_max) begin
+          direct_latency_max = cycle - ops[id].accepted;
         end
         ops[id].busy = 0;
         free_ops.push_back(id);
@@ -794,15 +798,20 @@ module tb_ctr_env
     addr = node_addr(0, page);
     send(page, 7, 1);
     drain();
-    write_latency_min = 300;
-    write_latency_max = 300;
+    write_latency_min = 3000;
+    write_latency_max = 3000;
     fill_set(cache_set(0, page), page, 6);
     wait_answers();
+    repeat (100) @(negedge clk);
     queued = 0;
     foreach (writes[n]) if (writes[n].addr == addr) queued = 1;
     if (!queued) fail("the dirty leaf was not evicted with its B pending");
     send(page, 7, 0);
     send(page, 7, 1);
+    wait_answers();
+    queued = 0;
+    foreach (writes[n]) if (writes[n].addr == addr) queued = 1;
+    if (queued) fail("the leaf was filled before the B of its write-back");
     drain();
     write_latency_min = 10;
     write_latency_max = 60;
@@ -972,6 +981,40 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
+  // Hits on resident leaves: lookups and increments back to back
+  task automatic test_throughput();
+    longint first;
+    longint taken;
+    restart(20000);
+    $display("[%s %0d] hit throughput", NAME, cycle);
+    for (int page = 0; page < 64; page++) send(page, 0, 1);
+    drain();
+    direct_latency_max = 0;
+    misses_seen = 0;
+    miss_events = 0;
+    first = cycle;
+    for (int n = 0; n < 3000; n++) send($urandom_range(63), $urandom_range(62) + 1, n % 3 == 2);
+    taken = cycle - first;
+    wait_answers();
+    $display("[%s %0d] 3000 requests, one increment in three, taken in %0d cycles (%0.3f per cycle)",
+             NAME, cycle, taken, 3000.0 / taken);
+    if (3000.0 / taken < 0.9) fail("hit throughput below 0.9 requests per cycle");
+    first = cycle;
+    for (int n = 0; n < 600; n++) send(9, n % 60 + 1, 1);
+    taken = cycle - first;
+    wait_answers();
+    $display("[%s %0d] 600 increments of one leaf taken in %0d cycles (%0.3f per cycle)", NAME,
+             cycle, taken, 600.0 / taken);
+    if (600.0 / taken < 0.9) fail("back-to-back increments of one leaf below 0.9 per cycle");
+    $display("[%s %0d] longest hit answer %0d cycles", NAME, cycle, direct_latency_max);
+    if (direct_latency_max > 2) fail("hit answered later than 2 cycles");
+    if (misses_seen != 0) fail("misses on resident leaves");
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
   // Random traffic with backpressure and random latency over a pool larger than the cache
   task automatic test_random(longint data_pages, int count);
     restart(data_pages);
@@ -1008,6 +1051,7 @@ module tb_ctr_env
     test_depths();
     test_random(4096, 1500);
     if (ENTRIES == 256) begin
+      test_throughput();
       test_shared_ancestors();
       test_overflow();
       test_leaf_port();
