@@ -35,6 +35,8 @@ module imc_mee_ctr_flush #(
   logic [1:0] wait_r;
   logic found;
   logic [ROW_W-1:0] row;
+  logic found_r;
+  logic [ROW_W-1:0] row_r;
 
   assign o_mark = mark_r;
   assign o_active = active_r;
@@ -51,11 +53,17 @@ module imc_mee_ctr_flush #(
     end
   end
 
-  // One write-back operation at a time; its mark clears two cycles after the grant
-  assign o_op_valid = active_r && found && wait_r == '0;
-  assign o_op_row = row;
+  // One write-back operation at a time from a registered pick. Its mark clears in the
+  // decision stage, a cycle after the grant, and the pick sees that two cycles later.
+  always_ff @(posedge i_clk) begin
+    found_r <= found;
+    row_r <= row;
+  end
 
-  assign o_done = active_r && !found && wait_r == '0 && !i_wb_busy;
+  assign o_op_valid = active_r && found_r && wait_r == '0;
+  assign o_op_row = row_r;
+
+  assign o_done = active_r && !found && !found_r && wait_r == '0 && !i_wb_busy;
   assign o_error = error_r || i_wb_error;
 
   always_ff @(posedge i_clk) begin
@@ -74,7 +82,7 @@ module imc_mee_ctr_flush #(
         if (o_done) active_r <= 1'b0;
         if (active_r && i_wb_error) error_r <= 1'b1;
       end
-      if (o_op_valid && i_op_grant) wait_r <= 2'd2;
+      if (o_op_valid && i_op_grant) wait_r <= 2'd3;
       else if (wait_r != '0) wait_r <= wait_r - 1'b1;
     end
   end

@@ -89,6 +89,9 @@ module imc_mee_ctr_mshr
   logic [MSHR_W-1:0] mask_idx;
   logic rsp_hit;
   logic [MSHR_W-1:0] rsp_idx;
+  logic rsp_error;
+  node_body_t rsp_body;
+  mac_t rsp_hash;
   logic aes_hit;
   logic [MSHR_W-1:0] aes_idx;
   logic [MSHRS-1:0] drained;
@@ -176,17 +179,32 @@ module imc_mee_ctr_mshr
     o_aes_req.nonce = NONCE_W'(i_pc);
   end
 
-  // Responses
-  assign rsp_hit = i_dn_rsp_valid && i_dn_rsp.src == DN_SRC_CTR;
-  assign rsp_idx = i_dn_rsp.tag[MSHR_W-1:0];
+  // Responses, registered on the way in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_hit <= 1'b0;
+    end else begin
+      rsp_hit <= i_dn_rsp_valid && i_dn_rsp.src == DN_SRC_CTR;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dn_rsp_valid) begin
+      rsp_idx <= i_dn_rsp.tag[MSHR_W-1:0];
+      rsp_error <= i_dn_rsp.error;
+      rsp_body <= i_dn_rsp.data[BODY_W-1:0];
+      rsp_hash <= i_dn_rsp.hash ^ i_dn_rsp.data[DATA_W-1:BODY_W];
+    end
+  end
+
   assign aes_hit = i_aes_rsp_valid && i_aes_rsp_src == AES_SRC_CTR
                    && !i_aes_rsp_tag[AES_TAG_WB_BIT];
   assign aes_idx = i_aes_rsp_tag[MSHR_W-1:0];
 
-  assign o_arrive = rsp_hit && !released_r[rsp_idx] && !i_dn_rsp.error;
+  assign o_arrive = rsp_hit && !released_r[rsp_idx] && !rsp_error;
   assign o_arrive_job = job_r[rsp_idx];
   assign o_arrive_level = node_r[rsp_idx].level;
-  assign o_arrive_body = i_dn_rsp.data[BODY_W-1:0];
+  assign o_arrive_body = rsp_body;
 
   // A released MSHR waits for its read and its mask before it is reused, and for a
   // request that is still being offered
@@ -237,7 +255,7 @@ module imc_mee_ctr_mshr
       if (o_dn_rd_valid && i_dn_rd_ready) sent_r[read_idx] <= 1'b1;
       if (rsp_hit) begin
         done_r[rsp_idx] <= 1'b1;
-        error_r[rsp_idx] <= i_dn_rsp.error;
+        error_r[rsp_idx] <= rsp_error;
       end
       if (o_aes_valid && i_aes_grant) mask_sent_r[mask_idx] <= 1'b1;
       if (aes_hit) begin
@@ -263,7 +281,7 @@ module imc_mee_ctr_mshr
       node_r[o_free_idx] <= i_alloc_node;
       job_r[o_free_idx] <= i_alloc_job;
     end
-    if (rsp_hit) hash_r[rsp_idx] <= i_dn_rsp.hash ^ i_dn_rsp.data[DATA_W-1:BODY_W];
+    if (rsp_hit) hash_r[rsp_idx] <= rsp_hash;
   end
 
   // Fetched bodies
@@ -277,7 +295,7 @@ module imc_mee_ctr_mshr
     .o_rdata(o_install_body),
     .i_we(rsp_hit),
     .i_waddr(rsp_idx),
-    .i_wdata(i_dn_rsp.data[BODY_W-1:0])
+    .i_wdata(rsp_body)
   );
 
 `ifndef SYNTHESIS

@@ -672,6 +672,58 @@ module imc_mee_ctr_pipe
   a_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc |-> i_wb_space)
   else $error("write-back without a free slot");
+
+  // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
+  // cached node's nonce equals the counter that its cached parent, or the root, holds for it.
+  node_id_t c_node_r;
+  node_id_t shadow_node[ENTRIES];
+  logic [ENTRIES-1:0] shadow_valid;
+  logic [ENTRY_W-1:0] shadow_entry[ENTRIES];
+  int shadow_row_of[node_id_t];
+  int unsigned check_row;
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) c_node_r <= b_op_r.node;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear) begin
+      shadow_valid = '0;
+      shadow_row_of.delete();
+      check_row = 0;
+    end else begin
+      if (c_action_r == ACT_INSTALL) begin
+        if (shadow_valid[c_row_r]) shadow_row_of.delete(shadow_node[c_row_r]);
+        shadow_node[c_row_r] = c_node_r;
+        shadow_valid[c_row_r] = 1'b1;
+        shadow_row_of[c_node_r] = int'(c_row_r);
+      end
+      if (c_we) shadow_entry[c_row_r] = c_wdata;
+      if (!i_walking && shadow_valid[check_row]) begin
+        node_id_t node;
+        node_id_t parent;
+        node_ctr_t nonce;
+        node = shadow_node[check_row];
+        nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
+        parent.level = node.level + 1'b1;
+        parent.index = node.index >> 3;
+        if (node.level == i_tree_levels) begin
+          a_nonce_root :
+          assert (nonce == o_root[ROOT_IDX_W'(node.index)])
+          else $error("nonce of node %0d.%0d differs from its root counter", node.level,
+                      node.index);
+        end else if (shadow_row_of.exists(parent)) begin
+          logic [ENTRY_W-1:0] parent_entry;
+          parent_entry = shadow_entry[shadow_row_of[parent]];
+          a_nonce_parent :
+          assert (nonce == parent_entry[NODE_CTR_W*node.index[2:0]+:NODE_CTR_W])
+          else $error("nonce of node %0d.%0d differs from its parent's counter", node.level,
+                      node.index);
+        end
+      end
+      check_row = (check_row + 1) % ENTRIES;
+    end
+  end
 `endif
 
 endmodule

@@ -14,7 +14,7 @@ package imc_mee_ctr_pkg;
   localparam int unsigned WAITER_W = 5;
   localparam int unsigned WB_SLOTS = 8;
   localparam int unsigned WB_W = 3;
-  localparam int unsigned PATH_NODES = MAX_LEVELS;
+  localparam int unsigned PATH_NODES = 8;
   localparam int unsigned ENTRY_W = BODY_W + NODE_CTR_W;
 
   // AES tags: fills carry their MSHR, write-backs their slot with the top bit set

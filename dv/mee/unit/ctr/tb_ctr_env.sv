@@ -1015,6 +1015,33 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
+  // INIT's clear drops every entry without a write-back and zeroes the root
+  task automatic test_init_clear();
+    int writes_before;
+    restart(20000);
+    $display("[%s %0d] INIT clear", NAME, cycle);
+    traffic(200, 4096, 60);
+    drain();
+    writes_before = node_writes;
+    @(negedge clk);
+    init_clear = 1'b1;
+    @(negedge clk);
+    init_clear = 1'b0;
+    if (root != '0) fail("root not cleared");
+    repeat (50) @(negedge clk);
+    if (node_writes != writes_before || writes.size() != 0) fail("INIT clear wrote back entries");
+    dram.delete();
+    model.delete();
+    reads_of.delete();
+    send(3, 0, 0);
+    send(3, 0, 1);
+    drain();
+    if (!reads_of.exists(node_addr(0, 3))) fail("leaf still cached after INIT clear");
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
   // Random traffic with backpressure and random latency over a pool larger than the cache
   task automatic test_random(longint data_pages, int count);
     restart(data_pages);
@@ -1062,6 +1089,7 @@ module tb_ctr_env
       test_bad_node(64'd1 << 24, 0);
       test_bad_node(20000, 1);
       test_replay_and_write_error();
+      test_init_clear();
     end
     $display("[%s %0d] done: %0d answers, %0d misses, %0d miss events, %0d node reads, %0d node writes, %0d errors",
              NAME, cycle, answers, misses_seen, miss_events, node_reads, node_writes, errors);
