@@ -4,10 +4,10 @@ module imc_mee_ctr_cache
   import imc_mee_pkg::*;
   import imc_mee_ctr_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 256,
-  parameter int unsigned MSHRS = 16,
-  localparam int unsigned ROW_W = $clog2(ENTRIES),
-  localparam int unsigned MSHR_W = $clog2(MSHRS),
+  parameter  int unsigned ENTRIES = 256,
+  parameter  int unsigned MSHRS   = 16,
+  localparam int unsigned ROW_W   = $clog2(ENTRIES),
+  localparam int unsigned MSHR_W  = $clog2(MSHRS),
   localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
 ) (
   input logic i_clk,
@@ -48,8 +48,8 @@ module imc_mee_ctr_cache
   input dn_b_t i_dn_b,
 
   // Commands
-  input logic i_init_clear,
-  input logic i_flush_start,
+  input  logic i_init_clear,
+  input  logic i_flush_start,
   output logic o_flush_done,
   output logic o_flush_error,
 
@@ -152,7 +152,7 @@ module imc_mee_ctr_cache
   // Lookup and update pipeline
   imc_mee_ctr_pipe #(
     .ENTRIES(ENTRIES),
-    .MSHRS(MSHRS)
+    .MSHRS  (MSHRS)
   ) u_pipe (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -396,11 +396,15 @@ module imc_mee_ctr_cache
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req))
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ))
   else $error("counter request changed while stalled");
   a_leaf_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_leaf_req_valid && !o_leaf_req_ready |=> i_leaf_req_valid && $stable(i_leaf_req))
+    i_leaf_req_valid && !o_leaf_req_ready |=> i_leaf_req_valid && $stable(
+      i_leaf_req
+  ))
   else $error("leaf request changed while stalled");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

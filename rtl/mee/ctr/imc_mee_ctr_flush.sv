@@ -1,8 +1,8 @@
 // Counter cache FLUSH
 
 module imc_mee_ctr_flush #(
-  parameter int unsigned ENTRIES = 256,
-  localparam int unsigned ROW_W = $clog2(ENTRIES)
+  parameter  int unsigned ENTRIES = 256,
+  localparam int unsigned ROW_W   = $clog2(ENTRIES)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -38,17 +38,17 @@ module imc_mee_ctr_flush #(
   logic found_r;
   logic [ROW_W-1:0] row_r;
 
-  assign o_mark = mark_r;
+  assign o_mark   = mark_r;
   assign o_active = active_r;
 
   // Lowest marked entry
   always_comb begin
     found = 1'b0;
-    row = '0;
+    row   = '0;
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (mark_r[entry]) begin
         found = 1'b1;
-        row = ROW_W'(entry);
+        row   = ROW_W'(entry);
       end
     end
   end
@@ -57,7 +57,7 @@ module imc_mee_ctr_flush #(
   // decision stage, a cycle after the grant, and the pick sees that two cycles later.
   always_ff @(posedge i_clk) begin
     found_r <= found;
-    row_r <= row;
+    row_r   <= row;
   end
 
   assign o_op_valid = active_r && found_r && wait_r == '0;
@@ -68,15 +68,15 @@ module imc_mee_ctr_flush #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init_clear) begin
-      mark_r <= '0;
+      mark_r   <= '0;
       active_r <= 1'b0;
-      error_r <= 1'b0;
-      wait_r <= '0;
+      error_r  <= 1'b0;
+      wait_r   <= '0;
     end else begin
       if (i_start) begin
-        mark_r <= i_valid & i_dirty;
+        mark_r   <= i_valid & i_dirty;
         active_r <= 1'b1;
-        error_r <= 1'b0;
+        error_r  <= 1'b0;
       end else begin
         if (i_mark_clear) mark_r[i_mark_clear_row] <= 1'b0;
         if (o_done) active_r <= 1'b0;

@@ -4,8 +4,8 @@ module imc_mee_ctr_mshr
   import imc_mee_pkg::*;
   import imc_mee_ctr_pkg::*;
 #(
-  parameter int unsigned MSHRS = 16,
-  localparam int unsigned MSHR_W = $clog2(MSHRS),
+  parameter  int unsigned MSHRS   = 16,
+  localparam int unsigned MSHR_W  = $clog2(MSHRS),
   localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
 ) (
   input logic i_clk,
@@ -20,8 +20,8 @@ module imc_mee_ctr_mshr
   input logic [JOB_W-1:0] i_alloc_job,
 
   // Fetches on a walk's path, for the walk about to start
-  input page_t i_path_page,
-  output logic o_path_busy,
+  input  page_t i_path_page,
+  output logic  o_path_busy,
 
   // Node reads, held while the node's write-back is unanswered
   output node_id_t o_wb_cam_node,
@@ -107,11 +107,11 @@ module imc_mee_ctr_mshr
   // Free MSHRs
   always_comb begin
     o_free_count = '0;
-    o_free_idx = '0;
+    o_free_idx   = '0;
     for (int idx = MSHRS - 1; idx >= 0; idx--) begin
       if (!valid_r[idx]) begin
         o_free_count = o_free_count + 1'b1;
-        o_free_idx = MSHR_W'(idx);
+        o_free_idx   = MSHR_W'(idx);
       end
     end
   end
@@ -120,8 +120,9 @@ module imc_mee_ctr_mshr
   always_comb begin
     o_path_busy = 1'b0;
     for (int idx = 0; idx < MSHRS; idx++) begin
-      if (valid_r[idx] && node_r[idx].level <= i_cfg.tree_levels
-          && node_r[idx].index == path_index(i_path_page, node_r[idx].level)) begin
+      if (valid_r[idx] && node_r[idx].level <= i_cfg.tree_levels && node_r[idx].index == path_index(
+              i_path_page, node_r[idx].level
+          )) begin
         o_path_busy = 1'b1;
       end
     end
@@ -130,39 +131,39 @@ module imc_mee_ctr_mshr
   // Next read in turn; a stalled request keeps its MSHR
   always_comb begin
     read_found = 1'b0;
-    read_idx = '0;
+    read_idx   = '0;
     for (int step = MSHRS - 1; step >= 0; step--) begin
       if (valid_r[MSHR_W'(read_next_r + step)] && !sent_r[MSHR_W'(read_next_r + step)]
           && !released_r[MSHR_W'(read_next_r + step)]) begin
         read_found = 1'b1;
-        read_idx = MSHR_W'(read_next_r + step);
+        read_idx   = MSHR_W'(read_next_r + step);
       end
     end
     if (read_hold_r) begin
       read_found = 1'b1;
-      read_idx = read_hold_idx_r;
+      read_idx   = read_hold_idx_r;
     end
   end
 
   assign o_wb_cam_node = node_r[read_idx];
   assign o_dn_rd_valid = read_found && !i_wb_cam_hit;
-  assign o_dn_rd.tag = REQ_TAG_W'(read_idx);
-  assign o_dn_rd.kind = DN_NODE;
-  assign o_dn_rd.addr = {node_line(i_cfg, node_r[read_idx].level, node_r[read_idx].index), 6'b0};
+  assign o_dn_rd.tag   = REQ_TAG_W'(read_idx);
+  assign o_dn_rd.kind  = DN_NODE;
+  assign o_dn_rd.addr  = {node_line(i_cfg, node_r[read_idx].level, node_r[read_idx].index), 6'b0};
 
   // Next mask request in turn; a stalled request keeps its MSHR
   always_comb begin
     mask_found = 1'b0;
-    mask_idx = '0;
+    mask_idx   = '0;
     for (int step = MSHRS - 1; step >= 0; step--) begin
-      if (mask_ready[MSHR_W'(mask_next_r + step)]) begin
+      if (mask_ready[MSHR_W'(mask_next_r+step)]) begin
         mask_found = 1'b1;
-        mask_idx = MSHR_W'(mask_next_r + step);
+        mask_idx   = MSHR_W'(mask_next_r + step);
       end
     end
     if (mask_hold_r) begin
       mask_found = 1'b1;
-      mask_idx = mask_hold_idx_r;
+      mask_idx   = mask_hold_idx_r;
     end
   end
 
@@ -190,10 +191,10 @@ module imc_mee_ctr_mshr
 
   always_ff @(posedge i_clk) begin
     if (i_dn_rsp_valid) begin
-      rsp_idx <= i_dn_rsp.tag[MSHR_W-1:0];
+      rsp_idx   <= i_dn_rsp.tag[MSHR_W-1:0];
       rsp_error <= i_dn_rsp.error;
-      rsp_body <= i_dn_rsp.data[BODY_W-1:0];
-      rsp_hash <= i_dn_rsp.hash ^ i_dn_rsp.data[DATA_W-1:BODY_W];
+      rsp_body  <= i_dn_rsp.data[BODY_W-1:0];
+      rsp_hash  <= i_dn_rsp.hash ^ i_dn_rsp.data[DATA_W-1:BODY_W];
     end
   end
 
@@ -254,13 +255,13 @@ module imc_mee_ctr_mshr
       released_r <= (released_r | i_release) & valid_r;
       if (o_dn_rd_valid && i_dn_rd_ready) sent_r[read_idx] <= 1'b1;
       if (rsp_hit) begin
-        done_r[rsp_idx] <= 1'b1;
+        done_r[rsp_idx]  <= 1'b1;
         error_r[rsp_idx] <= rsp_error;
       end
       if (o_aes_valid && i_aes_grant) mask_sent_r[mask_idx] <= 1'b1;
       if (aes_hit) begin
         checked_r[aes_idx] <= 1'b1;
-        match_r[aes_idx] <= (hash_r[aes_idx] == i_aes_rsp_mask);
+        match_r[aes_idx]   <= (hash_r[aes_idx] == i_aes_rsp_mask);
       end
       if (i_alloc) begin
         released_r[o_free_idx] <= 1'b0;
@@ -279,7 +280,7 @@ module imc_mee_ctr_mshr
     mask_hold_idx_r <= mask_idx;
     if (i_alloc) begin
       node_r[o_free_idx] <= i_alloc_node;
-      job_r[o_free_idx] <= i_alloc_job;
+      job_r[o_free_idx]  <= i_alloc_job;
     end
     if (rsp_hit) hash_r[rsp_idx] <= rsp_hash;
   end

@@ -12,10 +12,10 @@ module imc_mee_ctr_pipe
   localparam int unsigned MSHR_W = $clog2(MSHRS),
   localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+  input logic   i_clk,
+  input logic   i_rst_n,
   input level_t i_tree_levels,
-  input logic i_init_clear,
+  input logic   i_init_clear,
 
   // Sources, highest priority first
   input logic i_walk_valid,
@@ -200,7 +200,7 @@ module imc_mee_ctr_pipe
       a_op = i_install_op;
     end else if (i_flush_valid) begin
       a_op.kind = PK_FLUSH;
-      a_op.row = MAX_ROW_W'(i_flush_row);
+      a_op.row  = MAX_ROW_W'(i_flush_row);
     end else if (i_replay_valid) begin
       a_op = i_replay_op;
     end else if (i_leaf_req_valid && o_leaf_req_ready) begin
@@ -220,8 +220,9 @@ module imc_mee_ctr_pipe
     end
   end
 
-  assign a_set = (a_op.kind == PK_FLUSH) ? SET_W'(a_op.row >> WAY_W)
-                                         : SET_W'(node_set(a_op.node, SET_W));
+  assign a_set = (a_op.kind == PK_FLUSH) ? SET_W'(a_op.row >> WAY_W) : SET_W'(node_set(
+      a_op.node, SET_W
+  ));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,7 +234,7 @@ module imc_mee_ctr_pipe
 
   always_ff @(posedge i_clk) begin
     if (a_valid) begin
-      b_op_r <= a_op;
+      b_op_r  <= a_op;
       b_set_r <= a_set;
     end
   end
@@ -289,9 +290,9 @@ module imc_mee_ctr_pipe
     b_pin_room = b_hit_pinned || pinned < WAYS - 1;
   end
 
-  assign b_is_root = (b_op_r.node.level == i_tree_levels + 1'b1);
+  assign b_is_root   = (b_op_r.node.level == i_tree_levels + 1'b1);
   assign b_flush_way = WAY_W'(b_op_r.row);
-  assign o_cam_page = b_op_r.node.index;
+  assign o_cam_page  = b_op_r.node.index;
 
   // Decide
   always_comb begin
@@ -345,11 +346,11 @@ module imc_mee_ctr_pipe
       case (b_op_r.kind)
         PK_CLIENT, PK_REPLAY: begin
           o_res.valid = (b_op_r.kind == PK_REPLAY);
-          o_res.res = RES_DONE;
+          o_res.res   = RES_DONE;
           if (b_op_r.kind == PK_REPLAY && b_op_r.fail) begin
             b_action = ACT_FAIL;
           end else if (b_op_r.kind == PK_CLIENT && i_cam_hit) begin
-            o_park = 1'b1;
+            o_park   = 1'b1;
             b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
           end else begin
             if (leaf_drop) begin
@@ -383,14 +384,14 @@ module imc_mee_ctr_pipe
           o_res.valid = 1'b1;
           if (b_is_root) begin
             o_res.res = RES_ROOT;
-            b_action = ACT_PC;
+            b_action  = ACT_PC;
           end else if (b_hit) begin
-            b_read = 1'b1;
+            b_read   = 1'b1;
             b_action = (b_op_r.node.level != '0) ? ACT_PC : ACT_NONE;
             if (b_op_r.dirty_mode && !b_pin_room) begin
               o_res.res = RES_PIN_OUT;
             end else begin
-              o_res.res = RES_HIT;
+              o_res.res  = RES_HIT;
               b_walk_pin = b_op_r.dirty_mode;
             end
           end else begin
@@ -530,7 +531,7 @@ module imc_mee_ctr_pipe
   always_comb begin
     c_new_leaf = c_leaf;
     if (c_client_r.leaf_port) begin
-      c_new_leaf.major = c_leaf.major + 1'b1;
+      c_new_leaf.major  = c_leaf.major + 1'b1;
       c_new_leaf.minors = '0;
     end else begin
       c_new_leaf.minors[c_client_r.line] = c_minor + 1'b1;
@@ -577,7 +578,7 @@ module imc_mee_ctr_pipe
 
   always_ff @(posedge i_clk) begin
     if (c_we) begin
-      wr_row_r <= c_row_r;
+      wr_row_r  <= c_row_r;
       wr_data_r <= c_wdata;
     end
     if (c_action_r == ACT_STEP && (c_root_r || c_level_r != '0)) begin
@@ -610,7 +611,7 @@ module imc_mee_ctr_pipe
     case (c_action_r)
       ACT_SERVE: begin
         if (c_client_r.leaf_port) begin
-          o_leaf_rsp_valid = 1'b1;
+          o_leaf_rsp_valid  = 1'b1;
           o_leaf_rsp.status = CTR_OK;
           if (c_client_r.leaf_kind == CTR_LEAF_BUMP) o_leaf_rsp.leaf = c_new_leaf;
         end else begin
@@ -626,9 +627,9 @@ module imc_mee_ctr_pipe
         end
       end
       ACT_MISS: begin
-        o_rsp_valid = 1'b1;
+        o_rsp_valid  = 1'b1;
         o_rsp.status = CTR_MISS;
-        o_evt_miss = 1'b1;
+        o_evt_miss   = 1'b1;
       end
       ACT_FAIL: begin
         o_rsp_valid = !c_client_r.leaf_port;
@@ -645,9 +646,16 @@ module imc_mee_ctr_pipe
 
 `ifndef SYNTHESIS
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_walk_grant, o_install_grant, o_flush_grant, o_replay_grant,
-              i_leaf_req_valid && o_leaf_req_ready, i_req_valid && o_req_ready}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        o_walk_grant,
+        o_install_grant,
+        o_flush_grant,
+        o_replay_grant,
+        i_leaf_req_valid && o_leaf_req_ready,
+        i_req_valid && o_req_ready
+      }
+  ))
   else $error("two operations granted in one cycle");
   a_step_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -658,16 +666,13 @@ module imc_mee_ctr_pipe
     b_valid_r && b_op_r.kind == PK_STEP |-> i_walking)
   else $error("walk step without the token");
   a_probe_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mshr_alloc |-> i_mshr_free_count != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc |-> i_mshr_free_count != '0)
   else $error("probe found no free MSHR");
   a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_park && o_park_new |-> !i_cam_hit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park && o_park_new |-> !i_cam_hit)
   else $error("second walk for one leaf");
   a_leaf_drop_pinned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_slot_pin |-> b_hit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_slot_pin |-> b_hit)
   else $error("pin of an entry that is not cached");
   a_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc |-> i_wb_space)
@@ -700,8 +705,8 @@ module imc_mee_ctr_pipe
       end
       if (c_we) shadow_entry[c_row_r] = c_wdata;
       if (!i_walking && shadow_valid[check_row]) begin
-        node_id_t node;
-        node_id_t parent;
+        node_id_t  node;
+        node_id_t  parent;
         node_ctr_t nonce;
         node = shadow_node[check_row];
         nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
@@ -710,15 +715,17 @@ module imc_mee_ctr_pipe
         if (node.level == i_tree_levels) begin
           a_nonce_root :
           assert (nonce == o_root[ROOT_IDX_W'(node.index)])
-          else $error("nonce of node %0d.%0d differs from its root counter", node.level,
-                      node.index);
+          else
+            $error("nonce of node %0d.%0d differs from its root counter", node.level, node.index);
         end else if (shadow_row_of.exists(parent)) begin
           logic [ENTRY_W-1:0] parent_entry;
           parent_entry = shadow_entry[shadow_row_of[parent]];
           a_nonce_parent :
           assert (nonce == parent_entry[NODE_CTR_W*node.index[2:0]+:NODE_CTR_W])
-          else $error("nonce of node %0d.%0d differs from its parent's counter", node.level,
-                      node.index);
+          else
+            $error(
+                "nonce of node %0d.%0d differs from its parent's counter", node.level, node.index
+            );
         end
       end
       check_row = (check_row + 1) % ENTRIES;

@@ -118,18 +118,18 @@ module imc_mee_ctr_tags
     for (int way = 0; way < WAYS; way++) begin
       if (way_hit[way]) o_hit_way = WAY_W'(way);
     end
-    o_hit_dirty = o_way_dirty[o_hit_way];
+    o_hit_dirty  = o_way_dirty[o_hit_way];
     o_hit_pinned = o_way_pinned[o_hit_way];
   end
 
   // Pick a victim: a free way first, else the next unpinned way in turn
   assign candidate = ~o_way_pinned;
-  assign free_way = candidate & ~o_way_valid;
+  assign free_way  = candidate & ~o_way_valid;
   assign start_way = next_way_r[i_set];
 
   always_comb begin
     o_victim_found = |candidate;
-    o_victim_way = '0;
+    o_victim_way   = '0;
     for (int step = WAYS - 1; step >= 0; step--) begin
       logic [WAY_W-1:0] way;
       way = start_way + WAY_W'(step);
@@ -140,7 +140,7 @@ module imc_mee_ctr_tags
     end
     o_victim_valid = o_way_valid[o_victim_way];
     o_victim_dirty = o_way_dirty[o_victim_way];
-    o_victim_node = row_nodes[o_victim_way];
+    o_victim_node  = row_nodes[o_victim_way];
   end
 
   // New tag row on an install
@@ -235,8 +235,7 @@ module imc_mee_ctr_tags
   else $error("install of a node already cached");
 
   a_no_duplicate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(way_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(way_hit))
   else $error("two ways hold one node");
 
   a_pinned_valid :

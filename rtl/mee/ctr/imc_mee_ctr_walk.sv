@@ -4,8 +4,8 @@ module imc_mee_ctr_walk
   import imc_mee_pkg::*;
   import imc_mee_ctr_pkg::*;
 #(
-  parameter int unsigned MSHRS = 16,
-  localparam int unsigned MSHR_W = $clog2(MSHRS),
+  parameter  int unsigned MSHRS   = 16,
+  localparam int unsigned MSHR_W  = $clog2(MSHRS),
   localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
 ) (
   input logic i_clk,
@@ -130,7 +130,7 @@ module imc_mee_ctr_walk
   logic probe_stop;
   logic probe_keep;
 
-  assign tree_top = i_cfg.tree_levels;
+  assign tree_top  = i_cfg.tree_levels;
   assign o_walking = token_r;
 
   // Walk of a page
@@ -147,20 +147,20 @@ module imc_mee_ctr_walk
 
   // Free walks and waiters; two of each leave room for the request in the decision stage
   always_comb begin
-    free_jobs = '0;
+    free_jobs  = '0;
     o_free_job = '0;
     for (int job = JOBS - 1; job >= 0; job--) begin
       if (state_r[job] == J_IDLE) begin
-        free_jobs = free_jobs + 1'b1;
+        free_jobs  = free_jobs + 1'b1;
         o_free_job = JOB_W'(job);
       end
     end
     free_waiters = '0;
-    free_waiter = '0;
+    free_waiter  = '0;
     for (int waiter = WAITERS - 1; waiter >= 0; waiter--) begin
       if (!waiter_valid_r[waiter]) begin
         free_waiters = free_waiters + 1'b1;
-        free_waiter = WAITER_W'(waiter);
+        free_waiter  = WAITER_W'(waiter);
       end
     end
   end
@@ -224,11 +224,11 @@ module imc_mee_ctr_walk
   // One failure reported per cycle
   always_comb begin
     fail_found = 1'b0;
-    fail_job = '0;
+    fail_job   = '0;
     for (int job = JOBS - 1; job >= 0; job--) begin
       if (accept_bad[job]) begin
         fail_found = 1'b1;
-        fail_job = JOB_W'(job);
+        fail_job   = JOB_W'(job);
       end
     end
   end
@@ -251,11 +251,11 @@ module imc_mee_ctr_walk
   // Installs, top down
   always_comb begin
     install_found = 1'b0;
-    install_job = '0;
+    install_job   = '0;
     for (int job = JOBS - 1; job >= 0; job--) begin
       if (accept_ok[job]) begin
         install_found = 1'b1;
-        install_job = JOB_W'(job);
+        install_job   = JOB_W'(job);
       end
     end
   end
@@ -276,14 +276,14 @@ module imc_mee_ctr_walk
   // Replays of waiting requests, one walk after another
   always_comb begin
     replay_found = 1'b0;
-    replay_job = '0;
+    replay_job   = '0;
     for (int step = JOBS - 1; step >= 0; step--) begin
       logic [JOB_W-1:0] job;
       job = replay_next_r + JOB_W'(step);
       if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
           && !inflight_r[job]) begin
         replay_found = 1'b1;
-        replay_job = job;
+        replay_job   = job;
       end
     end
   end
@@ -360,7 +360,7 @@ module imc_mee_ctr_walk
       if (res_mine && i_res.kind == PK_PROBE) begin
         logic [JOB_W-1:0] job;
         level_t level;
-        job = i_res.job;
+        job   = i_res.job;
         level = level_r[job];
         inflight_r[job] <= 1'b0;
         if (i_res.res == RES_FETCH) begin
@@ -473,7 +473,7 @@ module imc_mee_ctr_walk
         end else begin
           next_r[tail_r[i_park_job]] <= free_waiter;
         end
-        tail_r[i_park_job] <= free_waiter;
+        tail_r[i_park_job]  <= free_waiter;
         count_r[i_park_job] <= (i_park_new ? '0 : count_r[i_park_job]) + 1'b1;
       end
       if (res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE) begin
@@ -494,8 +494,7 @@ module imc_mee_ctr_walk
 
 `ifndef SYNTHESIS
   a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_park |-> !waiter_valid_r[free_waiter])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park |-> !waiter_valid_r[free_waiter])
   else $error("request parked without a free waiter");
   a_park_new_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

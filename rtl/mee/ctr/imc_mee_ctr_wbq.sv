@@ -152,7 +152,7 @@ module imc_mee_ctr_wbq
   // Slot contents
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      node_r[tail_r] <= i_alloc_node;
+      node_r[tail_r]  <= i_alloc_node;
       flush_r[tail_r] <= i_alloc_flush;
     end
     if (i_push) nonce_r[i_push_slot] <= i_push_nonce;
@@ -169,8 +169,9 @@ module imc_mee_ctr_wbq
   assign o_dn_wr.tag = REQ_TAG_W'(out_slot_r);
   assign o_dn_wr.kind = DN_NODE;
   assign o_dn_wr.data = DATA_W'(out_body_r);
-  assign o_dn_wr.addr = {node_line(i_cfg, node_r[out_slot_r].level, node_r[out_slot_r].index),
-                         6'b0};
+  assign o_dn_wr.addr = {
+    node_line(i_cfg, node_r[out_slot_r].level, node_r[out_slot_r].index), 6'b0
+  };
   assign o_dn_wr.strb = '1;
   assign o_dn_wr.mask = mask_r[out_slot_r];
 
@@ -213,7 +214,9 @@ module imc_mee_ctr_wbq
   else $error("write-back response without its write");
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
+    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
+      o_dn_wr
+  ))
   else $error("write-back request dropped while stalled");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

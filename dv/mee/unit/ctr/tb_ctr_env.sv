@@ -6,10 +6,10 @@ module tb_ctr_env
   parameter int unsigned ENTRIES = 256,
   parameter string NAME = "ctr"
 ) (
-  input logic clk,
-  input logic start,
+  input  logic clk,
+  input  logic start,
   output logic finished,
-  output int error_count
+  output int   error_count
 );
 
   localparam int unsigned MSHRS = 16;
@@ -59,7 +59,7 @@ module tb_ctr_env
 
   imc_mee_ctr_cache #(
     .ENTRIES(ENTRIES),
-    .MSHRS(MSHRS)
+    .MSHRS  (MSHRS)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -223,9 +223,10 @@ module tb_ctr_env
 
   aes_job_t aes_queue[$];
   bit aes_stall;
+  bit aes_backpressure = 1;
 
   always @(posedge clk) begin
-    aes_req_ready <= !aes_stall && ($urandom_range(7) != 0);
+    aes_req_ready <= !aes_stall && (!aes_backpressure || $urandom_range(7) != 0);
     aes_rsp_valid <= 1'b0;
     if (!rst_n) begin
       aes_queue.delete();
@@ -236,8 +237,8 @@ module tb_ctr_env
         if (aes_req.nonce[NONCE_W-1:NODE_CTR_W] != '0) fail("mask nonce above the counter");
         job.due = cycle + AES_LAT;
         job.tag = aes_req.tag;
-        job.mask = node_mask(int'(aes_req.level), longint'(aes_req.where),
-                             aes_req.nonce[NODE_CTR_W-1:0]);
+        job.mask =
+            node_mask(int'(aes_req.level), longint'(aes_req.where), aes_req.nonce[NODE_CTR_W-1:0]);
         aes_queue.push_back(job);
       end
       if (aes_queue.size() != 0 && aes_queue[0].due == cycle + 1) begin
@@ -268,7 +269,7 @@ module tb_ctr_env
   int node_reads;
 
   always @(posedge clk) begin
-    dn_rd_ready <= !dn_backpressure || ($urandom_range(3) != 0);
+    dn_rd_ready  <= !dn_backpressure || ($urandom_range(3) != 0);
     dn_rsp_valid <= 1'b0;
     if (!rst_n) begin
       reads.delete();
@@ -281,8 +282,8 @@ module tb_ctr_env
         if (dn_rd.kind != DN_NODE) fail("node read of another kind");
         if (dn_rd.addr[5:0] != '0) fail("node read not line aligned");
         if (addr_level(addr, index) < 0) fail($sformatf("read outside the tree: %h", addr));
-        job.due = cycle + $urandom_range(read_latency_max, read_latency_min);
-        job.tag = dn_rd.tag;
+        job.due  = cycle + $urandom_range(read_latency_max, read_latency_min);
+        job.tag  = dn_rd.tag;
         job.addr = addr;
         job.data = dram_line(addr);
         reads.push_back(job);
@@ -295,10 +296,10 @@ module tb_ctr_env
         foreach (reads[index]) if (pick < 0 && reads[index].due <= cycle) pick = index;
         if (pick >= 0) begin
           dn_rsp_valid <= 1'b1;
-          dn_rsp.src <= DN_SRC_CTR;
-          dn_rsp.tag <= reads[pick].tag;
-          dn_rsp.data <= reads[pick].data;
-          dn_rsp.hash <= body_hash(reads[pick].data[BODY_W-1:0]);
+          dn_rsp.src   <= DN_SRC_CTR;
+          dn_rsp.tag   <= reads[pick].tag;
+          dn_rsp.data  <= reads[pick].data;
+          dn_rsp.hash  <= body_hash(reads[pick].data[BODY_W-1:0]);
           dn_rsp.error <= read_fail.exists(reads[pick].addr);
           reads.delete(pick);
         end
@@ -325,7 +326,7 @@ module tb_ctr_env
 
   always @(posedge clk) begin
     dn_wr_ready <= !dn_backpressure || ($urandom_range(3) != 0);
-    dn_b_valid <= 1'b0;
+    dn_b_valid  <= 1'b0;
     if (!rst_n) begin
       writes.delete();
     end else begin
@@ -335,11 +336,12 @@ module tb_ctr_env
         job.addr = dn_wr.addr[ADDR_W-1:6];
         if (dn_wr.kind != DN_NODE) fail("node write of another kind");
         if (dn_wr.strb != '1) fail("node write without full strobes");
-        if (addr_level(job.addr, index) < 0) fail($sformatf("write outside the tree: %h", job.addr));
+        if (addr_level(job.addr, index) < 0)
+          fail($sformatf("write outside the tree: %h", job.addr));
         job.due = cycle + $urandom_range(write_latency_max, write_latency_min);
         if (writes.size() != 0 && job.due < writes[$].due) job.due = writes[$].due;
-        job.tag = dn_wr.tag;
-        job.data = {body_hash(dn_wr.data[BODY_W-1:0]) ^ dn_wr.mask, dn_wr.data[BODY_W-1:0]};
+        job.tag   = dn_wr.tag;
+        job.data  = {body_hash(dn_wr.data[BODY_W-1:0]) ^ dn_wr.mask, dn_wr.data[BODY_W-1:0]};
         job.error = write_fail.exists(job.addr);
         writes.push_back(job);
         node_writes++;
@@ -347,8 +349,8 @@ module tb_ctr_env
       if (writes.size() != 0 && writes[0].due <= cycle) begin
         if (!writes[0].error) dram[writes[0].addr] = writes[0].data;
         dn_b_valid <= 1'b1;
-        dn_b.src <= DN_SRC_CTR;
-        dn_b.tag <= writes[0].tag;
+        dn_b.src   <= DN_SRC_CTR;
+        dn_b.tag   <= writes[0].tag;
         dn_b.error <= writes[0].error;
         void'(writes.pop_front());
       end
@@ -358,7 +360,7 @@ module tb_ctr_env
   // ------------------------------------------------------------------
   // Error reports, each expected by the test that causes it
 
-  err_rpt_t read_reports[$];
+  err_rpt_t read_reports [$];
   err_rpt_t write_reports[$];
 
   always @(posedge clk) begin
@@ -400,7 +402,7 @@ module tb_ctr_env
   function automatic leaf_model_t model_leaf(longint page);
     leaf_model_t leaf;
     if (model.exists(page)) return model[page];
-    leaf.major = '0;
+    leaf.major  = '0;
     leaf.minors = '0;
     return leaf;
   endfunction
@@ -444,11 +446,23 @@ module tb_ctr_env
         misses_seen++;
       end else begin
         if (rsp.status != ops[id].status) begin
-          fail($sformatf("op %0d page %0d: status %s, expected %s", id, ops[id].page,
-                         rsp.status.name(), ops[id].status.name()));
+          fail($sformatf(
+               "op %0d page %0d: status %s, expected %s",
+               id,
+               ops[id].page,
+               rsp.status.name(),
+               ops[id].status.name()
+               ));
         end else if (rsp.status == CTR_OK && rsp.ctr != ops[id].ctr) begin
-          fail($sformatf("op %0d page %0d: counter %0d.%0d, expected %0d.%0d", id, ops[id].page,
-                         rsp.ctr.major, rsp.ctr.minor, ops[id].ctr.major, ops[id].ctr.minor));
+          fail($sformatf(
+               "op %0d page %0d: counter %0d.%0d, expected %0d.%0d",
+               id,
+               ops[id].page,
+               rsp.ctr.major,
+               rsp.ctr.minor,
+               ops[id].ctr.major,
+               ops[id].ctr.minor
+               ));
         end
         if (!ops[id].miss_seen && cycle - ops[id].accepted > direct_latency_max) begin
           direct_latency_max = cycle - ops[id].accepted;
@@ -521,17 +535,18 @@ module tb_ctr_env
     if (rst_n && leaf_rsp_valid) begin
       if (leaf_answered) fail("leaf answer not taken");
       leaf_answered = 1;
-      leaf_answer = leaf_rsp;
+      leaf_answer   = leaf_rsp;
     end
   end
 
-  task automatic leaf_op(bit slot, ctr_leaf_kind_e kind, longint page, output ctr_leaf_rsp_t answer);
+  task automatic leaf_op(bit slot, ctr_leaf_kind_e kind, longint page,
+                         output ctr_leaf_rsp_t answer);
     longint limit;
-    leaf_answered = 0;
+    leaf_answered  = 0;
     leaf_req_valid = 1'b1;
-    leaf_req.slot = slot;
-    leaf_req.kind = kind;
-    leaf_req.page = page_t'(page);
+    leaf_req.slot  = slot;
+    leaf_req.kind  = kind;
+    leaf_req.page  = page_t'(page);
     while (!leaf_req_ready) @(negedge clk);
     @(negedge clk);
     leaf_req_valid = 1'b0;
@@ -575,18 +590,21 @@ module tb_ctr_env
       int level;
       data_t line;
       level = addr_level(addr, index);
-      line = dram[addr];
-      if (line[511:448] != (body_hash(line[BODY_W-1:0]) ^ node_mask(level, index,
-                                                                      parent_counter(level, index))))
-      begin
+      line  = dram[addr];
+      if (line[511:448] != (body_hash(
+              line[BODY_W-1:0]
+          ) ^ node_mask(
+              level, index, parent_counter(level, index)
+          ))) begin
         fail($sformatf("node %0d.%0d does not verify under its parent after FLUSH", level, index));
       end
       if (level > 0) begin
         for (int child = 0; child < 8; child++) begin
           longint child_index;
           child_index = index * 8 + child;
-          if (child_index < level_count[level-1] && !dram.exists(node_addr(level - 1, child_index))
-              && line[56*child+:56] != '0) begin
+          if (child_index < level_count[level-1] && !dram.exists(
+                  node_addr(level - 1, child_index)
+              ) && line[56*child+:56] != '0) begin
             fail($sformatf("node %0d.%0d counts an unwritten child", level, index));
           end
         end
@@ -635,19 +653,27 @@ module tb_ctr_env
     if (read_reports.size() != 1) begin
       fail($sformatf("%0d read-side reports, expected one %s", read_reports.size(), kind.name()));
     end else if (read_reports[0].kind != kind || read_reports[0].addr != {addr, 6'b0}) begin
-      fail($sformatf("report %s at %h, expected %s at %h", read_reports[0].kind.name(),
-                     read_reports[0].addr, kind.name(), {addr, 6'b0}));
+      fail($sformatf(
+           "report %s at %h, expected %s at %h",
+           read_reports[0].kind.name(),
+           read_reports[0].addr,
+           kind.name(),
+           {
+             addr, 6'b0
+           }
+           ));
     end
     read_reports.delete();
   endtask
 
   task automatic expect_no_reports();
     if (read_reports.size() != 0 || write_reports.size() != 0) begin
-      fail($sformatf("%0d unexpected error reports, first %s at %h",
-                     read_reports.size() + write_reports.size(),
-                     read_reports.size() != 0 ? read_reports[0].kind.name()
-                                              : write_reports[0].kind.name(),
-                     read_reports.size() != 0 ? read_reports[0].addr : write_reports[0].addr));
+      fail($sformatf(
+           "%0d unexpected error reports, first %s at %h",
+           read_reports.size() + write_reports.size(),
+           read_reports.size() != 0 ? read_reports[0].kind.name() : write_reports[0].kind.name(),
+           read_reports.size() != 0 ? read_reports[0].addr : write_reports[0].addr
+           ));
     end
     read_reports.delete();
     write_reports.delete();
@@ -726,12 +752,12 @@ module tb_ctr_env
       line_addr_t addr;
       addr = node_addr(level, path_node(page, level));
       if (!reads_of.exists(addr) || reads_of[addr] != 1) begin
-        fail($sformatf("level %0d node read %0d times", level,
-                       reads_of.exists(addr) ? reads_of[addr] : 0));
+        fail($sformatf(
+             "level %0d node read %0d times", level, reads_of.exists(addr) ? reads_of[addr] : 0));
       end
     end
     for (int leaf = 0; leaf < 3; leaf++) begin
-      if (reads_of[node_addr(0, page + leaf)] != 1) fail("leaf read more than once");
+      if (reads_of[node_addr(0, page+leaf)] != 1) fail("leaf read more than once");
     end
     if (misses_seen == 0 || miss_events == 0) fail("no miss answer or event");
     flush(0);
@@ -756,7 +782,7 @@ module tb_ctr_env
   // Leaf port: get, bump under rule 2, drop
   task automatic test_leaf_port();
     ctr_leaf_rsp_t answer;
-    leaf_model_t leaf;
+    leaf_model_t   leaf;
     restart(20000);
     $display("[%s %0d] leaf port", NAME, cycle);
     for (int n = 0; n < 5; n++) send(3, n, 1);
@@ -764,7 +790,8 @@ module tb_ctr_env
     leaf_op(0, CTR_LEAF_GET, 3, answer);
     leaf = model_leaf(3);
     if (answer.status != CTR_OK || answer.leaf.major != leaf.major
-        || answer.leaf.minors != leaf.minors) fail("leaf GET body differs");
+        || answer.leaf.minors != leaf.minors)
+      fail("leaf GET body differs");
     leaf_op(0, CTR_LEAF_BUMP, 3, answer);
     leaf.major++;
     leaf.minors = '0;
@@ -833,8 +860,13 @@ module tb_ctr_env
     parent_set = cache_set(1, page >> 3);
     sent = 0;
     for (longint node = 0; node < level_count[1] && sent < 6; node++) begin
-      if (cache_set(1, node) == parent_set && node != (page >> 3)
-          && cache_set(0, node * 8 + 5) != cache_set(0, page)) begin
+      if (cache_set(
+              1, node
+          ) == parent_set && node != (page >> 3) && cache_set(
+              0, node * 8 + 5
+          ) != cache_set(
+              0, page
+          )) begin
         send(node * 8 + 5, 0, 0);
         sent++;
       end
@@ -860,11 +892,14 @@ module tb_ctr_env
     $display("[%s %0d] pin limit", NAME, cycle);
     page = 0;
     while (cache_set(1, page >> 3) != cache_set(0, page)) page++;
-    set = cache_set(0, page);
+    set   = cache_set(0, page);
     found = 0;
     for (longint other = page + 1; other < pages && found < 2; other++) begin
-      if (cache_set(0, other) == set && cache_set(1, other >> 3) != set
-          && (other >> 3) != (page >> 3)) begin
+      if (cache_set(
+              0, other
+          ) == set && cache_set(
+              1, other >> 3
+          ) != set && (other >> 3) != (page >> 3)) begin
         held[found] = other;
         found++;
       end
@@ -907,6 +942,13 @@ module tb_ctr_env
       send(page, 3, 0);
       drain();
       expect_read_report(read_error ? ERR_READ : ERR_NODE_TAG, addr);
+      if (level == 0) begin
+        ctr_leaf_rsp_t answer;
+        leaf_op(0, CTR_LEAF_GET, page, answer);
+        if (answer.status != bad_status)
+          fail($sformatf("leaf GET over a bad path: %s", answer.status.name()));
+        expect_read_report(read_error ? ERR_READ : ERR_NODE_TAG, addr);
+      end
       read_fail.delete();
       dram.delete(addr);
       bad_pages.delete();
@@ -916,11 +958,11 @@ module tb_ctr_env
       for (int above = 0; above <= levels; above++) begin
         line_addr_t node;
         int count;
-        node = node_addr(above, path_node(page, above));
+        node  = node_addr(above, path_node(page, above));
         count = reads_of.exists(node) ? reads_of[node] : 0;
         if (above <= level && count != 1) begin
-          fail($sformatf("level %0d read %0d times after a failure at level %0d", above, count,
-                         level));
+          fail($sformatf(
+               "level %0d read %0d times after a failure at level %0d", above, count, level));
         end
         if (above > level && count != 0) begin
           fail($sformatf("accepted level %0d read again", above));
@@ -996,8 +1038,9 @@ module tb_ctr_env
     for (int n = 0; n < 3000; n++) send($urandom_range(63), $urandom_range(62) + 1, n % 3 == 2);
     taken = cycle - first;
     wait_answers();
-    $display("[%s %0d] 3000 requests, one increment in three, taken in %0d cycles (%0.3f per cycle)",
-             NAME, cycle, taken, 3000.0 / taken);
+    $display(
+        "[%s %0d] 3000 requests, one increment in three, taken in %0d cycles (%0.3f per cycle)",
+        NAME, cycle, taken, 3000.0 / taken);
     if (3000.0 / taken < 0.9) fail("hit throughput below 0.9 requests per cycle");
     first = cycle;
     for (int n = 0; n < 600; n++) send(9, n % 60 + 1, 1);
@@ -1009,6 +1052,54 @@ module tb_ctr_env
     $display("[%s %0d] longest hit answer %0d cycles", NAME, cycle, direct_latency_max);
     if (direct_latency_max > 2) fail("hit answered later than 2 cycles");
     if (misses_seen != 0) fail("misses on resident leaves");
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
+  // A cold path of the deepest tree, with the downstream latency fixed at 80 cycles
+  task automatic test_cold_latency();
+    longint first;
+    longint taken;
+    restart(64'd1 << 24);
+    $display("[%s %0d] cold path latency", NAME, cycle);
+    read_latency_min = 80;
+    read_latency_max = 80;
+    dn_backpressure = 0;
+    aes_backpressure = 0;
+    first = cycle;
+    send(123456, 5, 0);
+    wait_answers();
+    taken = cycle - first;
+    $display("[%s %0d] lookup with %0d nodes missing answered in %0d cycles (L = 80)", NAME, cycle,
+             levels + 1, taken);
+    if (taken > 2 * 80 + 100) fail("cold path slower than 2L + 100");
+    first = cycle;
+    send(123456 + 4096, 5, 1);
+    wait_answers();
+    taken = cycle - first;
+    $display("[%s %0d] increment with 4 nodes missing answered in %0d cycles (L = 80)", NAME,
+             cycle, taken);
+    read_latency_min = 20;
+    read_latency_max = 90;
+    dn_backpressure  = 1;
+    aes_backpressure = 1;
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
+  // FLUSH while requests keep coming
+  task automatic test_flush_under_traffic();
+    restart(4096);
+    $display("[%s %0d] FLUSH under traffic", NAME, cycle);
+    traffic(300, 4096, 60);
+    fork
+      traffic(300, 4096, 60);
+      flush(0);
+    join
     drain();
     flush(0);
     check_image();
@@ -1045,8 +1136,8 @@ module tb_ctr_env
   // Random traffic with backpressure and random latency over a pool larger than the cache
   task automatic test_random(longint data_pages, int count);
     restart(data_pages);
-    $display("[%s %0d] random traffic: %0d requests over %0d pages, depth %0d", NAME, cycle,
-             count, pages, levels);
+    $display("[%s %0d] random traffic: %0d requests over %0d pages, depth %0d", NAME, cycle, count,
+             pages, levels);
     traffic(count, pages, 45);
     drain();
     flush(0);
@@ -1090,9 +1181,12 @@ module tb_ctr_env
       test_bad_node(20000, 1);
       test_replay_and_write_error();
       test_init_clear();
+      test_cold_latency();
+      test_flush_under_traffic();
     end
-    $display("[%s %0d] done: %0d answers, %0d misses, %0d miss events, %0d node reads, %0d node writes, %0d errors",
-             NAME, cycle, answers, misses_seen, miss_events, node_reads, node_writes, errors);
+    $display(
+        "[%s %0d] done: %0d answers, %0d misses, %0d miss events, %0d node reads, %0d node writes, %0d errors",
+        NAME, cycle, answers, misses_seen, miss_events, node_reads, node_writes, errors);
     if (misses_seen != miss_events) fail("miss events differ from miss answers");
     finished = 1'b1;
   end
