@@ -319,6 +319,11 @@ module tb_ctr_env
   } write_job_t;
 
   write_job_t writes[$];
+  bit written[line_addr_t];
+
+  function automatic bit leaf_written(line_addr_t addr);
+    return written.exists(addr);
+  endfunction
   int write_latency_min = 10;
   int write_latency_max = 60;
   bit write_fail[line_addr_t];
@@ -344,6 +349,7 @@ module tb_ctr_env
         job.data  = {body_hash(dn_wr.data[BODY_W-1:0]) ^ dn_wr.mask, dn_wr.data[BODY_W-1:0]};
         job.error = write_fail.exists(job.addr);
         writes.push_back(job);
+        written[job.addr] = 1;
         node_writes++;
       end
       if (writes.size() != 0 && writes[0].due <= cycle) begin
@@ -639,6 +645,7 @@ module tb_ctr_env
     read_fail.delete();
     write_fail.delete();
     reads_of.delete();
+    written.delete();
     model.delete();
     bad_pages.delete();
     read_reports.delete();
@@ -847,33 +854,45 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
-  // A dirty leaf evicted while its parent is being filled
-  task automatic test_evict_during_parent_fill();
-    longint page;
+  // Push a page's level 1 node out with leaves elsewhere whose parents share its set
+  task automatic evict_parent(longint page);
     int parent_set;
     int sent;
-    restart(20000);
-    $display("[%s %0d] dirty leaf evicted while its parent fills", NAME, cycle);
-    page = 8 * 300 + 2;
-    send(page, 4, 1);
-    drain();
     parent_set = cache_set(1, page >> 3);
     sent = 0;
     for (longint node = 0; node < level_count[1] && sent < 6; node++) begin
-      if (cache_set(
-              1, node
-          ) == parent_set && node != (page >> 3) && cache_set(
-              0, node * 8 + 5
-          ) != cache_set(
-              0, page
-          )) begin
+      bit same_parent_set;
+      bit other_leaf_set;
+      same_parent_set = cache_set(1, node) == parent_set && node != (page >> 3);
+      other_leaf_set  = cache_set(0, node * 8 + 5) != cache_set(0, page);
+      if (same_parent_set && other_leaf_set) begin
         send(node * 8 + 5, 0, 0);
         sent++;
       end
     end
     drain();
+  endtask
+
+  // A dirty leaf evicted while its parent is being filled
+  task automatic test_evict_during_parent_fill();
+    longint page;
+    line_addr_t leaf_addr;
+    line_addr_t parent_addr;
+    int parent_reads;
+    restart(20000);
+    $display("[%s %0d] dirty leaf evicted while its parent fills", NAME, cycle);
+    page = 8 * 300 + 2;
+    leaf_addr = node_addr(0, page);
+    parent_addr = node_addr(1, page >> 3);
+    send(page, 4, 1);
+    drain();
+    evict_parent(page);
+    parent_reads = reads_of.exists(parent_addr) ? reads_of[parent_addr] : 0;
     send(page ^ 1, 3, 1);
     fill_set(cache_set(0, page), page, 6);
+    wait_answers();
+    if (reads_of[parent_addr] != parent_reads + 1) fail("parent not filled again in the test");
+    if (!leaf_written(leaf_addr)) fail("dirty leaf not written back in the test");
     send(page, 4, 0);
     drain();
     flush(0);
@@ -1000,6 +1019,25 @@ module tb_ctr_env
     expect_read_report(ERR_NODE_TAG, addr);
     bad_pages.delete();
 
+    $display("[%s %0d] replayed level 1 node image", NAME, cycle);
+    page = 6008;
+    addr = node_addr(1, page >> 3);
+    send(page, 0, 1);
+    drain();
+    flush(0);
+    old_image = dram[addr];
+    send(page + 1, 0, 1);
+    drain();
+    flush(0);
+    if (dram[addr] == old_image) fail("level 1 node unchanged by a sibling's write");
+    evict_parent(page);
+    dram[addr] = old_image;
+    bad_pages[page+2] = 1;
+    send(page + 2, 0, 0);
+    drain();
+    expect_read_report(ERR_NODE_TAG, addr);
+    bad_pages.delete();
+
     $display("[%s %0d] write-back error", NAME, cycle);
     page = 7000;
     addr = node_addr(0, page);
@@ -1091,7 +1129,7 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
-  // FLUSH while requests keep coming
+  // FLUSH while requests keep coming, with the AES engine busy for a while
   task automatic test_flush_under_traffic();
     restart(4096);
     $display("[%s %0d] FLUSH under traffic", NAME, cycle);
@@ -1099,6 +1137,12 @@ module tb_ctr_env
     fork
       traffic(300, 4096, 60);
       flush(0);
+      begin
+        repeat (100) @(negedge clk);
+        aes_stall = 1;
+        repeat (150) @(negedge clk);
+        aes_stall = 0;
+      end
     join
     drain();
     flush(0);
