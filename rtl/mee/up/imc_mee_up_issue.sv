@@ -1,0 +1,298 @@
+// Request pickers for the counter cache, tag cache, AES engine, DRAM reads and re-encryption
+
+module imc_mee_up_issue
+  import imc_mee_pkg::*;
+#(
+  parameter int unsigned READ_TRACKERS = 96,
+  parameter int unsigned WRITE_TRACKERS = 96,
+  localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
+  localparam int unsigned SLOT_W = $clog2(OPS),
+  localparam int unsigned TW_DEPTH = 16,
+  localparam int unsigned TW_COUNT_W = $clog2(TW_DEPTH + 1)
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  // Tracker state
+  input  line_addr_t i_line [OPS],
+  input  rline_t i_rline [OPS],
+  input  logic [OPS-1:0] i_bypass,
+  input  logic [OPS-1:0] i_need_ctr,
+  input  logic [OPS-1:0] i_ctr_inc,
+  input  logic [OPS-1:0] i_need_tag,
+  input  logic [OPS-1:0] i_need_dnr,
+  input  logic [OPS-1:0] i_need_aes,
+  input  logic [OPS-1:0] i_need_rk,
+
+  // Grants
+  output logic o_ctr_take,
+  output logic [SLOT_W-1:0] o_ctr_slot,
+  output logic o_tag_take,
+  output logic [SLOT_W-1:0] o_tag_slot,
+  output logic o_dnr_take,
+  output logic [SLOT_W-1:0] o_dnr_slot,
+  output logic o_aes_take,
+  output logic [SLOT_W-1:0] o_aes_slot,
+  output logic o_rk_take,
+  output logic [SLOT_W-1:0] o_rk_slot,
+  output logic o_tw_take,
+  output logic [SLOT_W-1:0] o_tw_slot,
+  output logic [TW_COUNT_W-1:0] o_tw_count,
+
+  // Counter answers, kept for the keystream request
+  input  logic i_ctr_rsp_valid,
+  input  logic [SLOT_W-1:0] i_ctr_rsp_slot,
+  input  ctr_rsp_t i_ctr_rsp,
+
+  // Data tags to store
+  input  logic i_sig_valid,
+  input  logic [SLOT_W-1:0] i_sig_slot,
+  input  mac_t i_sig_mac,
+
+  // Channels
+  output logic o_ctr_req_valid,
+  output ctr_req_t o_ctr_req,
+  input  logic i_ctr_req_ready,
+  output logic o_tag_req_valid,
+  output tag_req_t o_tag_req,
+  input  logic i_tag_req_ready,
+  output logic o_aes_req_valid,
+  output aes_req_t o_aes_req,
+  input  logic i_aes_req_ready,
+  output logic o_dn_rd_valid,
+  output dn_rd_req_t o_dn_rd,
+  input  logic i_dn_rd_ready,
+  output logic o_rekey_req_valid,
+  output rekey_req_t o_rekey_req,
+  input  logic i_rekey_req_ready,
+  output logic o_busy
+);
+
+  localparam int unsigned AES_DEPTH = 4;
+  localparam int unsigned AES_COUNT_W = $clog2(AES_DEPTH + 1);
+  localparam int unsigned CTR_W = MAJOR_W + MINOR_W;
+  localparam int unsigned TW_W = SLOT_W + RLINE_W + MAC_W;
+
+  // Tracker slot to operation identifier
+  function automatic op_t slot_op(logic [SLOT_W-1:0] slot);
+    slot_op.write = (slot >= SLOT_W'(READ_TRACKERS));
+    slot_op.index = slot_op.write ? OP_IDX_W'(slot - SLOT_W'(READ_TRACKERS)) : OP_IDX_W'(slot);
+  endfunction
+
+  // Counter requests
+  logic ctr_valid;
+  logic [SLOT_W-1:0] ctr_slot;
+
+  imc_mee_up_pick #(
+    .WIDTH(OPS)
+  ) u_ctr_pick (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(i_need_ctr),
+    .i_take(o_ctr_take),
+    .o_valid(ctr_valid),
+    .o_index(ctr_slot)
+  );
+
+  assign o_ctr_req_valid = ctr_valid;
+  assign o_ctr_req.op = slot_op(ctr_slot);
+  assign o_ctr_req.kind = i_ctr_inc[ctr_slot] ? CTR_INC : CTR_LOOKUP;
+  assign o_ctr_req.page = i_rline[ctr_slot][RLINE_W-1:LINE_W];
+  assign o_ctr_req.line = i_rline[ctr_slot][LINE_W-1:0];
+  assign o_ctr_take = ctr_valid && i_ctr_req_ready;
+  assign o_ctr_slot = ctr_slot;
+
+  // Tag writes wait in arrival order and go ahead of tag reads
+  logic tw_empty;
+  logic tw_full;
+  logic [TW_W-1:0] tw_head;
+  logic [SLOT_W-1:0] tw_head_slot;
+  rline_t tw_head_rline;
+  mac_t tw_head_mac;
+  logic tag_valid;
+  logic [SLOT_W-1:0] tag_slot;
+  logic tag_read_take;
+  logic read_stalled_r;
+  logic send_write;
+
+  imc_fifo #(
+    .WIDTH(TW_W),
+    .DEPTH(TW_DEPTH)
+  ) u_tw_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push(i_sig_valid),
+    .i_data({i_sig_slot, i_rline[i_sig_slot], i_sig_mac}),
+    .o_full(tw_full),
+    .i_pop(o_tw_take),
+    .o_data(tw_head),
+    .o_empty(tw_empty),
+    .o_count(o_tw_count)
+  );
+
+  assign {tw_head_slot, tw_head_rline, tw_head_mac} = tw_head;
+
+  imc_mee_up_pick #(
+    .WIDTH(OPS)
+  ) u_tag_pick (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(i_need_tag),
+    .i_take(tag_read_take),
+    .o_valid(tag_valid),
+    .o_index(tag_slot)
+  );
+
+  // Keep a stalled tag read on the channel until it is taken
+  assign send_write = !tw_empty && !read_stalled_r;
+  assign o_tag_req_valid = send_write || tag_valid;
+  assign o_tag_req.tag = send_write ? req_tag_t'(slot_op(tw_head_slot)) : req_tag_t'(slot_op(tag_slot));
+  assign o_tag_req.kind = send_write ? TAG_WRITE : TAG_READ;
+  assign o_tag_req.line = send_write ? tw_head_rline : i_rline[tag_slot];
+  assign o_tag_req.mac = send_write ? tw_head_mac : '0;
+  assign o_tw_take = send_write && i_tag_req_ready;
+  assign o_tw_slot = tw_head_slot;
+  assign tag_read_take = !send_write && tag_valid && i_tag_req_ready;
+  assign o_tag_take = tag_read_take;
+  assign o_tag_slot = tag_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_stalled_r <= 1'b0;
+    else read_stalled_r <= !send_write && tag_valid && !i_tag_req_ready;
+  end
+
+  // Downstream reads
+  logic dnr_valid;
+  logic [SLOT_W-1:0] dnr_slot;
+
+  imc_mee_up_pick #(
+    .WIDTH(OPS)
+  ) u_dnr_pick (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(i_need_dnr),
+    .i_take(o_dnr_take),
+    .o_valid(dnr_valid),
+    .o_index(dnr_slot)
+  );
+
+  assign o_dn_rd_valid = dnr_valid;
+  assign o_dn_rd.tag = req_tag_t'(slot_op(dnr_slot));
+  assign o_dn_rd.kind = i_bypass[dnr_slot] ? DN_PLAIN : DN_DATA;
+  assign o_dn_rd.addr = {i_line[dnr_slot], 6'b0};
+  assign o_dnr_take = dnr_valid && i_dn_rd_ready;
+  assign o_dnr_slot = dnr_slot;
+
+  // Keystream requests read their counter a cycle after the grant
+  logic aes_valid;
+  logic [SLOT_W-1:0] aes_slot;
+  logic [CTR_W-1:0] ctr_rdata;
+  logic aes_read_r;
+  logic [SLOT_W-1:0] aes_read_slot_r;
+  line_addr_t aes_read_line_r;
+  logic aes_fifo_empty;
+  logic aes_fifo_full;
+  logic [AES_COUNT_W-1:0] aes_fifo_count;
+  aes_req_t aes_new;
+  logic aes_room;
+
+  imc_ram_1r1w #(
+    .WIDTH(CTR_W),
+    .DEPTH(OPS)
+  ) u_ctr_ram (
+    .i_clk(i_clk),
+    .i_re(o_aes_take),
+    .i_raddr(aes_slot),
+    .o_rdata(ctr_rdata),
+    .i_we(i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_OK)),
+    .i_waddr(i_ctr_rsp_slot),
+    .i_wdata(i_ctr_rsp.ctr)
+  );
+
+  imc_mee_up_pick #(
+    .WIDTH(OPS)
+  ) u_aes_pick (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(i_need_aes),
+    .i_take(o_aes_take),
+    .o_valid(aes_valid),
+    .o_index(aes_slot)
+  );
+
+  assign aes_room = (32'(aes_fifo_count) + 32'(aes_read_r)) < AES_DEPTH;
+  assign o_aes_take = aes_valid && aes_room;
+  assign o_aes_slot = aes_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aes_read_r <= 1'b0;
+    else aes_read_r <= o_aes_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_aes_take) begin
+      aes_read_slot_r <= aes_slot;
+      aes_read_line_r <= i_line[aes_slot];
+    end
+  end
+
+  assign aes_new.tag = req_tag_t'(slot_op(aes_read_slot_r));
+  assign aes_new.kind = AES_DATA;
+  assign aes_new.level = '0;
+  assign aes_new.where = aes_read_line_r;
+  assign aes_new.nonce = {2'b0, ctr_rdata};
+
+  imc_fifo #(
+    .WIDTH($bits(aes_req_t)),
+    .DEPTH(AES_DEPTH)
+  ) u_aes_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push(aes_read_r),
+    .i_data(aes_new),
+    .o_full(aes_fifo_full),
+    .i_pop(o_aes_req_valid && i_aes_req_ready),
+    .o_data(o_aes_req),
+    .o_empty(aes_fifo_empty),
+    .o_count(aes_fifo_count)
+  );
+
+  assign o_aes_req_valid = !aes_fifo_empty;
+
+  // Re-encryption requests
+  logic rk_valid;
+  logic [SLOT_W-1:0] rk_slot;
+
+  imc_mee_up_pick #(
+    .WIDTH(OPS)
+  ) u_rk_pick (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(i_need_rk),
+    .i_take(o_rk_take),
+    .o_valid(rk_valid),
+    .o_index(rk_slot)
+  );
+
+  assign o_rekey_req_valid = rk_valid;
+  assign o_rekey_req.op = slot_op(rk_slot);
+  assign o_rekey_req.page = i_rline[rk_slot][RLINE_W-1:LINE_W];
+  assign o_rk_take = rk_valid && i_rekey_req_ready;
+  assign o_rk_slot = rk_slot;
+
+  assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r;
+
+`ifndef SYNTHESIS
+  a_tw_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> !tw_full)
+    else $error("tag write queue overflow");
+  a_aes_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) aes_read_r |-> !aes_fifo_full)
+    else $error("keystream request queue overflow");
+  a_aes_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
+    else $error("keystream request changed while stalled");
+  a_dnr_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)
+    else $error("downstream read withdrawn while stalled");
+`endif
+
+endmodule

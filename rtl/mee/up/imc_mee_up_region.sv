@@ -1,0 +1,93 @@
+// Region decode of a line address
+
+module imc_mee_up_region
+  import imc_mee_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  mee_cfg_t i_cfg,
+  input  line_addr_t i_rd_line,
+  output logic [1:0] o_rd_class,
+  output rline_t o_rd_rline,
+  input  line_addr_t i_wr_line,
+  output logic [1:0] o_wr_class,
+  output rline_t o_wr_rline
+);
+
+  localparam logic [1:0] CLASS_PROT = 2'd0;
+  localparam logic [1:0] CLASS_BYPASS = 2'd1;
+  localparam logic [1:0] CLASS_SLVERR = 2'd2;
+  localparam logic [1:0] CLASS_DECERR = 2'd3;
+  localparam int unsigned PAGE_SHIFT = 6;
+  localparam int unsigned TAG_SHIFT = 3;
+
+  // Region ends, registered from the configuration
+  logic [PAGE_ADDR_W:0] data_end_r;
+  logic [LINE_ADDR_W:0] ctr_end_r;
+  logic [LINE_ADDR_W:0] tag_end_r;
+  logic [LINE_ADDR_W:0] tree_end_r;
+  logic [LINE_ADDR_W:0] tree_end;
+
+  always_comb begin
+    tree_end = {1'b0, i_cfg.tree_base};
+    if (i_cfg.tree_levels != '0) begin
+      tree_end = {1'b0, i_cfg.level_base[i_cfg.tree_levels]}
+                 + (LINE_ADDR_W + 1)'(i_cfg.level_nodes[i_cfg.tree_levels]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_end_r <= '0;
+      ctr_end_r <= '0;
+      tag_end_r <= '0;
+      tree_end_r <= '0;
+    end else begin
+      data_end_r <= {1'b0, i_cfg.data_base} + (PAGE_ADDR_W + 1)'(i_cfg.data_pages);
+      ctr_end_r <= {1'b0, i_cfg.ctr_base} + (LINE_ADDR_W + 1)'(i_cfg.data_pages);
+      tag_end_r <= {1'b0, i_cfg.tag_base}
+                   + ((LINE_ADDR_W + 1)'(i_cfg.data_pages) << TAG_SHIFT);
+      tree_end_r <= tree_end;
+    end
+  end
+
+  // Classify one line
+  function automatic logic [1:0] classify(mee_cfg_t cfg, line_addr_t line,
+                                          logic [PAGE_ADDR_W:0] data_end,
+                                          logic [LINE_ADDR_W:0] ctr_end,
+                                          logic [LINE_ADDR_W:0] tag_end,
+                                          logic [LINE_ADDR_W:0] tree_end_line);
+    logic [PAGE_ADDR_W-1:0] page;
+    logic in_data;
+    logic in_meta;
+    page = line[LINE_ADDR_W-1:PAGE_SHIFT];
+    in_data = (page >= cfg.data_base) && ({1'b0, page} < data_end);
+    in_meta = ((line >= cfg.ctr_base) && ({1'b0, line} < ctr_end))
+              || ((line >= cfg.tag_base) && ({1'b0, line} < tag_end))
+              || ((line >= cfg.tree_base) && ({1'b0, line} < tree_end_line));
+    if (!cfg.enable || cfg.lockdown || in_meta) classify = CLASS_SLVERR;
+    else if (in_data) classify = CLASS_PROT;
+    else if (cfg.bypass_en) classify = CLASS_BYPASS;
+    else classify = CLASS_DECERR;
+  endfunction
+
+  // Page and line inside the data region
+  function automatic rline_t region_line(mee_cfg_t cfg, line_addr_t line);
+    logic [PAGE_ADDR_W-1:0] page;
+    page = line[LINE_ADDR_W-1:PAGE_SHIFT] - cfg.data_base;
+    region_line = {page[PAGE_W-1:0], line[PAGE_SHIFT-1:0]};
+  endfunction
+
+  assign o_rd_class = classify(i_cfg, i_rd_line, data_end_r, ctr_end_r, tag_end_r, tree_end_r);
+  assign o_wr_class = classify(i_cfg, i_wr_line, data_end_r, ctr_end_r, tag_end_r, tree_end_r);
+  assign o_rd_rline = region_line(i_cfg, i_rd_line);
+  assign o_wr_rline = region_line(i_cfg, i_wr_line);
+
+`ifndef SYNTHESIS
+  a_data_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cfg.enable && $stable(i_cfg) |=> data_end_r == {1'b0, i_cfg.data_base}
+                                        + (PAGE_ADDR_W + 1)'(i_cfg.data_pages))
+    else $error("region end out of step with the configuration");
+`endif
+
+endmodule

@@ -1,0 +1,325 @@
+// R and B channels in AXI order
+
+module imc_mee_up_resp
+  import imc_mee_pkg::*;
+#(
+  parameter int unsigned READ_TRACKERS = 96,
+  parameter int unsigned WRITE_TRACKERS = 96,
+  localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
+  localparam int unsigned SLOT_W = $clog2(OPS),
+  localparam int unsigned RD_W = $clog2(READ_TRACKERS),
+  localparam int unsigned WR_W = $clog2(WRITE_TRACKERS)
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_lockdown,
+
+  // Records in acceptance order
+  input  logic i_r_push,
+  input  logic [ID_W-1:0] i_r_id,
+  input  logic i_r_has,
+  input  logic [RD_W-1:0] i_r_index,
+  input  logic [7:0] i_r_beats,
+  input  logic i_r_last,
+  input  logic [1:0] i_r_resp,
+  output logic o_r_full,
+  input  logic i_b_push,
+  input  logic [ID_W-1:0] i_b_id,
+  input  logic i_b_has,
+  input  logic [WR_W-1:0] i_b_index,
+  input  logic i_b_last,
+  input  logic [1:0] i_b_resp,
+  output logic o_b_full,
+
+  // Tracker results
+  input  logic [OPS-1:0] i_done,
+  input  logic [OPS-1:0] i_fail,
+  input  logic [OPS-1:0] i_zero,
+  input  logic [OPS-1:0] i_bypass,
+  input  logic [OPS-1:0] i_wr_error,
+  output logic o_rd_answer,
+  output logic [SLOT_W-1:0] o_rd_answer_slot,
+  output logic o_wr_answer,
+  output logic [SLOT_W-1:0] o_wr_answer_slot,
+
+  // Read data
+  output logic o_ram_read,
+  output logic [RD_W-1:0] o_ram_index,
+  output logic o_ram_hold,
+  input  data_t i_ram_data,
+  input  logic i_fast_valid,
+  input  logic [RD_W-1:0] i_fast_index,
+  input  data_t i_fast_data,
+
+  output logic [ID_W-1:0] o_rid,
+  output data_t o_rdata,
+  output logic [1:0] o_rresp,
+  output logic o_rlast,
+  output logic o_rvalid,
+  input  logic i_rready,
+  output logic [ID_W-1:0] o_bid,
+  output logic [1:0] o_bresp,
+  output logic o_bvalid,
+  input  logic i_bready,
+
+  output logic o_evt_read,
+  output logic o_evt_write,
+  output logic o_evt_bypass,
+  output logic o_busy
+);
+
+  localparam int unsigned DEPTH = 128;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned R_W = ID_W + 1 + RD_W + 8 + 1 + 2;
+  localparam int unsigned B_W = ID_W + 1 + WR_W + 1 + 2;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned EVT_W = 2;
+
+  // Read records
+  logic r_empty;
+  logic [R_W-1:0] r_rec;
+  logic [ID_W-1:0] h_id;
+  logic h_has;
+  logic [RD_W-1:0] h_index;
+  logic [7:0] h_beats;
+  logic h_last;
+  logic [1:0] h_resp;
+  logic r_pop;
+  logic [COUNT_W-1:0] r_count;
+
+  imc_fifo #(
+    .WIDTH(R_W),
+    .DEPTH(DEPTH)
+  ) u_r_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push(i_r_push),
+    .i_data({i_r_id, i_r_has, i_r_index, i_r_beats, i_r_last, i_r_resp}),
+    .o_full(o_r_full),
+    .i_pop(r_pop),
+    .o_data(r_rec),
+    .o_empty(r_empty),
+    .o_count(r_count)
+  );
+
+  assign {h_id, h_has, h_index, h_beats, h_last, h_resp} = r_rec;
+
+  // Staged line: its record, with the data in the RAM output or zero
+  logic st_valid_r;
+  logic [ID_W-1:0] st_id_r;
+  logic st_has_r;
+  logic [RD_W-1:0] st_index_r;
+  logic [7:0] st_beats_r;
+  logic st_last_r;
+  logic [1:0] st_resp_r;
+  logic st_ram_r;
+
+  // R output register, repeated for the beats of one line
+  logic out_valid_r;
+  logic [ID_W-1:0] out_id_r;
+  data_t out_data_r;
+  logic [1:0] out_resp_r;
+  logic out_has_r;
+  logic [RD_W-1:0] out_index_r;
+  logic [7:0] out_beats_r;
+  logic out_last_r;
+
+  logic out_free;
+  logic head_ready;
+  logic head_fast;
+  logic load_staged;
+  logic load_fast;
+  logic stage;
+  logic head_fail;
+  logic head_zero;
+  logic [1:0] head_resp;
+  logic [SLOT_W-1:0] head_slot;
+
+  assign head_slot = SLOT_W'(h_index);
+  assign out_free = !out_valid_r || (i_rready && (out_beats_r == '0));
+  assign head_ready = !r_empty && (!h_has || i_done[head_slot]);
+  assign head_fast = !r_empty && h_has && i_fast_valid && (i_fast_index == h_index)
+                     && !i_lockdown;
+  assign load_staged = out_free && st_valid_r;
+  assign load_fast = out_free && !st_valid_r && head_fast;
+  assign stage = head_ready && !load_fast && (!st_valid_r || load_staged);
+  assign r_pop = stage || load_fast;
+  assign head_fail = !h_has || i_fail[head_slot] || i_lockdown;
+  assign head_zero = head_fail || i_zero[head_slot];
+  assign head_resp = !h_has ? h_resp : (head_fail ? RESP_SLVERR : RESP_OKAY);
+
+  // Read the line a cycle ahead of its load
+  assign o_ram_read = stage && !head_zero;
+  assign o_ram_index = h_index;
+  assign o_ram_hold = st_valid_r && st_ram_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_valid_r <= 1'b0;
+    end else if (stage) begin
+      st_valid_r <= 1'b1;
+    end else if (load_staged) begin
+      st_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage) begin
+      st_id_r <= h_id;
+      st_has_r <= h_has;
+      st_index_r <= h_index;
+      st_beats_r <= h_beats;
+      st_last_r <= h_last;
+      st_resp_r <= head_resp;
+      st_ram_r <= !head_zero;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (load_staged || load_fast) begin
+      out_valid_r <= 1'b1;
+    end else if (out_valid_r && i_rready && (out_beats_r == '0)) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_staged) begin
+      out_id_r <= st_id_r;
+      out_data_r <= st_ram_r ? i_ram_data : '0;
+      out_resp_r <= st_resp_r;
+      out_has_r <= st_has_r;
+      out_index_r <= st_index_r;
+      out_beats_r <= st_beats_r;
+      out_last_r <= st_last_r;
+    end else if (load_fast) begin
+      out_id_r <= h_id;
+      out_data_r <= i_fast_data;
+      out_resp_r <= RESP_OKAY;
+      out_has_r <= 1'b1;
+      out_index_r <= h_index;
+      out_beats_r <= h_beats;
+      out_last_r <= h_last;
+    end else if (out_valid_r && i_rready) begin
+      out_beats_r <= out_beats_r - 8'd1;
+    end
+  end
+
+  assign o_rvalid = out_valid_r;
+  assign o_rid = out_id_r;
+  assign o_rdata = out_data_r;
+  assign o_rresp = out_resp_r;
+  assign o_rlast = out_last_r && (out_beats_r == '0);
+  assign o_rd_answer = out_valid_r && i_rready && (out_beats_r == '0) && out_has_r;
+  assign o_rd_answer_slot = SLOT_W'(out_index_r);
+
+  // Write records: one B per burst with the worst answer of its lines
+  logic b_empty;
+  logic [B_W-1:0] b_rec;
+  logic [ID_W-1:0] bh_id;
+  logic bh_has;
+  logic [WR_W-1:0] bh_index;
+  logic bh_last;
+  logic [1:0] bh_resp;
+  logic b_pop;
+  logic [COUNT_W-1:0] b_count;
+  logic [SLOT_W-1:0] bh_slot;
+  logic [1:0] bh_line_resp;
+  logic [1:0] worst_r;
+  logic [1:0] worst;
+  logic bout_valid_r;
+  logic [ID_W-1:0] bout_id_r;
+  logic [1:0] bout_resp_r;
+
+  imc_fifo #(
+    .WIDTH(B_W),
+    .DEPTH(DEPTH)
+  ) u_b_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push(i_b_push),
+    .i_data({i_b_id, i_b_has, i_b_index, i_b_last, i_b_resp}),
+    .o_full(o_b_full),
+    .i_pop(b_pop),
+    .o_data(b_rec),
+    .o_empty(b_empty),
+    .o_count(b_count)
+  );
+
+  assign {bh_id, bh_has, bh_index, bh_last, bh_resp} = b_rec;
+  assign bh_slot = SLOT_W'(bh_index) + SLOT_W'(READ_TRACKERS);
+  assign bh_line_resp = !bh_has ? bh_resp
+                        : ((i_wr_error[bh_slot] || i_lockdown) ? RESP_SLVERR : RESP_OKAY);
+  assign worst = (bh_line_resp > worst_r) ? bh_line_resp : worst_r;
+  assign b_pop = !b_empty && (!bh_has || i_done[bh_slot])
+                 && (!bh_last || !bout_valid_r || i_bready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      worst_r <= RESP_OKAY;
+      bout_valid_r <= 1'b0;
+    end else begin
+      if (b_pop) worst_r <= bh_last ? RESP_OKAY : worst;
+      if (b_pop && bh_last) bout_valid_r <= 1'b1;
+      else if (i_bready) bout_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_pop && bh_last) begin
+      bout_id_r <= bh_id;
+      bout_resp_r <= worst;
+    end
+  end
+
+  assign o_bvalid = bout_valid_r;
+  assign o_bid = bout_id_r;
+  assign o_bresp = bout_resp_r;
+  assign o_wr_answer = b_pop && bh_has;
+  assign o_wr_answer_slot = bh_slot;
+
+  // Events; a bypassed read and write can end in one cycle, so one is kept back
+  logic read_done;
+  logic write_done;
+  logic [EVT_W-1:0] bypass_owed_r;
+  logic [EVT_W-1:0] bypass_now;
+
+  assign read_done = o_rd_answer;
+  assign write_done = o_wr_answer;
+  assign o_evt_read = read_done && !i_bypass[o_rd_answer_slot];
+  assign o_evt_write = write_done && !i_bypass[bh_slot];
+  assign bypass_now = EVT_W'(read_done && i_bypass[o_rd_answer_slot])
+                      + EVT_W'(write_done && i_bypass[bh_slot]);
+  assign o_evt_bypass = (bypass_owed_r != '0) || (bypass_now != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_owed_r <= '0;
+    end else begin
+      bypass_owed_r <= bypass_owed_r + bypass_now - EVT_W'(o_evt_bypass);
+    end
+  end
+
+  assign o_busy = !r_empty || st_valid_r || out_valid_r || !b_empty || bout_valid_r
+                  || (bypass_owed_r != '0);
+
+`ifndef SYNTHESIS
+  a_r_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid && !i_rready |=> o_rvalid && $stable(o_rdata) && $stable(o_rid) && $stable(o_rresp))
+    else $error("R beat changed while stalled");
+  a_b_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bvalid && !i_bready |=> o_bvalid && $stable(o_bid) && $stable(o_bresp))
+    else $error("B changed while stalled");
+  a_r_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_push |-> !o_r_full)
+    else $error("read record queue overflow");
+  a_b_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_push |-> !o_b_full)
+    else $error("write record queue overflow");
+  a_counts: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(r_count) <= DEPTH && 32'(b_count) <= DEPTH)
+    else $error("record count out of range");
+`endif
+
+endmodule
