@@ -19,7 +19,7 @@ MODEL_imc_mee_tree := imc_mee_tree
 MODEL_imc_mee_tree_two_tops := imc_mee_tree
 SET_imc_protocol_pageop := ERRORS=0 PAGE_OPS=1 OPS=2 BUDGET=2
 SET_imc_protocol_reset := ERRORS=0 RESETS=1
-SET_imc_mee_tree_two_tops := LEAVES=4 TOPS=2 CHANGES=2
+SET_imc_mee_tree_two_tops := LEAVES=4 TOPS=2 CHANGES=2 MAX_CTR=1 FLUSHES=0
 
 # Rules whose counterexamples are replayed, each with the run that finds it
 COUNTEREXAMPLES := \

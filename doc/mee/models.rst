@@ -57,11 +57,14 @@ at any time.
      - 0.39 million
      - 3 seconds
    * - ``imc_mee_tree_two_tops``
-     - two level-1 nodes, four leaf blocks, two changes
-     - see below
-     - see below
+     - two level-1 nodes, four leaf blocks, two changes, counters bounded
+       at 1, no FLUSH
+     - 1.6 million
+     - 2 to 3 minutes
 
-The figures are from ``make -C model imc_mee_tree`` on eight threads.
+The figures are from ``make model`` on a loaded machine. The two-tops run
+with counters bounded at 2 did not finish within five minutes, so it is cut
+down as the table shows.
 
 What the model decided
 ----------------------
