@@ -32,8 +32,22 @@ PARAMS_default :=
 PARAMS_small := META_ENTRIES=128 READ_TRACKERS=32 BASE_ENTRIES=16
 PARAMS_large := META_ENTRIES=1024 READ_TRACKERS=96 BASE_ENTRIES=64
 
+# Builds of the encryption engine, at the ends of its tested ranges
+MEE_TOP := imc_mee_top
+MEE_LIST := rtl/mee/mee.f
+MEE_BUILDS := default small large
+MEE_PARAMS_default :=
+MEE_PARAMS_small := CTR_ENTRIES=64 TAG_ENTRIES=128 READ_TRACKERS=32
+MEE_PARAMS_large := CTR_ENTRIES=512 TAG_ENTRIES=1024 READ_TRACKERS=96
+
 # Lint with both front ends, waivers in lint/
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-mee-,$(MEE_BUILDS))
+
+lint-mee-%:
+	@echo "lint: encryption engine $* build"
+	verilator --lint-only -Wall --top-module $(MEE_TOP) lint/verilator.vlt -f $(MEE_LIST) \
+	  $(addprefix -G,$(MEE_PARAMS_$*))
+	slang --top $(MEE_TOP) -f lint/slang.f -f $(MEE_LIST) $(addprefix -G,$(MEE_PARAMS_$*))
 
 lint-%:
 	@echo "lint: $* build"
@@ -42,7 +56,11 @@ lint-%:
 	slang --top $(TOP) -f lint/slang.f -f $(RTL_LIST) $(addprefix -G,$(PARAMS_$*))
 
 # Elaborate the whole design for synthesis
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-mee-,$(MEE_BUILDS))
+
+elab-mee-%:
+	@echo "elab: encryption engine $* build"
+	$(SYNTH_LINT) --top $(MEE_TOP) -f $(MEE_LIST) $(addprefix -G ,$(MEE_PARAMS_$*))
 
 elab-%:
 	@echo "elab: $* build"

@@ -12,3 +12,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_arprot'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awprot'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_arqos'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awqos'"
+
+// The engine's package serves every unit, and no one unit uses each of its constants
+lint_off -rule UNUSEDPARAM -file "*rtl/mee/imc_mee_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/imc_mee_pkg.sv"
+
+// The engine ignores upstream lock, cache, protection and QoS
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/imc_mee_top.sv" -match "*'unused_attributes'"

@@ -55,7 +55,7 @@ at any time.
    * - ``imc_mee_tree``
      - one level-1 node, two leaf blocks, three changes
      - 0.39 million
-     - 3 seconds
+     - 3 to 20 seconds
    * - ``imc_mee_tree_two_tops``
      - two level-1 nodes, four leaf blocks, two changes, counters bounded
        at 1, no FLUSH
