@@ -350,31 +350,18 @@ module tb_rekey;
     if (rst_n && err_rd.valid) fail("read error report from the engine");
   end
 
-  // Ports of page re-encryption stay idle, and every request is answered at once
-  logic  rekey_pending;
-  page_t rekey_page;
-
+  // Without page requests the re-encryption ports stay idle; the pages are tested in tb_reenc
   always @(posedge clk) begin
     if (rst_n) begin
       if (leaf_req_valid || tag_req_valid || dn_rd_valid) fail("idle port driven");
       if (rekey_lock != '0) fail("page locked");
       if (evt_rekey) fail("re-encryption counted");
-      if (rekey_done_valid !== rekey_pending) fail("re-encryption answer missing or extra");
-      if (rekey_done_valid && (rekey_done.page !== rekey_page || rekey_done.ok !== 1'b0
-                               || rekey_done.slot !== 1'b0))
-        fail("re-encryption answer fields");
-      rekey_pending = rekey_req_valid && rekey_req_ready;
-      rekey_page = rekey_req.page;
-    end else begin
-      rekey_pending = 1'b0;
+      if (rekey_done_valid) fail("re-encryption answered without a request");
     end
   end
 
-  // Drive random re-encryption requests
-  always @(negedge clk) begin
-    rekey_req_valid <= rst_n && $urandom_range(0, 99) < 5;
-    rekey_req <= '{op: '{write: 1'b1, index: 7'($urandom())}, page: 24'($urandom())};
-  end
+  assign rekey_req_valid = 1'b0;
+  assign rekey_req = '0;
 
   // Run one INIT and check it against the node list
   task automatic run_init(string name, longint unsigned pages, logic check_time = 1'b0);
@@ -498,7 +485,7 @@ module tb_rekey;
       fail($sformatf("%s: %0d and %0d cache flush starts", name, ctr_starts, tag_starts));
     if (dones != 1) fail($sformatf("%s: %0d done pulses", name, dones));
     if (failed !== (ctr_fails || tag_fails)) fail($sformatf("%s: FLUSH error %0b", name, failed));
-    if (flush_busy || idle !== !rekey_done_valid) fail($sformatf("%s: busy after done", name));
+    if (flush_busy || !idle) fail($sformatf("%s: busy after done", name));
   endtask
 
   initial begin
@@ -531,7 +518,7 @@ module tb_rekey;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
-    if (idle !== !rekey_done_valid) fail("not idle after reset");
+    if (!idle) fail("not idle after reset");
 
     $display("INIT over tree shapes, random stalls");
     run_init("no pages", 0);
