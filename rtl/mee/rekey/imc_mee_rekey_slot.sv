@@ -119,6 +119,8 @@ module imc_mee_rekey_slot
   state_e state_nxt;
   page_t page_r;
   logic [PAGE_ADDR_W-1:0] page_base_r;
+  logic [PAGE_ADDR_W-1:0] data_base_r;
+  line_addr_t ctr_base_r;
   major_t major_r;
   major_t major_next_r;
   logic [MAJOR_HALF:0] major_low_r;
@@ -547,6 +549,8 @@ module imc_mee_rekey_slot
     if (!i_rst_n) begin
       page_r       <= '0;
       page_base_r  <= '0;
+      data_base_r  <= '0;
+      ctr_base_r   <= '0;
       major_r      <= '0;
       major_next_r <= '0;
       major_low_r  <= '0;
@@ -558,13 +562,17 @@ module imc_mee_rekey_slot
     end else begin
       if (state_r == ST_IDLE && i_take) begin
         page_r      <= i_page;
-        page_base_r <= i_cfg.data_base + PAGE_ADDR_W'(i_page);
+        data_base_r <= i_cfg.data_base;
+        ctr_base_r  <= i_cfg.ctr_base;
         settle_r    <= SETTLE_W'(SETTLE_CYCLES);
         verified_r  <= 1'b0;
         ok_r        <= 1'b0;
       end else if (settle_r != '0) begin
         settle_r <= settle_r - 1'b1;
       end
+
+      // Place the page from registers, keeping the adds off the ports
+      if (state_r == ST_DRAIN) page_base_r <= data_base_r + PAGE_ADDR_W'(page_r);
       if (state_r == ST_LEAF && leaf_ok) begin
         major_r  <= i_leaf_rsp.leaf.major;
         minors_r <= i_leaf_rsp.leaf.minors;
@@ -602,8 +610,8 @@ module imc_mee_rekey_slot
         fail_r       <= 1'b0;
         cause_pend_r <= 1'b0;
         rekey_pend_r <= 1'b0;
-        rekey_addr_r <= {i_cfg.ctr_base + LINE_ADDR_W'(i_page), 6'd0};
       end
+      if (state_r == ST_DRAIN) rekey_addr_r <= {ctr_base_r + LINE_ADDR_W'(page_r), 6'd0};
       if (reading && (any_fail || i_cfg.lockdown)) abandon_r <= 1'b1;
       if (reading && any_fail && !fail_r) begin
         fail_r <= 1'b1;
