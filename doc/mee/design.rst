@@ -68,10 +68,15 @@ CTR_INC, the region page and the line in the page.
 * Requests to one leaf take effect in acceptance order. A CTR_LOOKUP accepted
   after a CTR_INC of its line sees the new value.
 
-The re-encryption engine uses its own port (``ctr_leaf_req_t``). CTR_LEAF_GET
-fetches and pins the page's leaf and answers with its body. CTR_LEAF_BUMP sets
-the pinned leaf to major + 1 with every minor 0, as a change under rule 2, and
-unpins it. CTR_LEAF_DROP unpins it unchanged.
+The re-encryption engine uses its own port (``ctr_leaf_req_t``), and every
+request on it is answered once with ``ctr_leaf_rsp_t``. CTR_LEAF_GET fetches
+and verifies the page's leaf and answers with its body, or with a failure. It
+keeps no pin after its answer, because the page lock already keeps every
+other change off the leaf. CTR_LEAF_BUMP fetches the leaf again if it was
+evicted, sets it to major + 1 with every minor 0 as a change under rule 2,
+and answers CTR_OK, or a failure with the leaf unchanged. The slot writes no
+line before the OK, and abandons with nothing written on a failure.
+CTR_LEAF_DROP answers CTR_OK and changes nothing.
 
 Tag requests
 ~~~~~~~~~~~~
@@ -80,7 +85,9 @@ TAG_READ answers with the line's tag, at once on a hit and after the fill on a
 miss, or TAG_FAIL_READ on a downstream error of the fill. TAG_WRITE has no
 answer. A write to a missing block allocates it and merges into its fill.
 Requests to one block take effect in acceptance order. The upstream unit sends
-a line's TAG_WRITE only once every older read of that line holds its tag.
+a line's TAG_WRITE only once every older read of that line holds its tag, took
+forwarded data, or has ended. A write tracker is freed only after its
+TAG_WRITE has been accepted.
 
 AES requests
 ~~~~~~~~~~~~
@@ -118,21 +125,32 @@ Re-encryption handshakes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write whose CTR_INC answered CTR_OVERFLOW sends ``rekey_req_t`` and waits.
-A slot that takes a page drives ``rekey_lock_t``. From the next cycle the
-upstream unit holds every new operation to that page before its counter
-access, and raises its drained bit once no operation of the page that passed
-its counter access still lacks its data or its B. The slot ends with
+A request for a page that a slot already holds joins that slot. A slot that
+takes a page drives ``rekey_lock_t``. From the next cycle the upstream unit
+holds every new operation to that page before its counter request, and raises
+its drained bit once every operation of the page that sent its counter request
+has its data, its tag answer and its B, and every write of the page has sent
+its TAG_WRITE. Writes waiting on an overflow do not count. The slot ends with
 ``rekey_done_t``, which names the page and drops the lock. The writes that
-wait on the page then send CTR_INC again when it succeeded, or end with
-SLVERR when it failed, and the held operations go on.
+wait on the page then send CTR_INC again in acceptance order when it
+succeeded, or end with SLVERR when it failed, and the held operations go on.
+
+A younger write of a line sends its CTR_INC only after the older write's
+CTR_INC of that line answered CTR_OK or the older write ended, so an
+overflowed write keeps its place. A read or partial write takes forwarded
+plaintext only from a write whose CTR_INC answered CTR_OK.
 
 Commands, reports and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``i_init_clear`` drops every cache entry without a write-back and clears the
-root. It comes only while the engine is disabled and idle. A FLUSH start pulse
-is answered by one done pulse, with the error flag, once every entry dirty at
-the start has been written back and has its B. Each unit has a read-side and a
+``i_init_clear`` drops every cache entry and queued write-back without a
+write-back and clears the root. It comes at INIT and at KEY_LOAD, only while
+the engine is disabled and idle. A FLUSH start pulse is answered by one done
+pulse, with the error flag, once every entry dirty at the start, and every
+write-back queued at the start, has been written and has its B. A FLUSH
+write-back goes through the update pipeline like any other access, so it is
+ordered with the increments and bypasses of its entry, takes the body and
+clears dirty in one step. Each unit has a read-side and a
 write-side ``err_rpt_t`` port and raises at most one report on each per
 cycle. The registers set ``cfg.lockdown`` in the cycle after a DATA_TAG or
 NODE_TAG report when FAIL_LOCK is set. Each unit's idle output is high when

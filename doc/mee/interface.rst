@@ -350,8 +350,12 @@ ordered by acceptance (an AR and an AW accepted in one cycle count the AW
 first). A read always returns the plaintext of the newest write accepted
 before it, or an error. A read or partial write behind a write to the same
 line that is still in flight takes that write's merged plaintext without
-reading DRAM. If that write fails, the operations behind it read the line
-themselves. Counters of one line only grow, in acceptance order.
+reading DRAM, once that write's counter increment has succeeded. If that
+write fails, the operations behind it read the line themselves. Counters of
+one line only grow, in acceptance order. A write whose line must first be
+re-encrypted keeps its place: younger writes of the same line take their
+counters after it, and reads behind it return its data or, when it fails,
+the data before it.
 
 Operations to different lines are unordered, except through AXI4's per-ID
 response order.
@@ -368,9 +372,12 @@ Re-encryption
 -------------
 
 A write that finds minor 63 waits, and one of two re-encryption slots takes
-its page. The slot locks the page: new operations to the page wait, while
-other pages run. The slot waits until every operation of the page that is past
-its counter access has its data and its downstream B. It then reads and
+its page. A page is held by at most one slot, and every write of the page
+that finds minor 63 while it is held waits for that slot. The slot locks the
+page: new operations to the page wait, while other pages run. The slot waits
+until every operation of the page that has sent its counter request has its
+data, its tag answer and its downstream B, and every write of the page has
+sent its tag update. The writes that wait for the slot do not count. It then reads and
 verifies all 64 lines into a page buffer, and writes nothing until every line
 has verified. Only then does it set the leaf to major + 1 with every minor 0,
 and write each line and its tag under (major + 1, 0). It unlocks once every
@@ -538,7 +545,10 @@ Configuration rules
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
 ignored. TREE_LEVELS and TREE_BYTES follow DATA_PAGES within two cycles, so an
-APB read that follows the write sees the new values. A write to ERR_COUNT
+APB read that follows the write sees the new values. A write to DATA_BASE,
+DATA_PAGES or one of the CTR, TAG and TREE bases clears INIT_DONE, because
+the tree in DRAM and the root no longer describe the regions. ENABLE then
+needs a new KEY_LOAD and INIT. A write to ERR_COUNT
 clears it, and reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
@@ -558,8 +568,8 @@ Commands
 
 A command is started by writing its bit in CMD. When several bits are
 written at once, the lowest is considered and the others are refused. A
-command that is refused does nothing and sets its error bit at once. A command that is taken sets its
-busy bit, and when it ends clears busy and sets its done bit, and its error bit
+command that is refused does nothing and sets its error bit at once. A
+command that is taken sets its busy bit, and when it ends clears busy and sets its done bit, and its error bit
 as well when it failed. Done and error bits stay set until firmware writes
 them with one.
 
@@ -570,10 +580,12 @@ them with one.
      - Refused when
      - What it does
    * - KEY_LOAD
-     - enabled, or any command busy
-     - Clears KEY_VALID, KEY_FRESH and INIT_DONE, expands KEY0 to KEY7 into
-       the round keys, computes H and its powers, and then sets KEY_VALID
-       and KEY_FRESH. It takes under 100 cycles.
+     - enabled, any command busy, or STATUS.IDLE clear
+     - Clears KEY_VALID, KEY_FRESH and INIT_DONE, drops every entry of both
+       caches without a write-back, clears the root, expands KEY0 to KEY7
+       into the round keys, computes H and its powers, and then sets
+       KEY_VALID and KEY_FRESH. It takes under 100 cycles. Nothing of the
+       old key's tree is written under the new key.
    * - INIT
      - enabled, any command busy, or KEY_FRESH clear
      - Clears KEY_FRESH when it is taken, writes every leaf block and
@@ -583,9 +595,12 @@ them with one.
        error B, and otherwise sets INIT_DONE. A failed INIT therefore needs
        a new KEY_LOAD.
    * - FLUSH
-     - any command busy, or KEY_VALID clear
+     - any command busy, or INIT_DONE clear
      - Writes back every entry of both caches that is dirty when FLUSH
-       starts, and ends when each of those writes has its B. It ends with an
+       starts, and ends when each of those writes, and each write-back
+       already queued at the start, has its B. An entry written back by
+       FLUSH is left clean, so its next change moves its parent's counter
+       again. It ends with an
        error when one of them got an error B. It runs under traffic.
 
 Firmware must write a fresh random key before every KEY_LOAD. The hardware
