@@ -122,6 +122,7 @@ module imc_mee_top
   logic flush_done;
   logic flush_error;
   logic init_clear;
+  logic engine_clear;
   logic ctr_flush_start;
   logic ctr_flush_done;
   logic ctr_flush_error;
@@ -198,6 +199,10 @@ module imc_mee_top
   logic idle;
 
   assign idle = up_idle & ctr_idle & tag_idle & dn_idle & rekey_idle;
+
+  // Drop both caches and the root at INIT, and at KEY_LOAD so that nothing of the
+  // old key's tree is ever written under the new key
+  assign init_clear = engine_clear | key_load;
 
   // Upstream slave and line trackers
   imc_mee_up_axi #(
@@ -389,7 +394,7 @@ module imc_mee_top
     .o_init_busy(init_busy),
     .o_init_done(init_done),
     .o_init_error(init_error),
-    .o_init_clear(init_clear),
+    .o_init_clear(engine_clear),
     .i_flush_start(flush_start),
     .o_flush_busy(flush_busy),
     .o_flush_done(flush_done),

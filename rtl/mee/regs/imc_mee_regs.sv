@@ -163,6 +163,7 @@ module imc_mee_regs
   logic key_valid_r;
   logic key_fresh_r;
   logic init_ok_r;
+  logic geometry_write;
   logic enable_request;
   logic enable_allowed;
   logic enable_error_r;
@@ -295,6 +296,16 @@ module imc_mee_regs
 
   assign o_apb_prdata = prdata_r;
 
+  // Region and page count writes
+  always_comb begin
+    case (addr_r)
+      REG_DATA_BASE_LO, REG_DATA_BASE_HI, REG_DATA_PAGES, REG_CTR_BASE_LO, REG_CTR_BASE_HI,
+      REG_TAG_BASE_LO, REG_TAG_BASE_HI, REG_TREE_BASE_LO, REG_TREE_BASE_HI:
+      geometry_write = config_write;
+      default: geometry_write = 1'b0;
+    endcase
+  end
+
   // Key, regions and page count, written only while disabled
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,9 +375,9 @@ module imc_mee_regs
   assign any_busy = (cmd_busy_r != '0) || i_key_busy || i_init_busy || i_flush_busy;
   assign cmd_request = (write && addr_r == REG_CMD) ? wdata[COMMANDS-1:0] : '0;
   assign cmd_first = cmd_request & (~cmd_request + 1'b1);
-  assign cmd_allowed[CMD_KEY_LOAD] = !enable_r && !any_busy;
+  assign cmd_allowed[CMD_KEY_LOAD] = !enable_r && !any_busy && i_idle;
   assign cmd_allowed[CMD_INIT] = !enable_r && !any_busy && key_fresh_r;
-  assign cmd_allowed[CMD_FLUSH] = !any_busy && key_valid_r;
+  assign cmd_allowed[CMD_FLUSH] = !any_busy && init_ok_r;
   assign cmd_accept = cmd_first & cmd_allowed;
   assign cmd_refuse = cmd_request & ~cmd_accept;
 
@@ -432,6 +443,11 @@ module imc_mee_regs
         init_ok_r   <= 1'b0;
       end else if (i_init_done && !i_init_error && cmd_busy_r[CMD_INIT]) begin
         init_ok_r <= 1'b1;
+      end
+
+      // A new geometry leaves the tree in DRAM and the root describing the old one
+      if (geometry_write) begin
+        init_ok_r <= 1'b0;
       end
     end
   end

@@ -567,6 +567,14 @@ module tb_regs;
     write_reg(REG_CMD_STATUS, ENABLE_ERROR);
     set_layout(pages, bases, (pages_last < 0) ? 1'($urandom_range(0, 1)) : 1'(pages_last));
     allowed = layout_allowed(pages, bases);
+
+    // Load a key and INIT the new layout, which a geometry write asks for
+    write_reg(REG_CMD, CMD_KEY_LOAD);
+    wait_commands();
+    write_reg(REG_CMD, CMD_INIT);
+    wait_commands();
+    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
+
     write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
     read_reg(REG_CTRL, value);
     if (value[0] !== allowed)
@@ -581,7 +589,7 @@ module tb_regs;
     write_reg(REG_CMD_STATUS, ENABLE_ERROR);
   endtask
 
-  // Layout checks of ENABLE, with the key loaded and INIT done
+  // Layout checks of ENABLE, each after its own KEY_LOAD and INIT
   task automatic check_layouts();
     longint unsigned pages;
     shape_t shape;
@@ -843,6 +851,21 @@ module tb_regs;
     try_enable("ENABLE again without a new KEY_LOAD", 1'b1);
     write_reg(REG_CTRL, FAIL_LOCK);
 
+    // A geometry write asks for a new KEY_LOAD and INIT, even with its old value
+    write_reg(REG_DATA_PAGES, 1000);
+    model_init_done = 1'b0;
+    expect_status("after a geometry write");
+    try_enable("ENABLE after a geometry write", 1'b0);
+    command("FLUSH after a geometry write", CMD_FLUSH, 0);
+    command("INIT after a geometry write under the same key", CMD_INIT, 0);
+    clear_errors();
+
+    // KEY_LOAD waits for the engine to be idle
+    idle = 1'b0;
+    command("KEY_LOAD while not idle", CMD_KEY_LOAD, 0);
+    clear_errors();
+    idle = 1'b1;
+
     // A new KEY_LOAD asks for a new INIT before ENABLE
     command("second KEY_LOAD", CMD_KEY_LOAD, CMD_KEY_LOAD);
     model_key_valid = 1'b0;
@@ -854,6 +877,8 @@ module tb_regs;
     model_key_fresh = 1'b1;
     expect_status("second key");
     try_enable("ENABLE after KEY_LOAD without INIT", 1'b0);
+    command("FLUSH after KEY_LOAD without INIT", CMD_FLUSH, 0);
+    clear_errors();
 
     // A failed INIT leaves INIT_DONE clear and uses up the key
     init_fails = 1'b1;
