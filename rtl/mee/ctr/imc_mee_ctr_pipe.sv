@@ -684,53 +684,63 @@ module imc_mee_ctr_pipe
   node_id_t shadow_node[ENTRIES];
   logic [ENTRIES-1:0] shadow_valid;
   logic [ENTRY_W-1:0] shadow_entry[ENTRIES];
-  int shadow_row_of[node_id_t];
-  int unsigned check_row;
+  logic [ROW_W-1:0] check_row;
+  logic walking_q;
+  logic check_known;
+  node_ctr_t check_nonce;
+  node_ctr_t check_expected;
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) c_node_r <= b_op_r.node;
+    if (c_action_r == ACT_INSTALL) shadow_node[c_row_r] <= c_node_r;
+    if (c_we) shadow_entry[c_row_r] <= c_wdata;
   end
 
-  always @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init_clear) begin
-      shadow_valid = '0;
-      shadow_row_of.delete();
-      check_row = 0;
+      shadow_valid <= '0;
+      check_row <= '0;
+      walking_q <= 1'b0;
     end else begin
-      if (c_action_r == ACT_INSTALL) begin
-        if (shadow_valid[c_row_r]) shadow_row_of.delete(shadow_node[c_row_r]);
-        shadow_node[c_row_r] = c_node_r;
-        shadow_valid[c_row_r] = 1'b1;
-        shadow_row_of[c_node_r] = int'(c_row_r);
-      end
-      if (c_we) shadow_entry[c_row_r] = c_wdata;
-      if (!i_walking && shadow_valid[check_row]) begin
-        node_id_t  node;
-        node_id_t  parent;
-        node_ctr_t nonce;
-        node = shadow_node[check_row];
-        nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
-        parent.level = node.level + 1'b1;
-        parent.index = node.index >> 3;
-        if (node.level == i_tree_levels) begin
-          a_nonce_root :
-          assert (nonce == o_root[ROOT_IDX_W'(node.index)])
-          else
-            $error("nonce of node %0d.%0d differs from its root counter", node.level, node.index);
-        end else if (shadow_row_of.exists(parent)) begin
-          logic [ENTRY_W-1:0] parent_entry;
-          parent_entry = shadow_entry[shadow_row_of[parent]];
-          a_nonce_parent :
-          assert (nonce == parent_entry[NODE_CTR_W*node.index[2:0]+:NODE_CTR_W])
-          else
-            $error(
-                "nonce of node %0d.%0d differs from its parent's counter", node.level, node.index
-            );
-        end
-      end
-      check_row = (check_row + 1) % ENTRIES;
+      if (c_action_r == ACT_INSTALL) shadow_valid[c_row_r] <= 1'b1;
+      check_row <= check_row + 1'b1;
+      walking_q <= i_walking;
     end
   end
+
+  // Counter for the checked entry, from its cached parent or the root
+  always_comb begin
+    node_id_t node;
+    node_id_t parent;
+    logic [SET_W-1:0] parent_set;
+    node = shadow_node[check_row];
+    parent.level = node.level + 1'b1;
+    parent.index = node.index >> 3;
+    parent_set = SET_W'(node_set(parent, SET_W));
+    check_nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
+    check_known = 1'b0;
+    check_expected = '0;
+    if (node.level == i_tree_levels) begin
+      check_known = 1'b1;
+      check_expected = o_root[ROOT_IDX_W'(node.index)];
+    end else begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (shadow_valid[{parent_set, WAY_W'(way)}]
+            && shadow_node[{parent_set, WAY_W'(way)}] == parent) begin
+          check_known = 1'b1;
+          check_expected = shadow_entry[{
+            parent_set, WAY_W'(way)
+          }][NODE_CTR_W*node.index[2:0]+:NODE_CTR_W];
+        end
+      end
+    end
+  end
+
+  a_nonce_parent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_walking && !walking_q && shadow_valid[check_row] && check_known
+    |-> check_nonce == check_expected)
+  else $error("nonce of a cached node differs from its parent's counter");
 `endif
 
 endmodule
