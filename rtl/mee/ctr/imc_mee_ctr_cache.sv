@@ -120,6 +120,7 @@ module imc_mee_ctr_cache
   logic [MSHRS-1:0] read_error;
   logic [MSHRS-1:0] match;
   logic [MSHRS-1:0] release_mshr;
+  logic [JOB_W-1:0] release_job;
   logic mshr_busy;
   logic fill_aes_valid;
   aes_req_t fill_aes_req;
@@ -263,6 +264,7 @@ module imc_mee_ctr_cache
     .i_read_error(read_error),
     .i_match(match),
     .o_release(release_mshr),
+    .o_release_job(release_job),
     .o_walk_valid(walk_valid),
     .o_walk_op(walk_op),
     .i_walk_grant(walk_grant),
@@ -321,6 +323,7 @@ module imc_mee_ctr_cache
     .i_install_idx(mshr_install_idx),
     .o_install_body(mshr_install_body),
     .i_release(release_mshr),
+    .i_release_job(release_job),
     .o_busy(mshr_busy)
   );
 

@@ -61,6 +61,7 @@ module imc_mee_ctr_mshr
   input logic [MSHR_W-1:0] i_install_idx,
   output node_body_t o_install_body,
   input logic [MSHRS-1:0] i_release,
+  input logic [JOB_W-1:0] i_release_job,
 
   output logic o_busy
 );
@@ -300,6 +301,12 @@ module imc_mee_ctr_mshr
   );
 
 `ifndef SYNTHESIS
+  logic [MSHRS-1:0] owned_by_release;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHRS; idx++) owned_by_release[idx] = (job_r[idx] == i_release_job);
+  end
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_free_count != '0)
   else $error("MSHR allocated while none is free");
@@ -316,6 +323,10 @@ module imc_mee_ctr_mshr
     i_install |-> valid_r[i_install_idx] && o_resolved[i_install_idx]
                   && match_r[i_install_idx] && !error_r[i_install_idx])
   else $error("node installed before it verified");
+  a_release_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_release & ~(valid_r & owned_by_release)) == '0)
+  else $error("MSHR released by a walk that does not own it");
   a_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)

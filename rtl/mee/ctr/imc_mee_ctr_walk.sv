@@ -52,6 +52,7 @@ module imc_mee_ctr_walk
   input logic [MSHRS-1:0] i_read_error,
   input logic [MSHRS-1:0] i_match,
   output logic [MSHRS-1:0] o_release,
+  output logic [JOB_W-1:0] o_release_job,
 
   // Operations for the pipeline
   output logic o_walk_valid,
@@ -242,9 +243,13 @@ module imc_mee_ctr_walk
     o_err_rd.valid = fail_found;
     o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
     o_err_rd.addr = {node_line(i_cfg, level, path_index(page_r[fail_job], level)), 6'b0};
+    o_release_job = fail_job;
+    // Nodes above the failed one are installed already and their MSHRs may serve other walks
     o_release = '0;
     for (int node = 0; node < PATH_NODES; node++) begin
-      if (fail_found && fetch_r[fail_job][node]) o_release[mshr_r[fail_job][node]] = 1'b1;
+      if (fail_found && fetch_r[fail_job][node] && level_t'(node) <= level) begin
+        o_release[mshr_r[fail_job][node]] = 1'b1;
+      end
     end
   end
 

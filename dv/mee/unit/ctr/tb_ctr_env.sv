@@ -386,6 +386,8 @@ module tb_ctr_env
 
   leaf_model_t model[longint];
   longint bad_pages[longint];
+  longint bad_first = 0;
+  longint bad_count = 0;
   ctr_status_e bad_status;
 
   typedef struct {
@@ -424,7 +426,7 @@ module tb_ctr_env
     ops[id].accepted = cycle;
     ops[id].ctr.major = leaf.major;
     ops[id].ctr.minor = leaf.minors[line];
-    if (bad_pages.exists(page)) begin
+    if (bad_pages.exists(page) || (page >= bad_first && page < bad_first + bad_count)) begin
       ops[id].status = bad_status;
     end else if (inc && leaf.minors[line] == 6'd63) begin
       ops[id].status = CTR_OVERFLOW;
@@ -993,6 +995,39 @@ module tb_ctr_env
     end
   endtask
 
+  // A bad level 2 node under traffic: the pages below it fail, the others go on
+  task automatic test_bad_node_under_traffic();
+    line_addr_t addr;
+    longint node;
+    restart(20000);
+    $display("[%s %0d] flipped level 2 node under traffic", NAME, cycle);
+    node = path_node(5000, 2);
+    addr = node_addr(2, node);
+    dram[addr] = dram_line(addr) ^ (data_t'(1) << 200);
+    bad_first = node * 64;
+    bad_count = 64;
+    bad_status = CTR_FAIL_TAG;
+    for (int n = 0; n < 800; n++) begin
+      longint page;
+      page = (n % 4 == 0) ? bad_first + $urandom_range(63) : 4096 + $urandom_range(2047);
+      send(page, $urandom_range(63), $urandom_range(99) < 40);
+    end
+    drain();
+    if (read_reports.size() == 0) fail("no report of the flipped node");
+    foreach (read_reports[n]) begin
+      if (read_reports[n].kind != ERR_NODE_TAG || read_reports[n].addr != {addr, 6'b0}) begin
+        fail($sformatf("report %s at %h", read_reports[n].kind.name(), read_reports[n].addr));
+      end
+    end
+    $display("[%s %0d] %0d reports of the flipped node", NAME, cycle, read_reports.size());
+    read_reports.delete();
+    bad_count = 0;
+    dram.delete(addr);
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
   // An older leaf image with its older tag fails, and so does a node written back with an error
   task automatic test_replay_and_write_error();
     longint page;
@@ -1224,6 +1259,7 @@ module tb_ctr_env
       test_bad_node(64'd1 << 24, 0);
       test_bad_node(20000, 1);
       test_replay_and_write_error();
+      test_bad_node_under_traffic();
       test_init_clear();
       test_cold_latency();
       test_flush_under_traffic();
