@@ -248,6 +248,7 @@ module imc_mee_ctr_pipe
     .i_init_clear(i_init_clear),
     .i_rd_valid(a_valid),
     .i_rd_set(a_set),
+    .i_valid(b_valid_r),
     .i_set(b_set_r),
     .i_node(b_op_r.node),
     .o_hit(b_hit),

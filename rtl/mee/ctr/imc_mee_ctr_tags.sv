@@ -19,6 +19,7 @@ module imc_mee_ctr_tags
   input logic [SET_W-1:0] i_rd_set,
 
   // Set and node of the decision stage
+  input logic i_valid,
   input logic [SET_W-1:0] i_set,
   input node_id_t i_node,
   output logic o_hit,
@@ -235,7 +236,7 @@ module imc_mee_ctr_tags
   else $error("install of a node already cached");
 
   a_no_duplicate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(way_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(way_hit))
   else $error("two ways hold one node");
 
   a_pinned_valid :

@@ -892,7 +892,7 @@ module tb_ctr_env
     parent_reads = reads_of.exists(parent_addr) ? reads_of[parent_addr] : 0;
     send(page ^ 1, 3, 1);
     fill_set(cache_set(0, page), page, 6);
-    wait_answers();
+    drain();
     if (reads_of[parent_addr] != parent_reads + 1) fail("parent not filled again in the test");
     if (!leaf_written(leaf_addr)) fail("dirty leaf not written back in the test");
     send(page, 4, 0);
