@@ -324,8 +324,6 @@ module imc_mee_ctr_pipe
     b_slot_pin = 1'b0;
     b_slot_unpin = 1'b0;
     o_park = 1'b0;
-    o_park_new = 1'b0;
-    o_park_job = i_cam_job;
     o_park_dirty = needs_dirty;
     o_mshr_alloc = 1'b0;
     o_mshr_install = 1'b0;
@@ -374,8 +372,6 @@ module imc_mee_ctr_pipe
               o_res.res = retry ? RES_RETRY : RES_REJECT;
             end else begin
               o_park = 1'b1;
-              o_park_new = 1'b1;
-              o_park_job = i_free_job;
               b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
             end
           end
@@ -457,6 +453,10 @@ module imc_mee_ctr_pipe
     end
   end
 
+  // The walk a request would park on is known before the tag compare, so only the park
+  // enable waits for the hit
+  assign o_park_new = !i_cam_hit;
+  assign o_park_job = i_cam_hit ? i_cam_job : i_free_job;
   assign o_park_page = b_op_r.node.index;
   assign o_park_client = b_op_r.client;
   assign o_mshr_alloc_node = b_op_r.node;
@@ -669,9 +669,10 @@ module imc_mee_ctr_pipe
   a_probe_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc |-> i_mshr_free_count != '0)
   else $error("probe found no free MSHR");
-  a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park && o_park_new |-> !i_cam_hit)
-  else $error("second walk for one leaf");
+  a_park_existing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_park && !o_park_new |-> b_op_r.kind == PK_CLIENT)
+  else $error("replay parked on its own walk again");
   a_leaf_drop_pinned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_slot_pin |-> b_hit)
   else $error("pin of an entry that is not cached");
