@@ -126,6 +126,7 @@ module imc_mee_ctr_pipe
   logic [WAYS-1:0] b_way_valid;
   logic [WAYS-1:0] b_way_dirty;
   logic [WAYS-1:0] b_way_pinned;
+  logic [WAYS-1:0] b_way_walk_pinned;
   logic b_victim_found;
   logic [WAY_W-1:0] b_victim_way;
   logic b_victim_valid;
@@ -259,6 +260,7 @@ module imc_mee_ctr_pipe
     .o_way_valid(b_way_valid),
     .o_way_dirty(b_way_dirty),
     .o_way_pinned(b_way_pinned),
+    .o_way_walk_pinned(b_way_walk_pinned),
     .o_victim_found(b_victim_found),
     .o_victim_way(b_victim_way),
     .o_victim_valid(b_victim_valid),
@@ -371,7 +373,7 @@ module imc_mee_ctr_pipe
             end else if (b_op_r.kind == PK_REPLAY) begin
               o_res.res = retry ? RES_RETRY : RES_REJECT;
             end else begin
-              o_park = 1'b1;
+              o_park   = 1'b1;
               b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
             end
           end
@@ -385,15 +387,17 @@ module imc_mee_ctr_pipe
           end else if (b_hit) begin
             b_read   = 1'b1;
             b_action = (b_op_r.node.level != '0) ? ACT_PC : ACT_NONE;
-            if (b_op_r.dirty_mode && !b_pin_room) begin
+            if (b_op_r.pin && !b_pin_room) begin
               o_res.res = RES_PIN_OUT;
             end else begin
               o_res.res  = RES_HIT;
-              b_walk_pin = b_op_r.dirty_mode;
+              b_walk_pin = b_op_r.pin;
             end
-          end else begin
+          end else if (b_op_r.alloc) begin
             o_res.res = RES_FETCH;
             o_mshr_alloc = 1'b1;
+          end else begin
+            o_res.res = RES_MISS;
           end
         end
 
@@ -435,7 +439,8 @@ module imc_mee_ctr_pipe
           o_wb_alloc_flush = 1'b1;
           if (b_way_valid[b_flush_way] && b_way_dirty[b_flush_way]
               && i_flush_mark[ROW_W'(b_op_r.row)]) begin
-            if (i_wb_space) begin
+            // A node pinned by a walk may be about to change under its nonce; it waits
+            if (i_wb_space && !b_way_walk_pinned[b_flush_way]) begin
               b_action = ACT_FLUSH;
               b_read = 1'b1;
               b_wb = 1'b1;
@@ -539,11 +544,11 @@ module imc_mee_ctr_pipe
     end
   end
 
-  // Node after a step: the child's counter goes up and the node takes its new nonce
+  // Node after a step: the dirty ancestor counts its child up, and the child takes that count
+  // as its nonce with its body unchanged
   always_comb begin
     c_new_node = c_body;
-    c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
-    if (c_level_r == '0) c_new_node = c_body;
+    if (c_top_r) c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
   end
 
   assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_child_r[2:0]];
@@ -582,9 +587,7 @@ module imc_mee_ctr_pipe
       wr_row_r  <= c_row_r;
       wr_data_r <= c_wdata;
     end
-    if (c_action_r == ACT_STEP && (c_root_r || c_level_r != '0)) begin
-      step_value_r <= c_step_value;
-    end
+    if (c_action_r == ACT_STEP && c_top_r) step_value_r <= c_step_value;
   end
 
   // Victim and FLUSH copies to the write-back queue

@@ -46,7 +46,8 @@ package imc_mee_ctr_pkg;
     node_id_t node;
     logic [ROOT_IDX_W-1:0] child;
     logic [JOB_W-1:0] job;
-    logic dirty_mode;
+    logic pin;
+    logic alloc;
     logic fail;
     ctr_status_e fail_status;
     logic [MAX_MSHR_W-1:0] mshr;
@@ -63,7 +64,8 @@ package imc_mee_ctr_pkg;
     RES_FETCH   = 3'd3,
     RES_RETRY   = 3'd4,
     RES_REJECT  = 3'd5,
-    RES_PIN_OUT = 3'd6
+    RES_PIN_OUT = 3'd6,
+    RES_MISS    = 3'd7
   } pipe_res_e;
 
   typedef struct packed {

@@ -30,6 +30,7 @@ module imc_mee_ctr_tags
   output logic [WAYS-1:0] o_way_valid,
   output logic [WAYS-1:0] o_way_dirty,
   output logic [WAYS-1:0] o_way_pinned,
+  output logic [WAYS-1:0] o_way_walk_pinned,
 
   // Victim of the decision stage's set
   output logic o_victim_found,
@@ -105,6 +106,7 @@ module imc_mee_ctr_tags
       o_way_node[way] = row_nodes[way];
       o_way_valid[way] = valid_r[row];
       o_way_dirty[way] = dirty_r[row];
+      o_way_walk_pinned[way] = walk_pin_r[row];
       o_way_pinned[way] = walk_pin_r[row]
                           || (slot_pin_r[0] && slot_row_r[0] == row)
                           || (slot_pin_r[1] && slot_row_r[1] == row);

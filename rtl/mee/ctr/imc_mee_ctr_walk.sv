@@ -71,14 +71,18 @@ module imc_mee_ctr_walk
   output logic o_idle
 );
 
-  typedef enum logic [2:0] {
-    J_IDLE   = 3'd0,
-    J_TOKEN  = 3'd1,
-    J_PROBE  = 3'd2,
-    J_FETCH  = 3'd3,
-    J_STEP   = 3'd4,
-    J_REPLAY = 3'd5,
-    J_FAIL   = 3'd6
+  typedef enum logic [3:0] {
+    J_IDLE       = 4'd0,
+    J_TOKEN      = 4'd1,
+    J_PROBE      = 4'd2,
+    J_GET        = 4'd3,
+    J_PIN_TOP    = 4'd4,
+    J_PIN_CHILD  = 4'd5,
+    J_STEP       = 4'd6,
+    J_STEP_CHILD = 4'd7,
+    J_FETCH      = 4'd8,
+    J_REPLAY     = 4'd9,
+    J_FAIL       = 4'd10
   } job_state_e;
 
   // Walks
@@ -107,7 +111,9 @@ module imc_mee_ctr_walk
   logic token_r;
   logic [JOB_W-1:0] token_job_r;
   logic [JOB_W-1:0] token_next_r;
-  logic step_last_r;
+  logic [PATH_NODES-1:0] cached_r;
+  logic holder_busy;
+  logic step_done;
 
   level_t tree_top;
   logic [WAITER_W-1:0] free_waiter;
@@ -128,8 +134,6 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
   logic res_mine;
-  logic probe_stop;
-  logic probe_keep;
 
   assign tree_top  = i_cfg.tree_levels;
   assign o_walking = token_r;
@@ -195,16 +199,20 @@ module imc_mee_ctr_walk
     job_state_e state;
     level_t level;
     state = state_r[token_job_r];
-    level = level_r[token_job_r];
-    o_walk_valid = token_r && !inflight_r[token_job_r] && (state == J_PROBE || state == J_STEP);
+    level = (state == J_PIN_TOP || state == J_STEP) ? top_r[token_job_r] : level_r[token_job_r];
+    holder_busy = state == J_PROBE || state == J_GET || state == J_PIN_TOP || state == J_PIN_CHILD
+                  || state == J_STEP || state == J_STEP_CHILD;
+    o_walk_valid = token_r && !inflight_r[token_job_r] && holder_busy;
     o_walk_op = '0;
-    o_walk_op.kind = (state == J_STEP) ? PK_STEP : PK_PROBE;
+    o_walk_op.kind = (state == J_STEP || state == J_STEP_CHILD) ? PK_STEP : PK_PROBE;
     o_walk_op.job = token_job_r;
     o_walk_op.node.level = level;
     o_walk_op.node.index = path_index(page_r[token_job_r], level);
     o_walk_op.child = ROOT_IDX_W'(path_index(page_r[token_job_r], level - 1'b1));
-    o_walk_op.dirty_mode = pass_dirty_r[token_job_r];
-    o_walk_op.top = (level == top_r[token_job_r]);
+    o_walk_op.pin = (state == J_PIN_TOP || state == J_PIN_CHILD);
+    o_walk_op.alloc = (state == J_PROBE && (!pass_dirty_r[token_job_r] || level == '0))
+                      || state == J_GET || state == J_PIN_CHILD;
+    o_walk_op.top = (state == J_STEP);
   end
 
   // Verdicts of the next node down each fetching walk
@@ -307,18 +315,12 @@ module imc_mee_ctr_walk
 
   assign res_mine = i_res.valid && i_res.kind != PK_CLIENT && i_res.kind != PK_FLUSH;
 
-  // A probe pass stops at the lowest cached ancestor, or in a dirtying pass at the lowest
-  // dirty one. A dirtying pass that fetched nothing keeps the token for its steps.
-  assign probe_stop = i_res.res == RES_ROOT || i_res.res == RES_PIN_OUT
-                      || (i_res.res == RES_HIT && (!pass_dirty_r[token_job_r] || i_res.dirty));
-  assign probe_keep = probe_stop && i_res.res != RES_PIN_OUT && pass_dirty_r[token_job_r]
-                      && fetch_r[token_job_r] == '0 && level_r[token_job_r] != '0;
-
-  assign token_release = token_r && res_mine && i_res.job == token_job_r
-                         && ((i_res.kind == PK_STEP && step_last_r)
-                             || (i_res.kind == PK_PROBE && probe_stop && !probe_keep));
-
-  assign o_unpin_all = token_release;
+  // The token goes back a cycle after its holder leaves the probe and step states. The walk's
+  // two pins go after each step, so a dirtying walk never holds more than two.
+  assign step_done = res_mine && i_res.kind == PK_STEP && state_r[i_res.job] == J_STEP_CHILD
+                     && inflight_r[i_res.job];
+  assign token_release = token_r && !holder_busy;
+  assign o_unpin_all = token_release || step_done;
 
   // Walk states
   always_ff @(posedge i_clk) begin
@@ -328,7 +330,6 @@ module imc_mee_ctr_walk
       token_r <= 1'b0;
       token_next_r <= '0;
       replay_next_r <= '0;
-      step_last_r <= 1'b0;
     end else begin
       // Token
       if (token_grant) begin
@@ -344,49 +345,88 @@ module imc_mee_ctr_walk
       end
       if (token_release) token_r <= 1'b0;
 
-      // Probes and steps of the token holder
+      // Probes and steps of the token holder; the two steps of a level go back to back
       if (o_walk_valid && i_walk_grant) begin
-        if (state_r[token_job_r] == J_STEP) begin
-          if (level_r[token_job_r] == '0) begin
-            inflight_r[token_job_r] <= 1'b1;
-            step_last_r <= 1'b1;
-          end else begin
-            level_r[token_job_r] <= level_r[token_job_r] - 1'b1;
-          end
-        end else begin
-          inflight_r[token_job_r] <= 1'b1;
-        end
+        if (state_r[token_job_r] == J_STEP) state_r[token_job_r] <= J_STEP_CHILD;
+        else inflight_r[token_job_r] <= 1'b1;
       end
-      if (res_mine && i_res.kind == PK_STEP && step_last_r) begin
-        step_last_r <= 1'b0;
+      if (step_done) begin
         inflight_r[i_res.job] <= 1'b0;
-        state_r[i_res.job] <= J_REPLAY;
+        if (level_r[i_res.job] == '0) begin
+          state_r[i_res.job] <= J_REPLAY;
+        end else begin
+          top_r[i_res.job]   <= level_r[i_res.job];
+          level_r[i_res.job] <= level_r[i_res.job] - 1'b1;
+          state_r[i_res.job] <= J_PIN_TOP;
+        end
       end
       if (res_mine && i_res.kind == PK_PROBE) begin
         logic [JOB_W-1:0] job;
         level_t level;
-        job   = i_res.job;
+        logic top_is_root;
+        job = i_res.job;
         level = level_r[job];
+        top_is_root = (top_r[job] == tree_top + 1'b1);
         inflight_r[job] <= 1'b0;
-        if (i_res.res == RES_FETCH) begin
-          fetch_r[job][level] <= 1'b1;
-          mshr_r[job][level] <= MSHR_W'(i_res.mshr);
-          level_r[job] <= level + 1'b1;
-        end else if (!probe_stop) begin
-          level_r[job] <= level + 1'b1;
-        end else begin
-          top_r[job] <= level;
-          if (fetch_r[job] != '0) begin
-            state_r[job] <= J_FETCH;
-            level_r[job] <= level - 1'b1;
-          end else if (i_res.res == RES_PIN_OUT) begin
-            state_r[job] <= J_TOKEN;
-          end else if (probe_keep) begin
-            state_r[job] <= J_STEP;
-          end else begin
-            state_r[job] <= J_REPLAY;
+        case (state_r[job])
+          // Fetching pass: up to the lowest cached ancestor. A dirtying pass fetches a missing
+          // leaf this way first, then finds the lowest dirty ancestor.
+          J_PROBE: begin
+            if (i_res.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              level_r[job] <= level + 1'b1;
+              if (level == '0) pass_dirty_r[job] <= 1'b0;
+            end else if (!pass_dirty_r[job]) begin
+              top_r[job] <= level;
+              if (fetch_r[job] != '0) begin
+                state_r[job] <= J_FETCH;
+                level_r[job] <= level - 1'b1;
+              end else begin
+                state_r[job] <= J_REPLAY;
+              end
+            end else if (i_res.res == RES_ROOT || (i_res.res == RES_HIT && i_res.dirty)) begin
+              top_r[job]   <= level;
+              level_r[job] <= level - 1'b1;
+              if (level == '0) state_r[job] <= J_REPLAY;
+              else if (!cached_r[level-1'b1]) state_r[job] <= J_GET;
+              else if (i_res.res == RES_ROOT) state_r[job] <= J_PIN_CHILD;
+              else state_r[job] <= J_PIN_TOP;
+            end else begin
+              cached_r[level] <= (i_res.res == RES_HIT);
+              level_r[job] <= level + 1'b1;
+            end
           end
-        end
+
+          // Fetch of the dirty ancestor's missing child
+          J_GET: begin
+            if (i_res.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              state_r[job] <= J_FETCH;
+            end else begin
+              state_r[job] <= top_is_root ? J_PIN_CHILD : J_PIN_TOP;
+            end
+          end
+
+          // Pin the dirty ancestor, then its child; start again when either cannot be had
+          J_PIN_TOP: begin
+            if (i_res.res == RES_HIT && i_res.dirty) state_r[job] <= J_PIN_CHILD;
+            else state_r[job] <= J_TOKEN;
+          end
+          J_PIN_CHILD: begin
+            if (i_res.res == RES_HIT) begin
+              state_r[job] <= J_STEP;
+            end else if (i_res.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              state_r[job] <= J_FETCH;
+            end else begin
+              state_r[job] <= J_TOKEN;
+            end
+          end
+          default: ;
+        endcase
       end
 
       // Accept fetched nodes top down
