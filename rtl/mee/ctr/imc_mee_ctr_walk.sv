@@ -121,6 +121,8 @@ module imc_mee_ctr_walk
   logic [JOB_W:0] free_jobs;
   logic token_candidate;
   logic [JOB_W-1:0] token_pick;
+  logic pick_valid_r;
+  logic [JOB_W-1:0] pick_job_r;
   logic token_grant;
   logic token_release;
   logic [JOBS-1:0] accept_bad;
@@ -190,8 +192,21 @@ module imc_mee_ctr_walk
     end
   end
 
-  assign o_path_page = page_r[token_pick];
-  assign token_grant = !token_r && token_candidate && !i_path_busy
+  // The pick is registered, and checked against the fetches in flight a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= token_candidate && !token_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_job_r <= token_pick;
+  end
+
+  assign o_path_page = page_r[pick_job_r];
+  assign token_grant = !token_r && pick_valid_r && state_r[pick_job_r] == J_TOKEN && !i_path_busy
                        && i_mshr_free_count > COUNT_W'(tree_top);
 
   // Probe and step operations of the token holder
@@ -334,14 +349,14 @@ module imc_mee_ctr_walk
       // Token
       if (token_grant) begin
         token_r <= 1'b1;
-        token_job_r <= token_pick;
-        token_next_r <= token_pick + 1'b1;
-        state_r[token_pick] <= J_PROBE;
-        level_r[token_pick] <= '0;
-        pass_dirty_r[token_pick] <= want_dirty_r[token_pick];
-        fetch_r[token_pick] <= '0;
-      end else if (token_candidate && !token_r) begin
-        token_next_r <= token_pick + 1'b1;
+        token_job_r <= pick_job_r;
+        token_next_r <= pick_job_r + 1'b1;
+        state_r[pick_job_r] <= J_PROBE;
+        level_r[pick_job_r] <= '0;
+        pass_dirty_r[pick_job_r] <= want_dirty_r[pick_job_r];
+        fetch_r[pick_job_r] <= '0;
+      end else if (pick_valid_r && !token_r) begin
+        token_next_r <= pick_job_r + 1'b1;
       end
       if (token_release) token_r <= 1'b0;
 
@@ -487,7 +502,7 @@ module imc_mee_ctr_walk
 
   // Parent counters, forgotten when a pass starts
   always_ff @(posedge i_clk) begin
-    if (token_grant) pc_valid_r[token_pick] <= '0;
+    if (token_grant) pc_valid_r[pick_job_r] <= '0;
     if (i_pc_write) begin
       pc_r[i_pc_write_job][i_pc_write_level] <= i_pc_write_value;
       pc_valid_r[i_pc_write_job][i_pc_write_level] <= 1'b1;
