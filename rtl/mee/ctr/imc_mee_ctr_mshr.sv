@@ -150,7 +150,7 @@ module imc_mee_ctr_mshr
   assign o_dn_rd_valid = read_found && !i_wb_cam_hit;
   assign o_dn_rd.tag   = REQ_TAG_W'(read_idx);
   assign o_dn_rd.kind  = DN_NODE;
-  assign o_dn_rd.addr  = {node_line(i_cfg, node_r[read_idx].level, node_r[read_idx].index), 6'b0};
+  assign o_dn_rd.addr  = node_addr(i_cfg, node_r[read_idx]);
 
   // Next mask request in turn; a stalled request keeps its MSHR
   always_comb begin

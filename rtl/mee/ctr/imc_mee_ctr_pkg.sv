@@ -85,6 +85,14 @@ package imc_mee_ctr_pkg;
     return (MAX_ROW_W'(node.index) ^ spread) & MAX_ROW_W'((1 << set_w) - 1);
   endfunction
 
+  // Byte address of a node. The bases of every level sit in one array of eight, so that the
+  // level never reads past its end.
+  function automatic addr_t node_addr(mee_cfg_t cfg, node_id_t node);
+    logic [MAX_LEVELS:0][LINE_ADDR_W-1:0] bases;
+    bases = {cfg.level_base, cfg.ctr_base};
+    return {bases[node.level] + LINE_ADDR_W'(node.index), 6'b0};
+  endfunction
+
   // Index of a leaf's ancestor at a level
   function automatic page_t path_index(page_t page, level_t level);
     return page >> (5'({level, 1'b0}) + 5'(level));

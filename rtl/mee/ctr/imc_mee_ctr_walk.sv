@@ -265,7 +265,7 @@ module imc_mee_ctr_walk
     o_err_rd = '0;
     o_err_rd.valid = fail_found;
     o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
-    o_err_rd.addr = {node_line(i_cfg, level, path_index(page_r[fail_job], level)), 6'b0};
+    o_err_rd.addr = node_addr(i_cfg, {level, path_index(page_r[fail_job], level)});
     o_release_job = fail_job;
     // Nodes above the failed one are installed already and their MSHRs may serve other walks
     o_release = '0;

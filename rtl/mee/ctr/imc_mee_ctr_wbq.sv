@@ -166,21 +166,19 @@ module imc_mee_ctr_wbq
 
   // Write request
   assign o_dn_wr_valid = out_valid_r;
-  assign o_dn_wr.tag = REQ_TAG_W'(out_slot_r);
-  assign o_dn_wr.kind = DN_NODE;
-  assign o_dn_wr.data = DATA_W'(out_body_r);
-  assign o_dn_wr.addr = {
-    node_line(i_cfg, node_r[out_slot_r].level, node_r[out_slot_r].index), 6'b0
-  };
-  assign o_dn_wr.strb = '1;
-  assign o_dn_wr.mask = mask_r[out_slot_r];
+  assign o_dn_wr.tag   = REQ_TAG_W'(out_slot_r);
+  assign o_dn_wr.kind  = DN_NODE;
+  assign o_dn_wr.data  = DATA_W'(out_body_r);
+  assign o_dn_wr.addr  = node_addr(i_cfg, node_r[out_slot_r]);
+  assign o_dn_wr.strb  = '1;
+  assign o_dn_wr.mask  = mask_r[out_slot_r];
 
   // Write-back errors
   always_comb begin
     o_err_wr = '0;
     o_err_wr.valid = b_hit && i_dn_b.error;
     o_err_wr.kind = ERR_WRITE;
-    o_err_wr.addr = {node_line(i_cfg, node_r[b_slot].level, node_r[b_slot].index), 6'b0};
+    o_err_wr.addr = node_addr(i_cfg, node_r[b_slot]);
   end
 
   assign o_flush_error = b_hit && i_dn_b.error && flush_r[b_slot];
