@@ -77,6 +77,14 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] free_way;
   logic [WAY_W-1:0] start_way;
   logic tag_we;
+  logic [WAYS-1:0] read_valid;
+  logic [WAYS-1:0] read_dirty;
+  logic [WAYS-1:0] read_walk_pin;
+  logic [WAY_W-1:0] read_start_way;
+  logic [WAYS-1:0] set_valid_r;
+  logic [WAYS-1:0] set_dirty_r;
+  logic [WAYS-1:0] set_walk_pin_r;
+  logic [WAY_W-1:0] set_start_way_r;
 
   assign o_valid = valid_r;
   assign o_dirty = dirty_r;
@@ -98,19 +106,55 @@ module imc_mee_ctr_tags
   // Take the row written last cycle, which the read of that cycle missed
   assign row_nodes = (tag_wr_valid_r && tag_wr_set_r == i_set) ? tag_wr_row_r : ram_row;
 
+  // State of the set read in the first stage, with this cycle's updates applied, so the
+  // decision stage starts from registers
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      logic [ROW_W-1:0] row;
+      row = {i_rd_set, WAY_W'(way)};
+      read_valid[way] = valid_r[row];
+      read_dirty[way] = dirty_r[row];
+      read_walk_pin[way] = walk_pin_r[row];
+      if (i_install && i_set == i_rd_set && i_install_way == WAY_W'(way)) begin
+        read_valid[way] = 1'b1;
+        read_dirty[way] = 1'b0;
+      end
+      if (i_clear_dirty && i_clear_dirty_row == row) read_dirty[way] = 1'b0;
+      if (i_set_dirty && i_set_dirty_row == row) read_dirty[way] = 1'b1;
+      if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
+      else if (i_walk_pin && i_walk_pin_row == row) read_walk_pin[way] = 1'b1;
+    end
+    read_start_way = next_way_r[i_rd_set];
+    if (i_install && i_set == i_rd_set) read_start_way = i_install_way + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear) begin
+      set_valid_r <= '0;
+      set_dirty_r <= '0;
+      set_walk_pin_r <= '0;
+      set_start_way_r <= '0;
+    end else if (i_rd_valid) begin
+      set_valid_r <= read_valid;
+      set_dirty_r <= read_dirty;
+      set_walk_pin_r <= read_walk_pin;
+      set_start_way_r <= read_start_way;
+    end
+  end
+
   // Ways of the set
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       logic [ROW_W-1:0] row;
       row = {i_set, WAY_W'(way)};
       o_way_node[way] = row_nodes[way];
-      o_way_valid[way] = valid_r[row];
-      o_way_dirty[way] = dirty_r[row];
-      o_way_walk_pinned[way] = walk_pin_r[row];
-      o_way_pinned[way] = walk_pin_r[row]
+      o_way_valid[way] = set_valid_r[way];
+      o_way_dirty[way] = set_dirty_r[way];
+      o_way_walk_pinned[way] = set_walk_pin_r[way];
+      o_way_pinned[way] = set_walk_pin_r[way]
                           || (slot_pin_r[0] && slot_row_r[0] == row)
                           || (slot_pin_r[1] && slot_row_r[1] == row);
-      way_hit[way] = valid_r[row] && row_nodes[way] == i_node;
+      way_hit[way] = set_valid_r[way] && row_nodes[way] == i_node;
     end
   end
 
@@ -128,7 +172,7 @@ module imc_mee_ctr_tags
   // Pick a victim: a free way first, else the next unpinned way in turn
   assign candidate = ~o_way_pinned;
   assign free_way  = candidate & ~o_way_valid;
-  assign start_way = next_way_r[i_set];
+  assign start_way = set_start_way_r;
 
   always_comb begin
     o_victim_found = |candidate;
@@ -201,6 +245,24 @@ module imc_mee_ctr_tags
   end
 
 `ifndef SYNTHESIS
+  logic [WAYS-1:0] live_valid;
+  logic [WAYS-1:0] live_dirty;
+  logic [WAYS-1:0] live_walk_pin;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      live_valid[way] = valid_r[{i_set, WAY_W'(way)}];
+      live_dirty[way] = dirty_r[{i_set, WAY_W'(way)}];
+      live_walk_pin[way] = walk_pin_r[{i_set, WAY_W'(way)}];
+    end
+  end
+
+  a_state_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> set_valid_r == live_valid && set_dirty_r == live_dirty
+                && set_walk_pin_r == live_walk_pin && set_start_way_r == next_way_r[i_set])
+  else $error("registered set state differs from the entries");
+
   // Pins per set, counted over every set
   logic [SETS-1:0] set_over_pinned;
 
