@@ -67,8 +67,7 @@ module imc_mee_ctr_tags
   logic [SETS-1:0][WAY_W-1:0] next_way_r;
 
   logic [TAG_ROW_W-1:0] ram_row;
-  logic tag_wr_valid_r;
-  logic [SET_W-1:0] tag_wr_set_r;
+  logic tag_forward_r;
   logic [TAG_ROW_W-1:0] tag_wr_row_r;
   node_id_t [WAYS-1:0] row_nodes;
   node_id_t [WAYS-1:0] new_nodes;
@@ -103,8 +102,9 @@ module imc_mee_ctr_tags
     .i_wdata(new_nodes)
   );
 
-  // Take the row written last cycle, which the read of that cycle missed
-  assign row_nodes = (tag_wr_valid_r && tag_wr_set_r == i_set) ? tag_wr_row_r : ram_row;
+  // Take the row written last cycle, which the read of that cycle missed; whether it applies
+  // is known when the read goes
+  assign row_nodes = tag_forward_r ? tag_wr_row_r : ram_row;
 
   // State of the set read in the first stage, with this cycle's updates applied, so the
   // decision stage starts from registers
@@ -134,7 +134,7 @@ module imc_mee_ctr_tags
       set_dirty_r <= '0;
       set_walk_pin_r <= '0;
       set_start_way_r <= '0;
-    end else if (i_rd_valid) begin
+    end else begin
       set_valid_r <= read_valid;
       set_dirty_r <= read_dirty;
       set_walk_pin_r <= read_walk_pin;
@@ -201,17 +201,14 @@ module imc_mee_ctr_tags
   // Remember the row written, for the forward
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_wr_valid_r <= 1'b0;
+      tag_forward_r <= 1'b0;
     end else begin
-      tag_wr_valid_r <= tag_we;
+      tag_forward_r <= tag_we && i_set == i_rd_set;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tag_we) begin
-      tag_wr_set_r <= i_set;
-      tag_wr_row_r <= new_nodes;
-    end
+    if (tag_we) tag_wr_row_r <= new_nodes;
   end
 
   // Entry state

@@ -136,6 +136,8 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
   logic res_mine;
+  pipe_result_t res_r;
+  logic pop;
 
   assign tree_top  = i_cfg.tree_levels;
   assign o_walking = token_r;
@@ -152,7 +154,7 @@ module imc_mee_ctr_walk
     end
   end
 
-  // Free walks and waiters; two of each leave room for the request in the decision stage
+  // Free walks and waiters
   always_comb begin
     free_jobs  = '0;
     o_free_job = '0;
@@ -172,7 +174,15 @@ module imc_mee_ctr_walk
     end
   end
 
-  assign o_room = free_jobs >= 2 && free_waiters >= 2;
+  // The room is registered, so the three requests that may be on their way to the decision
+  // stage each find a walk and a waiter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_room <= 1'b0;
+    end else begin
+      o_room <= free_jobs >= 3 && free_waiters >= 3;
+    end
+  end
 
   // Parent counter for a mask request
   assign o_pc = pc_r[i_pc_job][i_pc_level];
@@ -328,12 +338,23 @@ module imc_mee_ctr_walk
     o_replay_op.fail_status = fail_status_r[replay_job];
   end
 
-  assign res_mine = i_res.valid && i_res.kind != PK_CLIENT && i_res.kind != PK_FLUSH;
+  // Outcomes are taken a cycle after the decision stage. Every walk operation but a step waits
+  // for its own outcome before the next one goes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_r <= '0;
+    end else begin
+      res_r <= i_res;
+    end
+  end
+
+  assign res_mine = res_r.valid && res_r.kind != PK_CLIENT && res_r.kind != PK_FLUSH;
+  assign pop = res_mine && res_r.kind == PK_REPLAY && res_r.res == RES_DONE;
 
   // The token goes back a cycle after its holder leaves the probe and step states. The walk's
   // two pins go after each step, so a dirtying walk never holds more than two.
-  assign step_done = res_mine && i_res.kind == PK_STEP && state_r[i_res.job] == J_STEP_CHILD
-                     && inflight_r[i_res.job];
+  assign step_done = res_mine && res_r.kind == PK_STEP && state_r[res_r.job] == J_STEP_CHILD
+                     && inflight_r[res_r.job];
   assign token_release = token_r && !holder_busy;
   assign o_unpin_all = token_release || step_done;
 
@@ -366,20 +387,20 @@ module imc_mee_ctr_walk
         else inflight_r[token_job_r] <= 1'b1;
       end
       if (step_done) begin
-        inflight_r[i_res.job] <= 1'b0;
-        if (level_r[i_res.job] == '0) begin
-          state_r[i_res.job] <= J_REPLAY;
+        inflight_r[res_r.job] <= 1'b0;
+        if (level_r[res_r.job] == '0) begin
+          state_r[res_r.job] <= J_REPLAY;
         end else begin
-          top_r[i_res.job]   <= level_r[i_res.job];
-          level_r[i_res.job] <= level_r[i_res.job] - 1'b1;
-          state_r[i_res.job] <= J_PIN_TOP;
+          top_r[res_r.job]   <= level_r[res_r.job];
+          level_r[res_r.job] <= level_r[res_r.job] - 1'b1;
+          state_r[res_r.job] <= J_PIN_TOP;
         end
       end
-      if (res_mine && i_res.kind == PK_PROBE) begin
+      if (res_mine && res_r.kind == PK_PROBE) begin
         logic [JOB_W-1:0] job;
         level_t level;
         logic top_is_root;
-        job = i_res.job;
+        job = res_r.job;
         level = level_r[job];
         top_is_root = (top_r[job] == tree_top + 1'b1);
         inflight_r[job] <= 1'b0;
@@ -387,9 +408,9 @@ module imc_mee_ctr_walk
           // Fetching pass: up to the lowest cached ancestor. A dirtying pass fetches a missing
           // leaf this way first, then finds the lowest dirty ancestor.
           J_PROBE: begin
-            if (i_res.res == RES_FETCH) begin
+            if (res_r.res == RES_FETCH) begin
               fetch_r[job][level] <= 1'b1;
-              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
               level_r[job] <= level + 1'b1;
               if (level == '0) pass_dirty_r[job] <= 1'b0;
             end else if (!pass_dirty_r[job]) begin
@@ -400,24 +421,24 @@ module imc_mee_ctr_walk
               end else begin
                 state_r[job] <= J_REPLAY;
               end
-            end else if (i_res.res == RES_ROOT || (i_res.res == RES_HIT && i_res.dirty)) begin
+            end else if (res_r.res == RES_ROOT || (res_r.res == RES_HIT && res_r.dirty)) begin
               top_r[job]   <= level;
               level_r[job] <= level - 1'b1;
               if (level == '0) state_r[job] <= J_REPLAY;
               else if (!cached_r[level-1'b1]) state_r[job] <= J_GET;
-              else if (i_res.res == RES_ROOT) state_r[job] <= J_PIN_CHILD;
+              else if (res_r.res == RES_ROOT) state_r[job] <= J_PIN_CHILD;
               else state_r[job] <= J_PIN_TOP;
             end else begin
-              cached_r[level] <= (i_res.res == RES_HIT);
+              cached_r[level] <= (res_r.res == RES_HIT);
               level_r[job] <= level + 1'b1;
             end
           end
 
           // Fetch of the dirty ancestor's missing child
           J_GET: begin
-            if (i_res.res == RES_FETCH) begin
+            if (res_r.res == RES_FETCH) begin
               fetch_r[job][level] <= 1'b1;
-              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
               state_r[job] <= J_FETCH;
             end else begin
               state_r[job] <= top_is_root ? J_PIN_CHILD : J_PIN_TOP;
@@ -426,15 +447,15 @@ module imc_mee_ctr_walk
 
           // Pin the dirty ancestor, then its child; start again when either cannot be had
           J_PIN_TOP: begin
-            if (i_res.res == RES_HIT && i_res.dirty) state_r[job] <= J_PIN_CHILD;
+            if (res_r.res == RES_HIT && res_r.dirty) state_r[job] <= J_PIN_CHILD;
             else state_r[job] <= J_TOKEN;
           end
           J_PIN_CHILD: begin
-            if (i_res.res == RES_HIT) begin
+            if (res_r.res == RES_HIT) begin
               state_r[job] <= J_STEP;
-            end else if (i_res.res == RES_FETCH) begin
+            end else if (res_r.res == RES_FETCH) begin
               fetch_r[job][level] <= 1'b1;
-              mshr_r[job][level] <= MSHR_W'(i_res.mshr);
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
               state_r[job] <= J_FETCH;
             end else begin
               state_r[job] <= J_TOKEN;
@@ -452,13 +473,13 @@ module imc_mee_ctr_walk
         end
       end
       if (o_install_valid && i_install_grant) inflight_r[install_job] <= 1'b1;
-      if (res_mine && i_res.kind == PK_INSTALL) begin
-        inflight_r[i_res.job] <= 1'b0;
-        if (i_res.res == RES_DONE) begin
-          if (level_r[i_res.job] == '0) begin
-            state_r[i_res.job] <= want_dirty_r[i_res.job] ? J_TOKEN : J_REPLAY;
+      if (res_mine && res_r.kind == PK_INSTALL) begin
+        inflight_r[res_r.job] <= 1'b0;
+        if (res_r.res == RES_DONE) begin
+          if (level_r[res_r.job] == '0) begin
+            state_r[res_r.job] <= want_dirty_r[res_r.job] ? J_TOKEN : J_REPLAY;
           end else begin
-            level_r[i_res.job] <= level_r[i_res.job] - 1'b1;
+            level_r[res_r.job] <= level_r[res_r.job] - 1'b1;
           end
         end
       end
@@ -473,11 +494,11 @@ module imc_mee_ctr_walk
         inflight_r[replay_job] <= 1'b1;
         replay_next_r <= replay_job + 1'b1;
       end
-      if (res_mine && i_res.kind == PK_REPLAY) begin
-        inflight_r[i_res.job] <= 1'b0;
-        if (i_res.res == RES_REJECT) begin
-          state_r[i_res.job] <= J_TOKEN;
-          if (i_res.want_dirty) want_dirty_r[i_res.job] <= 1'b1;
+      if (res_mine && res_r.kind == PK_REPLAY) begin
+        inflight_r[res_r.job] <= 1'b0;
+        if (res_r.res == RES_REJECT) begin
+          state_r[res_r.job] <= J_TOKEN;
+          if (res_r.want_dirty) want_dirty_r[res_r.job] <= 1'b1;
         end
       end
 
@@ -525,21 +546,32 @@ module imc_mee_ctr_walk
       waiter_valid_r <= '0;
       count_r <= '0;
     end else begin
+      // A park and a pop can meet on one walk, the pop a cycle behind its decision
       if (i_park) begin
         waiter_valid_r[free_waiter] <= 1'b1;
         waiter_r[free_waiter] <= i_park_client;
-        if (i_park_new || count_r[i_park_job] == '0) begin
+        if (i_park_new || count_r[i_park_job] == '0
+            || (pop && res_r.job == i_park_job && count_r[i_park_job] == 1)) begin
           head_r[i_park_job] <= free_waiter;
         end else begin
           next_r[tail_r[i_park_job]] <= free_waiter;
         end
-        tail_r[i_park_job]  <= free_waiter;
-        count_r[i_park_job] <= (i_park_new ? '0 : count_r[i_park_job]) + 1'b1;
+        tail_r[i_park_job] <= free_waiter;
       end
-      if (res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE) begin
-        waiter_valid_r[head_r[i_res.job]] <= 1'b0;
-        head_r[i_res.job] <= next_r[head_r[i_res.job]];
-        count_r[i_res.job] <= count_r[i_res.job] - 1'b1;
+      if (pop) begin
+        waiter_valid_r[head_r[res_r.job]] <= 1'b0;
+        if (!(i_park && i_park_job == res_r.job && count_r[res_r.job] == 1)) begin
+          head_r[res_r.job] <= next_r[head_r[res_r.job]];
+        end
+      end
+      for (int job = 0; job < JOBS; job++) begin
+        logic parked;
+        logic popped;
+        parked = i_park && i_park_job == JOB_W'(job);
+        popped = pop && res_r.job == JOB_W'(job);
+        if (parked && i_park_new) count_r[job] <= 1;
+        else if (parked && !popped) count_r[job] <= count_r[job] + 1'b1;
+        else if (popped && !parked) count_r[job] <= count_r[job] - 1'b1;
       end
     end
   end
@@ -570,7 +602,7 @@ module imc_mee_ctr_walk
   else $error("two walks for one leaf");
   a_pop_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE |-> count_r[i_res.job] != '0)
+    res_mine && res_r.kind == PK_REPLAY && res_r.res == RES_DONE |-> count_r[res_r.job] != '0)
   else $error("replay from an empty list");
   a_probe_in_tree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -578,8 +610,8 @@ module imc_mee_ctr_walk
   else $error("walk above the root");
   a_token_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_mine && (i_res.kind == PK_PROBE || i_res.kind == PK_STEP) |-> token_r
-    && i_res.job == token_job_r)
+    res_mine && (res_r.kind == PK_PROBE || res_r.kind == PK_STEP) |-> token_r
+    && res_r.job == token_job_r)
   else $error("probe or step without the token");
 `endif
 
