@@ -79,6 +79,10 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] read_valid;
   logic [WAYS-1:0] read_dirty;
   logic [WAYS-1:0] read_walk_pin;
+  logic [WAYS-1:0] read_slot_pin;
+  logic [REKEY_SLOTS-1:0] slot_pin_nxt;
+  logic [REKEY_SLOTS-1:0][ROW_W-1:0] slot_row_nxt;
+  logic [WAYS-1:0] set_slot_pin_r;
   logic [WAY_W-1:0] read_start_way;
   logic [WAYS-1:0] set_valid_r;
   logic [WAYS-1:0] set_dirty_r;
@@ -106,6 +110,17 @@ module imc_mee_ctr_tags
   // is known when the read goes
   assign row_nodes = tag_forward_r ? tag_wr_row_r : ram_row;
 
+  // Slot pins after this cycle's updates
+  always_comb begin
+    slot_pin_nxt = slot_pin_r;
+    slot_row_nxt = slot_row_r;
+    if (i_slot_pin) begin
+      slot_pin_nxt[i_slot] = 1'b1;
+      slot_row_nxt[i_slot] = i_slot_row;
+    end
+    if (i_slot_unpin) slot_pin_nxt[i_slot] = 1'b0;
+  end
+
   // State of the set read in the first stage, with this cycle's updates applied, so the
   // decision stage starts from registers
   always_comb begin
@@ -124,6 +139,14 @@ module imc_mee_ctr_tags
       if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
       else if (i_walk_pin && i_walk_pin_row == row) read_walk_pin[way] = 1'b1;
     end
+    for (int way = 0; way < WAYS; way++) begin
+      read_slot_pin[way] = 1'b0;
+      for (int slot = 0; slot < REKEY_SLOTS; slot++) begin
+        if (slot_pin_nxt[slot] && slot_row_nxt[slot] == {i_rd_set, WAY_W'(way)}) begin
+          read_slot_pin[way] = 1'b1;
+        end
+      end
+    end
     read_start_way = next_way_r[i_rd_set];
     if (i_install && i_set == i_rd_set) read_start_way = i_install_way + 1'b1;
   end
@@ -133,8 +156,10 @@ module imc_mee_ctr_tags
       set_valid_r <= '0;
       set_dirty_r <= '0;
       set_walk_pin_r <= '0;
+      set_slot_pin_r <= '0;
       set_start_way_r <= '0;
     end else begin
+      set_slot_pin_r <= read_slot_pin;
       set_valid_r <= read_valid;
       set_dirty_r <= read_dirty;
       set_walk_pin_r <= read_walk_pin;
@@ -145,15 +170,11 @@ module imc_mee_ctr_tags
   // Ways of the set
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      logic [ROW_W-1:0] row;
-      row = {i_set, WAY_W'(way)};
       o_way_node[way] = row_nodes[way];
       o_way_valid[way] = set_valid_r[way];
       o_way_dirty[way] = set_dirty_r[way];
       o_way_walk_pinned[way] = set_walk_pin_r[way];
-      o_way_pinned[way] = set_walk_pin_r[way]
-                          || (slot_pin_r[0] && slot_row_r[0] == row)
-                          || (slot_pin_r[1] && slot_row_r[1] == row);
+      o_way_pinned[way] = set_walk_pin_r[way] || set_slot_pin_r[way];
       way_hit[way] = set_valid_r[way] && row_nodes[way] == i_node;
     end
   end
@@ -245,19 +266,23 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] live_valid;
   logic [WAYS-1:0] live_dirty;
   logic [WAYS-1:0] live_walk_pin;
+  logic [WAYS-1:0] live_slot_pin;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       live_valid[way] = valid_r[{i_set, WAY_W'(way)}];
       live_dirty[way] = dirty_r[{i_set, WAY_W'(way)}];
       live_walk_pin[way] = walk_pin_r[{i_set, WAY_W'(way)}];
+      live_slot_pin[way] = (slot_pin_r[0] && slot_row_r[0] == {i_set, WAY_W'(way)})
+                           || (slot_pin_r[1] && slot_row_r[1] == {i_set, WAY_W'(way)});
     end
   end
 
   a_state_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> set_valid_r == live_valid && set_dirty_r == live_dirty
-                && set_walk_pin_r == live_walk_pin && set_start_way_r == next_way_r[i_set])
+                && set_walk_pin_r == live_walk_pin && set_slot_pin_r == live_slot_pin
+                && set_start_way_r == next_way_r[i_set])
   else $error("registered set state differs from the entries");
 
   // Pins per set, counted over every set

@@ -135,6 +135,8 @@ module imc_mee_ctr_walk
   logic replay_found;
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
+  logic replay_valid_r;
+  logic [JOB_W-1:0] replay_job_r;
   logic res_mine;
   pipe_result_t res_r;
   logic pop;
@@ -311,7 +313,8 @@ module imc_mee_ctr_walk
     o_install_op.nonce = pc_r[install_job][level];
   end
 
-  // Replays of waiting requests, one walk after another
+  // Replays of waiting requests, one walk after another. The next replay is picked a cycle
+  // ahead into a register, and offered while its walk still waits to replay.
   always_comb begin
     replay_found = 1'b0;
     replay_job   = '0;
@@ -319,24 +322,36 @@ module imc_mee_ctr_walk
       logic [JOB_W-1:0] job;
       job = replay_next_r + JOB_W'(step);
       if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
-          && !inflight_r[job]) begin
+          && !inflight_r[job] && !(o_replay_valid && i_replay_grant && replay_job_r == job)) begin
         replay_found = 1'b1;
         replay_job   = job;
       end
     end
   end
 
-  always_comb begin
-    o_replay_valid = replay_found;
-    o_replay_op = '0;
-    o_replay_op.kind = PK_REPLAY;
-    o_replay_op.job = replay_job;
-    o_replay_op.client = waiter_r[head_r[replay_job]];
-    o_replay_op.node.level = '0;
-    o_replay_op.node.index = page_r[replay_job];
-    o_replay_op.fail = (state_r[replay_job] == J_FAIL);
-    o_replay_op.fail_status = fail_status_r[replay_job];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_valid_r <= 1'b0;
+    end else if (!o_replay_valid || i_replay_grant) begin
+      replay_valid_r <= replay_found;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!o_replay_valid || i_replay_grant) begin
+      replay_job_r <= replay_job;
+      o_replay_op <= '0;
+      o_replay_op.kind <= PK_REPLAY;
+      o_replay_op.job <= replay_job;
+      o_replay_op.client <= waiter_r[head_r[replay_job]];
+      o_replay_op.node.index <= page_r[replay_job];
+      o_replay_op.fail <= (state_r[replay_job] == J_FAIL);
+      o_replay_op.fail_status <= fail_status_r[replay_job];
+    end
+  end
+
+  assign o_replay_valid = replay_valid_r && count_r[replay_job_r] != '0 && !inflight_r[replay_job_r]
+                          && (state_r[replay_job_r] == J_REPLAY || state_r[replay_job_r] == J_FAIL);
 
   // Outcomes are taken a cycle after the decision stage. Every walk operation but a step waits
   // for its own outcome before the next one goes.
@@ -491,8 +506,8 @@ module imc_mee_ctr_walk
 
       // Replays
       if (o_replay_valid && i_replay_grant) begin
-        inflight_r[replay_job] <= 1'b1;
-        replay_next_r <= replay_job + 1'b1;
+        inflight_r[replay_job_r] <= 1'b1;
+        replay_next_r <= replay_job_r + 1'b1;
       end
       if (res_mine && res_r.kind == PK_REPLAY) begin
         inflight_r[res_r.job] <= 1'b0;
