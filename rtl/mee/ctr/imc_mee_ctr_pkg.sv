@@ -46,7 +46,8 @@ package imc_mee_ctr_pkg;
     node_id_t node;
     logic [ROOT_IDX_W-1:0] child;
     logic [JOB_W-1:0] job;
-    logic dirty_mode;
+    logic pin;
+    logic alloc;
     logic fail;
     ctr_status_e fail_status;
     logic [MAX_MSHR_W-1:0] mshr;
@@ -63,7 +64,8 @@ package imc_mee_ctr_pkg;
     RES_FETCH   = 3'd3,
     RES_RETRY   = 3'd4,
     RES_REJECT  = 3'd5,
-    RES_PIN_OUT = 3'd6
+    RES_PIN_OUT = 3'd6,
+    RES_MISS    = 3'd7
   } pipe_res_e;
 
   typedef struct packed {
@@ -81,6 +83,14 @@ package imc_mee_ctr_pkg;
     logic [MAX_ROW_W-1:0] spread;
     spread = {node.level, node.level, node.level};
     return (MAX_ROW_W'(node.index) ^ spread) & MAX_ROW_W'((1 << set_w) - 1);
+  endfunction
+
+  // Byte address of a node. The bases of every level sit in one array of eight, so that the
+  // level never reads past its end.
+  function automatic addr_t node_addr(mee_cfg_t cfg, node_id_t node);
+    logic [MAX_LEVELS:0][LINE_ADDR_W-1:0] bases;
+    bases = {cfg.level_base, cfg.ctr_base};
+    return {bases[node.level] + LINE_ADDR_W'(node.index), 6'b0};
   endfunction
 
   // Index of a leaf's ancestor at a level
