@@ -1,0 +1,1 @@
+# Memory encryption engine reference model
