@@ -86,6 +86,28 @@ top:
 	  echo fail > $(TEST_DIR)/top.run.result; fi; \
 	exit $$status
 
+# The encryption engine's model tests and top-level tests, one result file each
+.PHONY: mee-top
+mee-top:
+	@mkdir -p $(TEST_DIR)
+	@echo "encryption engine model tests: running"
+	@python3 -m pytest -q -rA -p no:cacheprovider dv/mee/model/tests > $(TEST_DIR)/mee-model.log 2>&1; \
+	model_status=$$?; tail -n 1 $(TEST_DIR)/mee-model.log; \
+	awk -v dir=$(TEST_DIR) '$$1 == "PASSED" || $$1 == "FAILED" || $$1 == "ERROR" { \
+	  name = $$2; gsub(/[^A-Za-z0-9_.]/, "_", name); \
+	  print ($$1 == "PASSED" ? "pass" : "fail") > (dir "/mee-model." name ".result") }' \
+	  $(TEST_DIR)/mee-model.log; \
+	if [ $$model_status -ne 0 ] && ! grep -qE '^(FAILED|ERROR) ' $(TEST_DIR)/mee-model.log; then \
+	  echo fail > $(TEST_DIR)/mee-model.run.result; fi; \
+	python3 dv/run_tests.py --block mee --skip-model-tests --build $(BUILD_DIR)/mee-top $(addprefix --only ,$(ONLY)) $(if $(JOBS),--jobs $(JOBS)) $(if $(SEED),--seed $(SEED)) $(if $(VARIANT),--variant $(VARIANT)) 2>&1 | tee $(TEST_DIR)/mee-top.log; status=$${PIPESTATUS[0]}; \
+	awk -v dir=$(TEST_DIR) '($$1 == "PASS" || $$1 == "FAIL") && $$3 == "seed" { \
+	  seed = $$4; sub(/:$$/, "", seed); build = ($$6 ~ /^build/) ? "." $$5 : ""; \
+	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/mee-top." $$2 ".s" seed build ".result") }' \
+	  $(TEST_DIR)/mee-top.log; \
+	if [ $$status -ne 0 ] && ! grep -q '^ *FAIL ' $(TEST_DIR)/mee-top.log; then \
+	  echo fail > $(TEST_DIR)/mee-top.run.result; fi; \
+	[ $$status -eq 0 ] && [ $$model_status -eq 0 ]
+
 # Count results; a missing unit or top-level result fails
 summary:
 	@passed=0; failed=0; \

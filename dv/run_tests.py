@@ -52,6 +52,60 @@ MODULES = [
 
 TOP = "imc_top"
 
+# The memory encryption engine: its builds at the ends of the cache and tracker ranges, and its modules
+MEE_BUILDS = {
+    "default": {},
+    "small": {"CTR_ENTRIES": 64, "TAG_ENTRIES": 128, "READ_TRACKERS": 32},
+    "large": {"CTR_ENTRIES": 512, "TAG_ENTRIES": 1024, "READ_TRACKERS": 96},
+}
+
+MEE_MODULES = [
+    ("test_mee_smoke", 1, "default"),
+    ("test_mee_random", 1, "default"),
+    ("test_mee_random", 2, "default"),
+    ("test_mee_bursts", 1, "default"),
+    ("test_mee_ordering", 1, "default"),
+    ("test_mee_regions", 1, "default"),
+    ("test_mee_downstream_errors", 1, "default"),
+    ("test_mee_commands", 1, "default"),
+    ("test_mee_lockdown", 1, "default"),
+    ("test_mee_flush", 1, "default"),
+    ("test_mee_tamper", 1, "default"),
+    ("test_mee_review", 1, "default"),
+    ("test_mee_cold_path", 1, "default"),
+    ("test_mee_perf", 1, "default"),
+    ("test_mee_smoke", 1, "small"),
+    ("test_mee_random", 3, "small"),
+    ("test_mee_capacity", 1, "small"),
+    ("test_mee_smoke", 1, "large"),
+    ("test_mee_random", 4, "large"),
+    ("test_mee_capacity", 1, "large"),
+]
+
+
+class Block:
+    """Top, builds, modules, file list, test folder and known failures of one block."""
+
+    def __init__(self, top, builds, modules, filelist, folder, model_tests, known_failures):
+        self.top = top
+        self.builds = builds
+        self.modules = modules
+        self.filelist = filelist
+        self.folder = folder
+        self.model_tests = model_tests
+        self.known_failures = known_failures
+
+    def python_path(self):
+        return [str(self.folder), str(self.folder / "tests")]
+
+
+BLOCKS = {
+    "imc": Block(TOP, BUILDS, MODULES, ROOT / "rtl" / "imc.f", DV, DV / "model" / "tests", DV / "known_failures.txt"),
+    "mee": Block("imc_mee_top", MEE_BUILDS, MEE_MODULES, ROOT / "rtl" / "mee" / "mee.f", DV / "mee",
+                 DV / "mee" / "model" / "tests", DV / "mee" / "known_failures.txt"),
+}
+BLOCK = BLOCKS["imc"]
+
 # Verilator build of the top for line, branch and cover-point coverage
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", "Vtop",
@@ -88,12 +142,12 @@ def build_verilator(variant, build, filelist, jobs):
         print(f"verilator {variant} build: cocotb-config gave no paths", flush=True)
         return None
     command = ["verilator"] + VERILATOR_FLAGS + [
-        "-Mdir", str(folder), "--top-module", TOP,
+        "-Mdir", str(folder), "--top-module", BLOCK.top,
         "-LDFLAGS", f"-Wl,-rpath,{libraries} -L{libraries} -lcocotbvpi_verilator",
         "-f", str(filelist), "-f", str(DV / "coverage" / "cover.f"),
         str(pathlib.Path(share) / "lib" / "verilator" / "verilator.cpp"),
     ]
-    command += [f"-G{key}={value}" for key, value in BUILDS[variant].items()]
+    command += [f"-G{key}={value}" for key, value in BLOCK.builds[variant].items()]
     compile_command = ["make", "-C", str(folder), "-f", "Vtop.mk", f"-j{jobs}", "OPT_SLOW=-O0"]
 
     print(f"verilator {variant} build: running", flush=True)
@@ -111,7 +165,7 @@ def build_verilator(variant, build, filelist, jobs):
 def run_module(module, seed, variant, build, time_limit, simulator, seed_arguments, filelist):
     name = f"{module} seed {seed}" + ("" if variant == "default" else f" {variant} build")
     folder = build / (f"{module}.s{seed}" + ("" if variant == "default" else f".{variant}"))
-    parameters = BUILDS[variant]
+    parameters = BLOCK.builds[variant]
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
     log = folder / "sim.log"
@@ -121,11 +175,11 @@ def run_module(module, seed, variant, build, time_limit, simulator, seed_argumen
     environment = dict(os.environ)
     environment.update(
         COCOTB_TEST_MODULES=module,
-        COCOTB_TOPLEVEL=TOP,
+        COCOTB_TOPLEVEL=BLOCK.top,
         COCOTB_RANDOM_SEED=str(seed),
         COCOTB_RESULTS_FILE=str(results),
         TOP_PARAMETERS=" ".join(f"{key}={value}" for key, value in parameters.items()),
-        PYTHONPATH=os.pathsep.join([str(DV), str(DV / "tests"), environment.get("PYTHONPATH", "")]),
+        PYTHONPATH=os.pathsep.join(BLOCK.python_path() + [environment.get("PYTHONPATH", "")]),
     )
     if isinstance(simulator, pathlib.Path):
         # Verilator executable, with this build's parameters compiled in
@@ -133,11 +187,11 @@ def run_module(module, seed, variant, build, time_limit, simulator, seed_argumen
         command = [str(simulator)] + shlex.split(VERILATOR_RUN_ARGUMENTS.format(seed=seed))
         command.append(f"+verilator+coverage+file+{folder / 'coverage.dat'}")
     else:
-        command = shlex.split(simulator) + ["-f", str(filelist), "--top", TOP]
+        command = shlex.split(simulator) + ["-f", str(filelist), "--top", BLOCK.top]
         for key, value in parameters.items():
             command += ["-G", f"{key}={value}"]
         if seed_arguments:
-            command += shlex.split(seed_arguments.format(seed=seed, top=TOP))
+            command += shlex.split(seed_arguments.format(seed=seed, top=BLOCK.top))
 
     print(f"{name}: running", flush=True)
     started = time.time()
@@ -173,7 +227,7 @@ def run_model_tests(build):
         results.unlink()
     print("model unit tests: running", flush=True)
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results}",
-               str(DV / "model" / "tests")]
+               str(BLOCK.model_tests)]
     with open(log, "w") as output:
         status = subprocess.run(command, cwd=DV, stdout=output, stderr=subprocess.STDOUT).returncode
     if not results.exists():
@@ -189,7 +243,7 @@ def run_model_tests(build):
 def load_known_failures():
     """Tests that fail on purpose until their known issue is fixed, with the reason."""
     known = {}
-    path = DV / "known_failures.txt"
+    path = BLOCK.known_failures
     for line in path.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
@@ -201,10 +255,12 @@ def load_known_failures():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="imc",
+                        help="imc: the compression controller; mee: the memory encryption engine")
     parser.add_argument("--only", action="append", help="run only this cocotb module (may be repeated); skips the model unit tests")
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
-    parser.add_argument("--filelist", default=str(ROOT / "rtl" / "imc.f"), help="design file list")
+    parser.add_argument("--filelist", help="design file list (default: the block's own)")
     parser.add_argument("--variant", choices=sorted(BUILDS), help="run only the modules of this build")
     parser.add_argument("--skip-model-tests", action="store_true", help="leave the model's own tests to the caller")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations run at once")
@@ -214,6 +270,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each Verilator build")
     parser.add_argument("--skip", action="append", default=[], help="leave out this cocotb module (may be repeated)")
     arguments = parser.parse_args()
+    global BLOCK
+    BLOCK = BLOCKS[arguments.block]
 
     simulator = os.environ.get("COCOTB_SIM", "").strip()
     if arguments.simulator == "default" and not simulator:
@@ -222,10 +280,10 @@ def main():
         return 1
     seed_arguments = os.environ.get("COCOTB_SIM_SEED_ARGS", "").strip()
 
-    modules = MODULES
+    modules = BLOCK.modules
     if arguments.only:
-        modules = [entry for entry in MODULES if entry[0] in arguments.only]
-        unknown = set(arguments.only) - {entry[0] for entry in MODULES}
+        modules = [entry for entry in BLOCK.modules if entry[0] in arguments.only]
+        unknown = set(arguments.only) - {entry[0] for entry in BLOCK.modules}
         if unknown:
             print(f"unknown test modules: {', '.join(sorted(unknown))}")
             print("0 passed, 1 failed")
@@ -248,7 +306,7 @@ def main():
                 failed += 1
                 print(f"  FAIL model.{name}: {reason}, log in {log}")
         print(f"model unit tests: {sum(ok for _, ok, _ in outcomes)} of {len(outcomes)} passed", flush=True)
-    filelist = pathlib.Path(arguments.filelist).resolve()
+    filelist = pathlib.Path(arguments.filelist or BLOCK.filelist).resolve()
     simulators = {variant: simulator for _, _, variant in modules}
     if arguments.simulator == "verilator":
         variants = sorted(simulators)

@@ -176,10 +176,11 @@ class GoldenMemory:
         return marks
 
     def end_read(self, marks, beats, allow_error=False):
-        """Check each beat as (first lane, last lane, bytes, RRESP); returns a list of faults.
+        """Check each beat as (first lane, end lane, 64 bytes of the data bus, RRESP); returns a list of faults.
 
-        allow_error accepts SLVERR with zero data on a protected line, for
-        tests that expect an integrity failure.
+        Lanes first to end - 1 are compared. allow_error accepts SLVERR with a
+        zero data bus on a protected line, for tests that expect an integrity
+        failure.
         """
         faults = []
         for (line, state, committed), (first, last, data, response) in zip(marks, beats):
@@ -200,9 +201,10 @@ class GoldenMemory:
                 faults.append(f"read at {line:#x} got {RESP_NAMES.get(response, response)}, expected OKAY")
                 continue
             matches = [candidate for candidate in candidates
-                       if candidate is not POISONED and candidate[first:last] == data]
+                       if candidate is not POISONED and candidate[first:last] == data[first:last]]
             if not matches:
                 shown = [c if c is POISONED else c[first:last].hex() for c in candidates]
-                faults.append(f"read at {line:#x} lanes {first} to {last - 1} got {data.hex()}, expected one of {shown}")
+                faults.append(f"read at {line:#x} lanes {first} to {last - 1} got {data[first:last].hex()}, "
+                              f"expected one of {shown}")
         self.reads_checked += 1
         return faults

@@ -51,7 +51,9 @@ def test_partial_write_merges():
     expected = line(5)[:8] + bytes(56)
     assert golden.value(0xC0) == expected
     marks = golden.begin_read([0xC0])
-    assert golden.end_read(marks, [(0, 8, line(5)[:8], OKAY)]) == []
+    assert golden.end_read(marks, [(0, 8, line(5), OKAY)]) == []
+    marks = golden.begin_read([0xC0])
+    assert golden.end_read(marks, [(0, 9, line(5), OKAY)])
 
 
 def test_responses_by_region():
