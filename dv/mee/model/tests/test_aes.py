@@ -1,7 +1,6 @@
 # AES-256 against the published test vectors
 
 import pathlib
-import re
 
 import pytest
 
@@ -10,70 +9,52 @@ from model.crypto import Engine, key_registers
 FIXTURE = pathlib.Path(__file__).resolve().parents[2] / "tests" / "fixtures" / "aes256_vectors.txt"
 
 
-def load_records():
-    """Records of the vector file as dictionaries of lower-case field names to hex strings.
-
-    A record is a run of "name = value" lines; a blank line or a line in
-    brackets ends it.
-    """
+def load_vectors():
+    """(kind, fields) of every vector line: E key plaintext ciphertext, or C key counter plaintext ciphertext."""
     if not FIXTURE.exists():
         pytest.fail(f"the AES-256 vector file {FIXTURE.name} is missing")
-    records = []
-    record = {}
+    vectors = []
     for raw in FIXTURE.read_text().splitlines():
-        text = raw.split("#", 1)[0].strip()
-        if not text or text.startswith("["):
-            if record:
-                records.append(record)
-                record = {}
+        text = raw.strip()
+        if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r"([A-Za-z][A-Za-z0-9 ._-]*?)\s*[=:]\s*([0-9A-Fa-f ]+)", text)
-        if match is None:
+        fields = text.split()
+        widths = {"E": [64, 32, 32], "C": [64, 32, 32, 32]}.get(fields[0])
+        if widths is None or [len(field) for field in fields[1:]] != widths:
             pytest.fail(f"unparsed line in {FIXTURE.name}: {raw!r}")
-        record[match.group(1).strip().lower()] = match.group(2).replace(" ", "").lower()
-    if record:
-        records.append(record)
-    return records
-
-
-def field(record, *names):
-    for name in names:
-        if name in record:
-            return record[name]
-    return None
+        vectors.append((fields[0], [bytes.fromhex(field) for field in fields[1:]]))
+    return vectors
 
 
 def test_block_vectors():
     checked = 0
-    for record in load_records():
-        key = field(record, "key")
-        plaintext = field(record, "plaintext", "input", "pt")
-        ciphertext = field(record, "ciphertext", "output", "ct")
-        if key is None or plaintext is None or ciphertext is None or field(record, "counter", "iv", "init. counter block"):
+    for kind, (key, *rest) in load_vectors():
+        if kind != "E":
             continue
-        engine = Engine(bytes.fromhex(key))
-        assert engine.encrypt_bytes(bytes.fromhex(plaintext)).hex() == ciphertext
-        assert engine.encrypt(int(plaintext, 16)) == int(ciphertext, 16)
+        plaintext, ciphertext = rest
+        engine = Engine(key)
+        assert engine.encrypt_bytes(plaintext) == ciphertext
+        assert engine.encrypt(int.from_bytes(plaintext, "big")) == int.from_bytes(ciphertext, "big")
         checked += 1
     assert checked > 0, "no single-block AES-256 vector found"
 
 
 def test_counter_mode_vectors():
     checked = 0
-    for record in load_records():
-        counter = field(record, "counter", "iv", "init. counter block", "initial counter")
-        if counter is None:
+    for kind, (key, *rest) in load_vectors():
+        if kind != "C":
             continue
-        engine = Engine(bytes.fromhex(field(record, "key")))
-        plaintext = bytes.fromhex(field(record, "plaintext", "pt"))
-        ciphertext = bytes.fromhex(field(record, "ciphertext", "ct"))
-        start = int(counter, 16)
-        stream = b"".join(((start + block) % (1 << 128)).to_bytes(16, "big")
-                          for block in range((len(plaintext) + 15) // 16))
-        keystream = engine.encrypt_bytes(stream)
+        counter, plaintext, ciphertext = rest
+        keystream = Engine(key).encrypt_bytes(counter)
         assert bytes(a ^ b for a, b in zip(plaintext, keystream)) == ciphertext
         checked += 1
-    assert checked > 0, "no counter-mode AES-256 vector found"
+    assert checked >= 4, "fewer counter-mode AES-256 blocks than F.5.5 gives"
+
+
+def test_counter_blocks_follow_each_other():
+    # F.5.5 gives successive counter blocks, which the engine's keystream inputs also are
+    counters = [int.from_bytes(rest[0], "big") for kind, (key, *rest) in load_vectors() if kind == "C"]
+    assert counters == list(range(counters[0], counters[0] + len(counters)))
 
 
 def test_keystream_byte_order():
