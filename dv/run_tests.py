@@ -71,6 +71,7 @@ MEE_MODULES = [
     ("test_mee_lockdown", 1, "default"),
     ("test_mee_flush", 1, "default"),
     ("test_mee_tamper", 1, "default"),
+    ("test_mee_replay", 1, "default"),
     ("test_mee_review", 1, "default"),
     ("test_mee_cold_path", 1, "default"),
     ("test_mee_perf", 1, "default"),

@@ -52,6 +52,7 @@ class Burst:
         self.sent_beats = 0
         self.address_cycle = None
         self.data_cycle = None
+        self.first_beat_cycle = None
         self.response = None
         self.beat_responses = []
         self.read_data = []
@@ -102,6 +103,7 @@ class BurstMaster:
         self.reads = {}
         self.in_reset = False
         self.aborted = 0
+        self.lines_completed = 0
         self.drive_aw = self.drive_w = self.drive_ar = self.drive_b = self.drive_r = 0
         env.up.detach()
         self._all_low()
@@ -258,6 +260,7 @@ class BurstMaster:
         queue.popleft()
         item.response = response
         item.finished.set()
+        self.lines_completed += item.beats
 
     def _take_r(self, ident, response, data, last):
         queue = self.reads.get(ident)
@@ -265,12 +268,15 @@ class BurstMaster:
             self.env.fault(f"upstream R {RESP_NAMES.get(response, response)} with ID {ident:#04x} and no read outstanding")
             return
         item = queue[0]
+        if not item.beat_responses:
+            item.first_beat_cycle = self.env.cycle()
         item.beat_responses.append(response)
         item.read_data.append(data.to_bytes(LINE_BYTES, "little"))
         end = len(item.beat_responses) == item.beats
         if last != end:
             self.env.fault(f"upstream RLAST {int(last)} on beat {len(item.beat_responses) - 1} of {item.describe()}")
         if end or last:
+            self.lines_completed += item.beats
             queue.popleft()
             item.response = worst_response(item.beat_responses)
             item.finished.set()

@@ -153,6 +153,8 @@ class DramModel:
         self.rlast = getattr(dut, f"i_{group}_rlast")
 
         self.default_line = None
+        self.clock_cycle = None
+        self.extra_latency = {}
         self.touched = set()
         self.full_strobe_required = lambda address: True
         self.addresses_accepted = 0
@@ -317,7 +319,7 @@ class DramModel:
         rng = self.rng
         while True:
             await edge
-            self.cycle += 1
+            self.cycle = self.clock_cycle() if self.clock_cycle else self.cycle + 1
             cycle = self.cycle
             if self.in_reset:
                 continue
@@ -387,6 +389,7 @@ class DramModel:
         self._check_request("read", length, int(self.arsize.value), int(self.arburst.value), address, sideband)
         # Due one cycle early, because a response presented at the due edge is taken at the next one
         delay = self.latency - 1 + (self.rng.randint(0, self.jitter) if self.jitter else 0)
+        delay += self.extra_latency.get(address - address % LINE_BYTES, 0)
         job = _Job(int(self.arid.value), address - address % LINE_BYTES, length + 1, cycle + delay)
         self.reads.add(job, cycle)
         self.request_log.append((cycle, "read", job.address, job.ident))

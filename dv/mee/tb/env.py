@@ -114,6 +114,7 @@ class Env:
             seed=self.config.seed,
             log=self.log,
         )
+        self.dram.clock_cycle = self.cycle
         self.dram.full_strobe_required = lambda address: self.geometry.region_of(address) != OUTSIDE
         if self.config.lazy_init_image:
             self.dram.default_line = self._init_image_line
