@@ -210,6 +210,7 @@ class BurstMaster:
         self._all_low()
 
     def _all_low(self):
+        self.driven = {}
         for signal in (self.awvalid, self.wvalid, self.arvalid, self.bready, self.rready, self.wlast):
             signal.value = 0
         self.drive_aw = self.drive_w = self.drive_ar = self.drive_b = self.drive_r = 0
@@ -293,10 +294,11 @@ class BurstMaster:
         pins["qos"].value = item.sideband >> 8 & 0xF
 
     def _drive(self):
+        # Write a pin only when it changes, because pin writes are the costliest step of a cycle
         if not self.drive_aw and self.aw_queue:
             self._present_address(self.aw, self.aw_queue[0])
             self.drive_aw = 1
-        self.awvalid.value = self.drive_aw
+        self._set("awvalid", self.drive_aw)
 
         if not self.drive_w and self.w_queue and not self.w_queue[0].hold_data:
             item = self.w_queue[0]
@@ -305,15 +307,20 @@ class BurstMaster:
             self.wstrb.value = item.strobes[beat]
             self.wlast.value = 1 if beat == item.beats - 1 else 0
             self.drive_w = 1
-        self.wvalid.value = self.drive_w
+        self._set("wvalid", self.drive_w)
 
         if not self.drive_ar and self.ar_queue:
             self._present_address(self.ar, self.ar_queue[0])
             self.drive_ar = 1
-        self.arvalid.value = self.drive_ar
+        self._set("arvalid", self.drive_ar)
 
         rate = self.ready_rate
         self.drive_b = 1 if rate >= 1.0 or self.rng.random() < rate else 0
         self.drive_r = 1 if rate >= 1.0 or self.rng.random() < rate else 0
-        self.bready.value = self.drive_b
-        self.rready.value = self.drive_r
+        self._set("bready", self.drive_b)
+        self._set("rready", self.drive_r)
+
+    def _set(self, name, value):
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self, name).value = value

@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.crypto import Engine
 from model.geometry import COUNTER, DATA, OUTSIDE, TAG, TREE, Geometry
@@ -198,14 +198,18 @@ class Env:
     async def _watch_reset(self):
         handles = [getattr(self.dut, name) for name in RESET_QUIET_OUTPUTS]
         edge = RisingEdge(self.clock)
-        await edge
         while True:
-            await edge
             if str(self.reset_signal.value) != "0":
-                continue
-            for handle in handles:
-                if str(handle.value) != "0":
-                    self.fault(f"{handle._name} is {handle.value} while reset is asserted")
+                await FallingEdge(self.reset_signal)
+            # The first edge in reset clears the registers, so checks start at the second
+            await edge
+            while str(self.reset_signal.value) == "0":
+                await edge
+                if str(self.reset_signal.value) != "0":
+                    break
+                for handle in handles:
+                    if str(handle.value) != "0":
+                        self.fault(f"{handle._name} is {handle.value} while reset is asserted")
 
     # Bring-up
 
