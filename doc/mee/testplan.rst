@@ -168,10 +168,13 @@ The cold path at T = 6
 
 T = 6 needs more than 2\ :sup:`21` pages, so the test uses 2\ :sup:`21` + 1
 pages and INIT writes 2,396,751 nodes. The DRAM model answers a read of a
-leaf block or node that nothing has written with the node's INIT image, and
-does not store an INIT write that equals that image. INIT therefore runs in
-full on the engine without the model holding millions of lines, and a write
-that differs from the image is stored and fails the test. The test then
+leaf block or node that nothing has written with the node's INIT image.
+While INIT runs, the model takes one write per cycle, answers each B one
+cycle later, checks every address and AWID, compares one write in 16 with
+the INIT image and stores none. INIT therefore runs in full on the engine
+without the model holding millions of lines, and a compared write that
+differs from the image is stored and fails the test. The exact INIT image is
+checked node by node in the other tests, at smaller trees. The test then
 writes one line, flushes, replaces every cache entry, and checks that the
 measured read fetched the leaf block and all six internal nodes.
 

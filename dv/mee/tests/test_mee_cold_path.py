@@ -21,9 +21,10 @@ async def test_cold_path_latency(dut):
     """Cold read at T = 6 and L = 80 within 2L + 100 cycles, and INIT of 2.4 million nodes within its target.
 
     The DRAM model answers a read of a leaf block or node that nothing has
-    written with its INIT image and keeps none of INIT's writes that equal
-    that image, so INIT runs at full size without storing millions of lines.
-    Every INIT write is still compared with the image, and one that differs is
+    written with its INIT image. During INIT it takes one write per cycle and
+    answers each B a cycle later, checks every address and AWID, compares one
+    write in 16 with the INIT image and stores none, so INIT runs at full size
+    without holding millions of lines. A compared write that differs is
     stored and fails the check below.
     """
     rng = random.Random(SEED * 67)
@@ -37,6 +38,7 @@ async def test_cold_path_latency(dut):
     stored = [address for address in env.dram.touched if geometry.node_at(address) is not None]
     env.check(written == nodes, f"INIT sent {written} writes for {nodes} nodes")
     env.check(not stored, f"{len(stored)} INIT writes differ from the INIT image, first at {stored[:1]}")
+    env.check(env.dram.lean_checked >= nodes // 16, f"only {env.dram.lean_checked} INIT writes were compared")
     target = INIT_SLOPE * nodes + INIT_OFFSET
     dut._log.info("figure (make mee-top ONLY=test_mee_cold_path): INIT of %d nodes took %d cycles, target %.0f "
                   "(cycles from the INIT write to the poll that saw INIT_DONE)", nodes, env.init_cycles, target)
