@@ -42,13 +42,16 @@ async def test_smoke(dut):
     await env.bring_up()
     env.note("engine enabled")
 
-    # Never-written lines read zero without a data read
-    started = env.cycle()
+    # Never-written lines read zero. A read that misses its counter may send its data read alongside the
+    # path fetch, so the lines checked for no DRAM access are read once the page's leaf block is cached.
     for page, index in ((0, 0), (3, 63), (15, 7)):
+        await env.up.read(geometry.line_address(page, index), 64)
+    started = env.cycle()
+    for page, index in ((0, 1), (3, 62), (15, 8)):
         await env.up.read(geometry.line_address(page, index), 64)
     data_reads = env.dram.requests_since(started, "read", low=geometry.data_base,
                                          high=geometry.data_base + 4096 * geometry.pages)
-    env.check(not data_reads, f"reads of never-written lines went to DRAM: {data_reads[:3]}")
+    env.check(not data_reads, f"reads of never-written lines with cached counters went to DRAM: {data_reads[:3]}")
 
     # Full lines, then read back
     env.note("writing full lines")
