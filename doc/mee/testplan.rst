@@ -149,7 +149,7 @@ Tests
      - Review findings E4 and E1
    * - ``test_mee_cold_path``
      - Read latency with the leaf block and all six internal levels missing
-       at T = 6 and L = 80, and INIT time of 2.4 million nodes
+       at T = 6 and L = 80
      - Performance, review finding E5
    * - ``test_mee_perf``
      - Added read latency on a hit at L = 32 and 80, throughput of 2:1 reads
@@ -166,17 +166,20 @@ and ERR_COUNT stay zero, so a false integrity failure fails it.
 The cold path at T = 6
 ----------------------
 
-T = 6 needs more than 2\ :sup:`21` pages, so the test uses 2\ :sup:`21` + 1
-pages and INIT writes 2,396,751 nodes. The DRAM model answers a read of a
-leaf block or node that nothing has written with the node's INIT image.
-While INIT runs, the model takes one write per cycle, answers each B one
-cycle later, checks every address and AWID, compares one write in 16 with
-the INIT image and stores none. INIT therefore runs in full on the engine
-without the model holding millions of lines, and a compared write that
-differs from the image is stored and fails the test. The exact INIT image is
-checked node by node in the other tests, at smaller trees. The test then
-writes one line, flushes, replaces every cache entry, and checks that the
-measured read fetched the leaf block and all six internal nodes.
+T = 6 needs more than 2\ :sup:`21` pages, and INIT of 2\ :sup:`21` + 1 pages
+writes 2,396,751 nodes, which would take hours in the simulator. The test
+therefore runs INIT on 65 pages at the same region bases. Those leaf blocks
+and level-1 nodes lie at the addresses of the large tree's first nodes and
+have the same INIT images, because a node's image depends only on its level
+and index. The test then raises DATA_PAGES to 2\ :sup:`21` + 1, which the
+configuration rules allow while the engine is disabled, and the DRAM model
+answers a read of any other leaf block or node with its INIT image. The
+engine is then in exactly the state INIT of the large tree leaves: zero root,
+empty caches and every node in its INIT image. The test checks that every
+INIT write equalled the large tree's image, writes one line, flushes,
+replaces every cache entry, and checks that the measured read fetched the
+leaf block and all six internal nodes. The INIT time is measured on 4,687
+nodes in ``test_mee_commands``.
 
 Figures
 -------
@@ -205,4 +208,4 @@ the make target that measured it.
      - ``test_mee_cold_path``
    * - INIT
      - at most 1.25 × nodes + 1,000 cycles
-     - ``test_mee_commands.test_init_cycles``, ``test_mee_cold_path``
+     - ``test_mee_commands.test_init_cycles``

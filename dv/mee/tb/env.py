@@ -225,14 +225,10 @@ class Env:
         started = self.cycle()
         await regs.key_load(self.config.key)
         self.note(f"KEY_LOAD took {self.cycle() - started} cycles")
-        if self.config.lazy_init_image:
-            self.dram.start_lean_writes()
         started = self.cycle()
         timeout = init_timeout or 4 * geometry.node_count + 20000
-        await regs.init(timeout=timeout, poll=256 if self.config.lazy_init_image else 16)
+        await regs.init(timeout=timeout)
         self.init_cycles = self.cycle() - started
-        if self.config.lazy_init_image:
-            self.dram.stop_lean_writes()
         self.note(f"INIT of {geometry.node_count} nodes took {self.init_cycles} cycles")
         if check_init:
             self.check_init_image()

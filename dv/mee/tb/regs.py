@@ -186,12 +186,8 @@ class Registers:
         await self.write_key(key)
         return await self.command(KEY_LOAD, **options)
 
-    async def init(self, poll=16, **options):
-        await self.start(INIT)
-        completed = await self.wait(INIT, options.get("timeout", 200000), poll)
-        if not completed and not options.get("allow_refusal"):
-            raise CommandError("INIT refused or failed")
-        return completed
+    async def init(self, **options):
+        return await self.command(INIT, **options)
 
     async def flush(self, **options):
         return await self.command(FLUSH, **options)
