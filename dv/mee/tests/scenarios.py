@@ -107,12 +107,17 @@ async def expect_integrity_failure(env, address, bits, error_addresses, fail_loc
     env.check(locked == fail_lock, f"STATUS.LOCKDOWN is {int(locked)} with FAIL_LOCK {int(fail_lock)}")
     env.locked = locked
     if locked:
-        await check_locked(env, item.first_beat_cycle + 1)
+        await check_locked(env, item.first_beat_cycle + 2)
     return item
 
 
 async def check_locked(env, since):
-    """After lockdown every access gets SLVERR and no AW or W leaves the engine."""
+    """After lockdown every access gets SLVERR and no new AW leaves the engine.
+
+    The failing read's R beat leaves no earlier than the lockdown, and an AW
+    already presented then may still be taken at the next edge, so writes are
+    counted from two cycles after that beat.
+    """
     env.note("checking lockdown")
     other = env.geometry.line_address(0, 5)
     response = await write(env, other, bytes(64))

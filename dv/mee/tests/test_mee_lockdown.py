@@ -12,7 +12,7 @@ from traffic import RandomTraffic
 
 @cocotb.test()
 async def test_lockdown_under_traffic(dut):
-    """A tag mismatch under traffic locks the engine: every later answer is SLVERR, no AW or W leaves, until reset."""
+    """A tag mismatch under traffic locks the engine: every later answer is SLVERR and no new AW leaves, until reset."""
     rng = random.Random(SEED * 43)
     env = await started_env(dut, pages=64)
     geometry = env.geometry
@@ -29,7 +29,7 @@ async def test_lockdown_under_traffic(dut):
     env.dram.flip_bit(victim, 5)
     item = await read(env, victim, ident=0x30)
     env.check(item.response == SLVERR and not any(item.read_data[0]), "tampered read was not SLVERR with zero data")
-    locked_from = item.first_beat_cycle + 1
+    locked_from = item.first_beat_cycle + 2
     await running
     env.locked = True
     env.integrity_failure_expected = False
