@@ -63,6 +63,7 @@ MEE_MODULES = [
     ("test_mee_smoke", 1, "default"),
     ("test_mee_random", 1, "default"),
     ("test_mee_random", 2, "default"),
+    ("test_mee_random_incr_fixed", 1, "default"),
     ("test_mee_bursts", 1, "default"),
     ("test_mee_ordering", 1, "default"),
     ("test_mee_regions", 1, "default"),

@@ -102,6 +102,9 @@ Tests
        that overflows its minor counter, three rounds each ending in FLUSH
        and the DRAM image check
      - Upstream, Line operations, Re-encryption
+   * - ``test_mee_random_incr_fixed``
+     - The same traffic without WRAP bursts
+     - Upstream, Line operations
    * - ``test_mee_bursts``
      - INCR, WRAP and FIXED at every size, INCR across 4 KiB, bursts that
        cross from one region into another

@@ -145,7 +145,8 @@ async def test_configuration_checks(dut):
 
 @cocotb.test()
 async def test_register_access(dut):
-    """Key registers read zero, unlisted addresses read zero with PSLVERR, and a write to ID is ignored."""
+    """Key registers read zero, unlisted addresses read zero with PSLVERR, a write to ID is ignored, and of several
+    command bits written at once only the lowest is taken."""
     env = Env(dut, EnvConfig(seed=SEED, pages=8))
     await env.reset()
     regs = env.regs
@@ -161,6 +162,15 @@ async def test_register_access(dut):
     await regs.write(reg.ID, 0)
     identity = await regs.read(reg.ID)
     env.check(identity == reg.ID_VALUE, f"ID reads {identity:#x} after a write")
+
+    # Several command bits at once: the lowest is taken and the others refused
+    await regs.write_key(env.config.key)
+    await regs.write(reg.CMD, 1 << KEY_LOAD | 1 << INIT | 1 << FLUSH)
+    completed = await regs.wait(KEY_LOAD)
+    status = await regs.command_status()
+    env.check(completed, f"KEY_LOAD written with INIT and FLUSH did not complete, CMD_STATUS {status:#x}")
+    env.check(status >> 4 & ERROR and status >> 8 & ERROR and not status >> 4 & DONE,
+              f"INIT and FLUSH written with KEY_LOAD were not refused, CMD_STATUS {status:#x}")
     check_failures(env, [])
 
 

@@ -11,14 +11,9 @@ ROUNDS = 3
 BURSTS = 300
 
 
-@cocotb.test()
-async def test_random_traffic(dut):
-    """Random bursts of every type and size, full and partial, with a hot line that overflows its minor counter.
-
-    Each round ends with FLUSH and the DRAM image check, so counters are also
-    checked never to go down from one round to the next.
-    """
-    rng = random.Random(SEED * 101)
+async def random_rounds(dut, kinds=None, seed_offset=0):
+    """Three rounds of random traffic, each ending in FLUSH and the DRAM image check."""
+    rng = random.Random(SEED * 101 + seed_offset)
     env = await started_env(dut, pages=600)
     geometry = env.geometry
     pages = rng.sample(range(geometry.pages), 24)
@@ -26,7 +21,7 @@ async def test_random_traffic(dut):
     env.note(f"traffic over pages {sorted(pages)}, hot line {hot_line:#x}")
     for number in range(ROUNDS):
         env.note(f"round {number + 1} of {ROUNDS}")
-        traffic = RandomTraffic(env, rng, pages, workers=12, hot_line=hot_line, hot_share=0.05)
+        traffic = RandomTraffic(env, rng, pages, workers=12, hot_line=hot_line, hot_share=0.05, kinds=kinds)
         await traffic.run(BURSTS, hot_writes=30)
         env.note(f"burst shapes: {dict(sorted(traffic.shapes.items()))}")
         await env.flush()
@@ -39,3 +34,13 @@ async def test_random_traffic(dut):
     env.note(f"CNT_REKEY reads {rekeys}")
     await env.expect_no_errors()
     check_failures(env, [])
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random bursts of every type and size, full and partial, with a hot line that overflows its minor counter.
+
+    Each round ends with FLUSH and the DRAM image check, so counters are also
+    checked never to go down from one round to the next.
+    """
+    await random_rounds(dut)
