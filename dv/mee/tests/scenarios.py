@@ -64,20 +64,27 @@ async def write_burst(env, address, size, beats, burst, rng, ident=0, strobe_rat
 
 
 async def sweep(env, pages, ident_base=0x40, batch=128, latency=8):
-    """Read line 0 of each page, which replaces entries of both caches.
+    """Write and then read line 0 of each page, which replaces entries of both caches.
 
-    The DRAM model answers the sweep at a short latency, because the sweep
-    only prepares the test and its thousands of fills would otherwise take
-    most of the run.
+    A line whose counter is (0, 0) needs no tag, so the lines are written
+    first to make their reads use the tag cache. The DRAM model answers the
+    sweep at a short latency, because the sweep only prepares the test and its
+    thousands of fills would otherwise take most of the run.
     """
     pages = list(pages)
-    env.note(f"sweeping the caches with reads of {len(pages)} pages")
+    env.note(f"sweeping the caches with writes and reads of {len(pages)} pages")
     kept = env.dram.latency
     env.dram.latency = latency
     for first in range(0, len(pages), batch):
-        started = [read_line(env, env.geometry.line_address(page, 0), ident_base + index % 32)
-                   for index, page in enumerate(pages[first:first + batch])]
-        for item in started:
+        chosen = pages[first:first + batch]
+        writes = [write_line(env, env.geometry.line_address(page, 0), env.rng.randbytes(64),
+                             ident=ident_base + index % 32) for index, page in enumerate(chosen)]
+        for item in writes:
+            await env.master.finish_write(item)
+    for first in range(0, len(pages), batch):
+        reads = [read_line(env, env.geometry.line_address(page, 0), ident_base + index % 32)
+                 for index, page in enumerate(pages[first:first + batch])]
+        for item in reads:
             await env.master.finish_read(item)
     env.dram.latency = kept
 

@@ -27,6 +27,7 @@ class Scene:
         self.neighbour = geometry.line_address(VICTIM_PAGE, NEIGHBOUR_LINE)
         self.other_block_line = geometry.line_address(VICTIM_PAGE, OTHER_BLOCK_LINE)
         self.sibling_line = geometry.line_address(SIBLING_PAGE, 3)
+        self.far_line = geometry.line_address(geometry.pages - 1, 2)
         region_line = geometry.region_line(self.address)
         self.tag_block = geometry.tag_block_address(region_line // 8)
         self.other_tag_block = geometry.tag_block_address(geometry.region_line(self.other_block_line) // 8)
@@ -34,7 +35,7 @@ class Scene:
         self.path = [geometry.node_address(level, index) for level, index in geometry.path(VICTIM_PAGE)]
 
     async def write_all(self):
-        for address in (self.address, self.neighbour, self.other_block_line, self.sibling_line):
+        for address in (self.address, self.neighbour, self.other_block_line, self.sibling_line, self.far_line):
             await write(self.env, address, self.rng.randbytes(64))
         await self.env.flush()
 
@@ -69,12 +70,12 @@ class Scene:
             env.check(self.refetched(tampered), "the tampered block was never read back, so the sweep left it cached")
 
     async def others_still_work(self):
-        """With FAIL_LOCK clear, a line of another page still reads back."""
+        """With FAIL_LOCK clear, a line under another top-level node still reads back."""
         env = self.env
         state = await env.regs.status()
         env.check(not state & reg.LOCKDOWN, f"STATUS {state:#x} shows lockdown with FAIL_LOCK clear")
-        item = await read(env, self.sibling_line)
-        env.check(item.response == 0, f"read of another page after the failure got {item.response}")
+        item = await read(env, self.far_line)
+        env.check(item.response == 0, f"read under another top-level node after the failure got {item.response}")
 
 
 async def scene(dut, fail_lock=True, seed_offset=0):

@@ -18,6 +18,9 @@ TARGET = 2 * LATENCY + 100
 PAGES = (1 << 21) + 1
 INIT_PAGES = 65
 
+# Above the 8 GiB data region
+METADATA_BASE = 0x10_0000_0000
+
 
 async def bring_up_large_tree(env):
     """Leave the engine exactly as INIT of the large tree would, without simulating millions of INIT writes.
@@ -54,9 +57,11 @@ async def bring_up_large_tree(env):
 async def test_cold_path_latency(dut):
     """A read whose leaf block and six internal levels all miss, at L = 80, within 2L + 100 cycles."""
     rng = random.Random(SEED * 67)
-    env = Env(dut, EnvConfig(seed=SEED, pages=PAGES, latency=LATENCY, lazy_init_image=True))
+    env = Env(dut, EnvConfig(seed=SEED, pages=PAGES, latency=LATENCY, lazy_init_image=True,
+                             metadata_base=METADATA_BASE))
     geometry = env.geometry
     env.check(geometry.levels == 6, f"{PAGES} pages give T = {geometry.levels}")
+    env.check(geometry.valid(), "the layout's regions overlap")
     await env.reset()
     await bring_up_large_tree(env)
     env.master = BurstMaster(env, seed=env.config.seed)

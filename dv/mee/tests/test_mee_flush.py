@@ -7,7 +7,7 @@ import cocotb
 from tb import regs as reg
 from tb.regs import FLUSH, command_bits, BUSY, DONE, ERROR
 from scenarios import SEED, check_failures, started_env
-from traffic import RandomTraffic
+from traffic import NO_WRAP, RandomTraffic
 
 
 @cocotb.test()
@@ -16,7 +16,7 @@ async def test_flush_under_traffic(dut):
     rng = random.Random(SEED * 53)
     env = await started_env(dut, pages=600)
     pages = rng.sample(range(env.geometry.pages), 48)
-    traffic = RandomTraffic(env, rng, pages, workers=12)
+    traffic = RandomTraffic(env, rng, pages, workers=12, kinds=NO_WRAP)
     running = cocotb.start_soon(traffic.run(600))
     refusals_seen = 0
     for number in range(4):

@@ -7,7 +7,7 @@ import cocotb
 from model.golden import POISONED, SLVERR
 from tb import regs as reg
 from scenarios import SEED, check_failures, check_locked, read, read_line, started_env, write
-from traffic import RandomTraffic
+from traffic import NO_WRAP, RandomTraffic
 
 
 @cocotb.test()
@@ -66,7 +66,7 @@ async def test_no_lockdown_without_fail_lock(dut):
     env.dram.flip_bit(victim, 300)
     env.integrity_failure_expected = True
     failing = read_line(env, victim, ident=0x31)
-    traffic = RandomTraffic(env, rng, range(8, 40), workers=8)
+    traffic = RandomTraffic(env, rng, range(8, 40), workers=8, kinds=NO_WRAP)
     env.integrity_failure_expected = False
     await traffic.run(200)
     env.integrity_failure_expected = True

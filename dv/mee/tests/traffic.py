@@ -7,6 +7,10 @@ from model.bursts import FIXED, INCR, WRAP, beat_addresses, illegal, lane_masks
 from model.golden import FULL_STROBE
 
 
+# Burst mixes for tests that check something other than the burst types, which test_mee_bursts covers
+NO_WRAP = {"line": 4, "incr": 2, "fixed": 1, "narrow": 2}
+
+
 class RandomTraffic:
     """Workers issuing random bursts over chosen pages, with at most one write per line in flight.
 
