@@ -104,6 +104,12 @@ async def test_hit_latency(dut):
             item = await read(env, address, ident=7)
             added = item.first_beat_cycle - item.address_cycle - latency
             worst = max(worst, added)
+
+            # Split the added cycles at the downstream AR
+            downstream = [entry[0] for entry in env.dram.requests_since(item.address_cycle, "read") if entry[2] == address]
+            if downstream and address == addresses[-1]:
+                env.note(f"L = {latency}: upstream AR to downstream AR {downstream[0] - item.address_cycle} cycles, "
+                         f"downstream R to upstream R {item.first_beat_cycle - downstream[0] - latency} cycles")
         dut._log.info("figure (%s): added read latency on a hit at L = %d: %d cycles, target at most %d",
                       TARGET_NAME, latency, worst, HIT_LATENCY_TARGET)
         env.check(worst <= HIT_LATENCY_TARGET, f"added read latency {worst} at L = {latency}, "
