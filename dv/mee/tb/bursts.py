@@ -4,7 +4,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge, Timer
 
 from model.bursts import BURST_NAMES, beat_addresses, illegal, lane_masks
 from model.golden import RESP_NAMES, worst_response
@@ -108,7 +108,9 @@ class BurstMaster:
         env.up.detach()
         self._all_low()
         env.masters.append(self)
+        self.last_progress = 0
         self._task = cocotb.start_soon(self._run())
+        self._watchdog = cocotb.start_soon(self._watch_progress())
 
     # Issue and wait
 
@@ -215,6 +217,20 @@ class BurstMaster:
             signal.value = 0
         self.drive_aw = self.drive_w = self.drive_ar = self.drive_b = self.drive_r = 0
 
+    async def _watch_progress(self, limit=20000, step=1000):
+        """End the test when bursts are outstanding and no response has come for limit cycles."""
+        while True:
+            await Timer(step * self.env.config.period_ns, unit="ns")
+            cycle = self.env.cycle()
+            if self.idle or self.in_reset:
+                self.last_progress = cycle
+            elif cycle - self.last_progress > limit:
+                outstanding = sum(len(queue) for queue in self.writes.values()) + \
+                    sum(len(queue) for queue in self.reads.values())
+                raise AssertionError(f"no upstream response for {cycle - self.last_progress} cycles with "
+                                     f"{outstanding} bursts accepted and {len(self.aw_queue) + len(self.ar_queue)} "
+                                     f"waiting to be accepted")
+
     # Cycle loop
 
     async def _run(self):
@@ -246,8 +262,10 @@ class BurstMaster:
             self.reads.setdefault(item.ident, deque()).append(item)
             self.drive_ar = 0
         if self.drive_b and _high(self.bvalid):
+            self.last_progress = cycle
             self._take_b(int(self.bid.value), int(self.bresp.value))
         if self.drive_r and _high(self.rvalid):
+            self.last_progress = cycle
             self._take_r(int(self.rid.value), int(self.rresp.value), int(self.rdata.value), _high(self.rlast))
 
     def _take_b(self, ident, response):
