@@ -79,9 +79,12 @@ the downstream rules: single 64-byte INCR beats, AWID from address bits
 AxLOCK, AxCACHE, AxPROT and AxQOS.
 
 A cached node is trusted, so a tamper test that changes a block the engine
-may still hold first replaces every cache entry. It reads line 0 of four
-times as many pages as the larger cache has entries, all outside the victim's
-top-level subtree, and then checks that the tampered block was read again.
+may still hold first replaces every cache entry. It writes and then reads one
+line in each of four times as many pages as the larger cache has entries, all
+outside the victim's top-level subtree, taking each page's eight tag blocks in
+turn so that every set is reached. A never-written line needs no tag, which
+is why the lines are written first. The test then checks that the tampered
+block was read again.
 
 Tests
 -----

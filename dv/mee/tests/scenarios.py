@@ -63,27 +63,31 @@ async def write_burst(env, address, size, beats, burst, rng, ident=0, strobe_rat
     return await env.master.write(address, size, beats, burst, data, strobes, ident=ident)
 
 
+def sweep_lines(env, pages):
+    """One line of each page, taking the eight tag blocks of a page in turn so that every cache set is reached."""
+    return [env.geometry.line_address(page, 8 * (index % 8)) for index, page in enumerate(pages)]
+
+
 async def sweep(env, pages, ident_base=0x40, batch=128, latency=8):
-    """Write and then read line 0 of each page, which replaces entries of both caches.
+    """Write and then read one line of each page, which replaces entries of both caches.
 
     A line whose counter is (0, 0) needs no tag, so the lines are written
     first to make their reads use the tag cache. The DRAM model answers the
     sweep at a short latency, because the sweep only prepares the test and its
     thousands of fills would otherwise take most of the run.
     """
-    pages = list(pages)
-    env.note(f"sweeping the caches with writes and reads of {len(pages)} pages")
+    lines = sweep_lines(env, pages)
+    env.note(f"sweeping the caches with writes and reads of {len(lines)} lines")
     kept = env.dram.latency
     env.dram.latency = latency
-    for first in range(0, len(pages), batch):
-        chosen = pages[first:first + batch]
-        writes = [write_line(env, env.geometry.line_address(page, 0), env.rng.randbytes(64),
-                             ident=ident_base + index % 32) for index, page in enumerate(chosen)]
+    for first in range(0, len(lines), batch):
+        writes = [write_line(env, address, env.rng.randbytes(64), ident=ident_base + index % 32)
+                  for index, address in enumerate(lines[first:first + batch])]
         for item in writes:
             await env.master.finish_write(item)
-    for first in range(0, len(pages), batch):
-        reads = [read_line(env, env.geometry.line_address(page, 0), ident_base + index % 32)
-                 for index, page in enumerate(pages[first:first + batch])]
+    for first in range(0, len(lines), batch):
+        reads = [read_line(env, address, ident_base + index % 32)
+                 for index, address in enumerate(lines[first:first + batch])]
         for item in reads:
             await env.master.finish_read(item)
     env.dram.latency = kept
