@@ -140,12 +140,16 @@ class GoldenMemory:
             self._line(line).values.append(pending[line])
         return {"beats": beats, "lines": order}
 
-    def end_write(self, ticket, response):
-        """Check a write's B and commit its lines; returns a list of faults."""
+    def end_write(self, ticket, response, allow_error=False):
+        """Check a write's B and commit its lines; returns a list of faults.
+
+        allow_error accepts SLVERR on protected lines, for tests that inject
+        errors or tamper with DRAM; the lines are then left open.
+        """
         faults = []
         kinds = [self.kind_of(line_of(address)) for address, _, _ in ticket["beats"]]
         expected = worst_response(self.expected_response(kind) for kind in kinds)
-        protected_error = response == SLVERR and expected == OKAY
+        protected_error = response == SLVERR and expected == OKAY and allow_error
         if response != expected and not protected_error:
             faults.append(f"write at {ticket['beats'][0][0]:#x} got {RESP_NAMES.get(response, response)}, "
                           f"expected {RESP_NAMES[expected]}")

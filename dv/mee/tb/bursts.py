@@ -158,7 +158,8 @@ class BurstMaster:
         await item.finished.wait()
         if item.aborted:
             return None
-        for fault in self.memory.end_write(ticket, item.response):
+        allow_error = self.env.integrity_failure_expected or self.env.write_errors_expected
+        for fault in self.memory.end_write(ticket, item.response, allow_error=allow_error):
             self.env.fault(f"upstream {fault} ({item.describe()})")
         return item.response
 

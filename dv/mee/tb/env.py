@@ -100,6 +100,7 @@ class Env:
         self.fail_lock = self.config.fail_lock
         self.locked = False
         self.integrity_failure_expected = False
+        self.write_errors_expected = False
         self.rng = random.Random(self.config.seed * 31 + 7)
         self.previous_counters = {}
         self.golden = GoldenMemory(self.kind_of, self._initial_line)

@@ -174,7 +174,8 @@ class Upstream:
             return None
         response = int(result.resp)
         self._count("write", response)
-        for fault in self.memory.end_write(ticket, response):
+        allow_error = self.env.integrity_failure_expected or self.env.write_errors_expected
+        for fault in self.memory.end_write(ticket, response, allow_error=allow_error):
             self.env.fault(f"upstream {fault} (awid {awid}, {burst.name} size {1 << size}, {beats} beats)")
         self.writes_done += 1
         return response

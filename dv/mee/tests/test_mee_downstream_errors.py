@@ -72,7 +72,9 @@ async def test_data_write_error(dut):
     address = env.geometry.line_address(7, 20)
     await write(env, address, rng.randbytes(64))
     env.dram.inject_error("write", address)
+    env.write_errors_expected = True
     response = await write(env, address, rng.randbytes(64))
+    env.write_errors_expected = False
     env.check(response == SLVERR, f"write whose downstream B failed got {response}, expected SLVERR")
     await expect_report(env, reg.ERR_WRITE, address, "data write error")
     await failed_read(env, address, "read after a failed write")

@@ -70,7 +70,8 @@ def test_responses_by_region():
 def test_failed_write_leaves_the_line_open():
     golden = GoldenMemory(kinds)
     golden.end_write(golden.begin_write([(0x100, FULL, line(1))]), OKAY)
-    assert golden.end_write(golden.begin_write([(0x100, FULL, line(2))]), SLVERR) == []
+    assert golden.end_write(golden.begin_write([(0x100, FULL, line(2))]), SLVERR)
+    assert golden.end_write(golden.begin_write([(0x100, FULL, line(2))]), SLVERR, allow_error=True) == []
     state = golden.value(0x100)
     assert isinstance(state, Either) and POISONED in state.options
     assert golden.end_read(golden.begin_read([0x100]), whole(ZERO_LINE, SLVERR)) == []
