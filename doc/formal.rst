@@ -14,7 +14,7 @@ The proof in ``formal/alloc`` follows one chunk through the allocator. The
 harness ``tb_alloc_chunks`` picks the tracked chunk as any index, held for the
 whole run, and models the free ring in DRAM as one bit per entry that says
 whether the entry holds the tracked chunk. Every other entry reads back as any
-other index. The harness finds the places that hold the tracked chunk:
+other index. The chunk can be in these places:
 
 * the range of a POOL_ADD that has not reached it yet,
 * the valid entries of the prefetch buffer, the grace list, the staged ring
@@ -23,7 +23,78 @@ other index. The harness finds the places that hold the tracked chunk:
 * the ring entries from the head, less those of that write,
 * the requester, after a foreground take or a claimed take.
 
-.. list-table::
+Beside the search of every place, the harness keeps the place of the tracked
+chunk (``place_r`` and ``index_r``) and moves it with the allocator's own
+selects: a pop at the read pointer, a push at the write pointer, a staged
+entry at the staged position, a gather entry at the newest slot, a ring read
+over the head line. The induction then checks one slot for the chunk and every
+other slot for its absence, and need not search for it.
+
+The proof is unbounded, by k-induction of depth 1 (``smtbmc`` with
+bitwuzla), and it is split into two tasks that meet at a contract. The
+``structure`` task proves the invariants of the first table below. The
+``chunks`` task takes the same invariants as assumptions in every cycle and
+proves the properties of the second table. The invariants hold in every
+reachable state of the harness, so assuming them only removes states that
+cannot be reached, and the ``chunks`` result holds for the allocator. The
+``reach`` task runs under the same assumptions and covers a chunk that goes
+from a POOL_ADD through the prefetch buffer, a FLUSH, the gather line, a ring
+write and a ring read back into the prefetch buffer at step 13, which shows
+that the assumptions leave that path open.
+
+.. list-table:: Invariants proved by the ``structure`` task
+   :header-rows: 1
+
+   * - Invariant
+     - Concurrent assertion
+   * - The prefetch buffer holds at most its depth, and its write pointer is
+       its read pointer plus its count.
+     - ``a_count_in_depth``, ``a_write_behind_read`` in
+       ``imc_alloc_prefetch``
+   * - The grace list holds at most its depth, and its pointers differ by its
+       count.
+     - ``a_list_in_depth``, ``a_list_pointers`` in ``imc_alloc_grace``
+   * - The gather line ends within the tail line, whose room is the rest of
+       that line.
+     - ``a_gather_in_room``, ``a_gather_room`` in ``imc_alloc_gather``
+   * - Every queued ring write has one to 16 entries within one line, the
+       queue pointers differ by its count, and the W beat carries the newest
+       queued write with its strobes and line.
+     - ``a_write_queue_pointers``, ``a_write_queue_lines``, ``a_w_newest`` in
+       ``imc_alloc_gather``
+   * - The queued writes follow each other and end at the tail, their entries
+       are the unacknowledged count, and they are among the ring entries.
+     - ``a_writes_end_at_tail`` in ``imc_alloc``
+   * - Head and tail lie in the ring, and the ring entries from the head,
+       with the late count step added, end at the tail.
+     - ``a_positions_in_ring``, ``a_live_ends_at_tail`` in
+       ``imc_alloc_ring``
+   * - The late ring count is never high while no drop is on its way, so a
+       read sees at most the entries that are acknowledged.
+     - ``a_step_late_low``, ``a_unacked_in_ring``, ``a_ring_copies`` in
+       ``imc_alloc_ring``
+   * - Without a failed ring write there is no lost span and no loss owed.
+     - ``a_no_loss_without_failure`` in ``imc_alloc_ring``
+   * - A ring read in flight covers one to 16 acknowledged entries from the
+       head, within the head line, with no staged entry left and its request
+       still open or sent.
+     - ``a_ar_while_busy``, ``a_read_in_head_line`` in ``imc_alloc_reader``,
+       ``a_read_acknowledged`` in ``imc_alloc``
+   * - The staged entries end within their line.
+     - ``a_stage_in_line`` in ``imc_alloc_reader``
+   * - The pool, with a running POOL_ADD, fits the ring, and the running
+       addition has chunks left inside the chunk index space.
+     - ``a_pool_in_ring``, ``a_add_left`` in ``imc_alloc``
+   * - The prefetch buffer, staged line, gather line, ring, grace list and the
+       chunks handed out together hold the pool.
+     - ``a_buffered_count``, ``a_free_plus_allocated`` in ``imc_alloc``
+
+The harness also proves that its DRAM model agrees with the allocator (the
+read it answers is the one in flight, at the head line, and the writes it
+acknowledges are the queued ones). Those invariants describe the model, so
+they have no assertion in the RTL.
+
+.. list-table:: Properties proved by the ``chunks`` task
    :header-rows: 1
 
    * - Assertion
@@ -32,37 +103,57 @@ other index. The harness finds the places that hold the tracked chunk:
      - Once a POOL_ADD that covers the chunk is accepted, the chunk is in
        exactly one place, and before that in none. So no chunk is handed out
        twice and none is lost.
-   * - ``wait_r <= MAX_WAIT``
-     - A claim whose need the free count covers, with FLUSH idle and no
-       foreground take in the same cycle, is granted within four cycles.
+   * - ``at_place``, ``!elsewhere``
+     - The place kept by the harness holds the chunk, and no other place
+       does.
 
+.. list-table:: Run of ``make formal-alloc``
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth
+     - Time
+   * - ``structure``
+     - prove, k-induction
+     - 1
+     - 121 s
+   * - ``chunks``
+     - prove, k-induction
+     - 1
+     - 140 s
+   * - ``reach``
+     - cover
+     - 14
+     - 129 s
+
+The three tasks run side by side, and ``make formal-alloc`` took 2 min 24 s.
 The proof runs at a ring of 32 entries (two lines), a prefetch buffer of 16
 entries (the smallest that takes a whole ring line), a grace list of two
-entries and two ring writes in flight. It is bounded at depth 14 (``smtbmc``
-with bitwuzla), which lets a chunk go from a POOL_ADD through the prefetch
-buffer, a FLUSH, the gather line, a ring write and a ring read into the staged
-line. The ``reach`` task covers that chunk entering the prefetch buffer again
-at step 13. The bounded run takes about twelve minutes, and each step past 14
-took several minutes more. No unbounded proof was reached: ``abc pdr`` on an
-earlier form of this harness had not finished after 20 minutes. The property
-is therefore proved only up to that depth.
+entries and two ring writes in flight. Every sum in the invariants is taken in
+eight bits once their high bits are shown to be zero, because 32-bit sums made
+the same induction run for more than ten minutes without an answer.
 
 Every input of the harness is free apart from these assumptions:
 
 * The block is in reset in the first cycle and can be reset again at any time.
 * The ring never answers with an error, because a failed ring access loses its
   chunks by the specification.
-* A POOL_ADD covers at most 32 chunks, stays inside the chunk index space and
-  never covers the tracked chunk again once it was added.
-* Only a chunk that was handed out is freed, and a release never exceeds the
-  claimed chunks that were not taken.
+* A POOL_ADD stays inside the chunk index space and never covers the tracked
+  chunk again once it was added. Its size is free, and a POOL_ADD that would
+  overfill the ring is refused by the allocator.
+* Only a chunk that was handed out is freed. For the tracked chunk this is
+  followed exactly, and for the others by count, so a free of another chunk
+  needs a chunk other than the tracked one handed out and not yet freed.
+* A release never exceeds the claimed chunks that were not taken.
 * A claim asks for one to eight chunks and holds its request until it is
   granted. RESERVE is constant and at most 40.
 
-The same two properties are checked in every simulation by
-``a_chunk_one_place`` and ``a_claim_progress`` in ``imc_alloc``. There the
-followed chunk is picked at random as chunks are added, the ring is followed
-through the entries the allocator wrote, and a ring error ends the watch.
+The chunk property is checked in every simulation by ``a_chunk_one_place`` in
+``imc_alloc``. There the followed chunk is picked at random as chunks are
+added, the ring is followed through the entries the allocator wrote, and a
+ring error ends the watch. The invariants are checked by the assertions named
+in the first table.
 
 Upstream tracker ordering
 -------------------------

@@ -1,13 +1,18 @@
-# Chunk ownership of the allocator: every chunk of the pool in exactly one
-# place, and a covered claim granted within four cycles, bounded at depth 14.
-# The reach task shows that a chunk comes back from the ring within that depth.
+# Chunk ownership of the allocator, unbounded. The structure task proves the
+# invariants of the buffers, ring pointers and counts. The chunks task takes
+# them as assumptions and proves that the tracked chunk is in exactly one place.
+# The reach task shows that a chunk comes back from the ring under those
+# assumptions.
 [tasks]
+structure
 chunks
 reach
 
 [options]
-chunks: mode bmc
-chunks: depth 14
+structure: mode prove
+structure: depth 1
+chunks: mode prove
+chunks: depth 1
 reach: mode cover
 reach: depth 14
 
@@ -15,7 +20,9 @@ reach: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
+structure: read_slang -D SYNTHESIS -D STRUCTURE_ONLY --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
+chunks: read_slang -D SYNTHESIS -D ASSUME_STRUCTURE --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
+reach: read_slang -D SYNTHESIS -D ASSUME_STRUCTURE --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
 prep -top tb_alloc_chunks
 # Map the small memories to flops, which the solver takes far faster than arrays
 flatten

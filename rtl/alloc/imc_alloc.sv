@@ -723,6 +723,56 @@ module imc_alloc
     read_reports <= read_errors && read_errors <= read_reports + 1
     && write_reports <= write_errors && write_errors <= write_reports + 2)
   else $error("ring error reports differ from the ring errors");
+
+  // Ring writes from the oldest unacknowledged one, which must end at the tail
+  localparam int unsigned QUEUE_PTR_W = (WRITE_DEPTH > 1) ? $clog2(WRITE_DEPTH) : 1;
+  localparam int unsigned UNACKED_W = $clog2(WRITE_DEPTH * LINE_ENTRIES + 1);
+
+  logic [31:0] queued;
+  logic [31:0] queue_end;
+  logic queue_chained;
+  logic [UNACKED_W-1:0] unacked_total;
+
+  assign unacked_total = u_ring.unacked_r + u_ring.unacked_step_r;
+
+  always_comb begin
+    logic [QUEUE_PTR_W-1:0] slot;
+    logic [31:0] start;
+    logic [ENTRY_CNT_W-1:0] count;
+    logic [31:0] sum;
+    queued = '0;
+    queue_end = tail;
+    queue_chained = 1'b1;
+    for (int index = 0; index < WRITE_DEPTH; index++) begin
+      slot = QUEUE_PTR_W'((int'(u_gather.u_write_queue.rd_ptr_r) + index) % WRITE_DEPTH);
+      {start, count} = u_gather.u_write_queue.mem_r[slot];
+      sum = start + 32'(count);
+      if (index < int'(u_gather.u_write_queue.count_r)) begin
+        if (index != 0 && start != queue_end) queue_chained = 1'b0;
+        queued = queued + 32'(count);
+        queue_end = (sum >= ring_entries_r) ? '0 : sum;
+      end
+    end
+  end
+
+  a_pool_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ring_entries_r != '0 |-> 33'(pool_total_r) + (add_busy_r ? 33'(add_left_r) : '0)
+                             <= 33'(ring_entries_r))
+  else $error("pool larger than the ring");
+  a_add_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    add_busy_r |-> add_left_r != '0 && 33'(add_next_r) + 33'(add_left_r) <= 33'(2 ** CHUNK_W))
+  else $error("pool addition past the chunk index space");
+  a_writes_end_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_chained && queue_end == tail
+    && queued == 32'(unacked_total) && queued <= ring_live)
+  else $error("queued ring writes differ from the tail and the unacknowledged count");
+  a_read_acknowledged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_busy |-> 32'(read_count) + queued <= ring_live)
+  else $error("ring read of entries whose write is not acknowledged");
 `endif
 
 endmodule

@@ -205,6 +205,56 @@ module imc_alloc_gather
       o_w
   ))
   else $error("ring write changed while stalled");
+
+  // Newest queued write, which the W beat carries while it waits
+  localparam int unsigned QUEUE_PTR_W = (WRITE_DEPTH > 1) ? $clog2(WRITE_DEPTH) : 1;
+
+  logic [31:0] newest_start;
+  logic [ENTRY_CNT_W-1:0] newest_count;
+  logic [LINE_ENTRIES-1:0][3:0] newest_strb;
+  logic queue_in_lines;
+
+  always_comb begin
+    logic [QUEUE_PTR_W-1:0] slot;
+    logic [ENTRY_IDX_W-1:0] start;
+    logic [ENTRY_CNT_W-1:0] count;
+    slot = QUEUE_PTR_W'((int'(u_write_queue.rd_ptr_r) + int'(u_write_queue.count_r) + WRITE_DEPTH - 1)
+                        % WRITE_DEPTH);
+    {newest_start, newest_count} = u_write_queue.mem_r[slot];
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      newest_strb[entry] = ((ENTRY_CNT_W'(entry) >= {1'b0, newest_start[ENTRY_IDX_W-1:0]})
+                            && (ENTRY_CNT_W'(entry) < {1'b0, newest_start[ENTRY_IDX_W-1:0]}
+                                + newest_count)) ? 4'hF : 4'h0;
+    end
+    queue_in_lines = 1'b1;
+    for (int index = 0; index < WRITE_DEPTH; index++) begin
+      slot = QUEUE_PTR_W'((int'(u_write_queue.rd_ptr_r) + index) % WRITE_DEPTH);
+      start = u_write_queue.mem_r[slot][ENTRY_CNT_W+:ENTRY_IDX_W];
+      count = u_write_queue.mem_r[slot][ENTRY_CNT_W-1:0];
+      if (index < int'(u_write_queue.count_r)
+          && (count == '0 || 32'(start) + 32'(count) > LINE_ENTRIES)) begin
+        queue_in_lines = 1'b0;
+      end
+    end
+  end
+
+  a_gather_in_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_count_r <= gather_room_r)
+  else $error("gather line past the end of its ring line");
+  a_write_queue_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(u_write_queue.count_r) <= WRITE_DEPTH
+    && (32'(u_write_queue.rd_ptr_r) + 32'(u_write_queue.count_r)) % WRITE_DEPTH
+       == 32'(u_write_queue.wr_ptr_r))
+  else $error("ring write queue pointers differ from the count");
+  a_write_queue_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_in_lines)
+  else $error("queued ring write empty or past the end of its line");
+  a_w_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_valid_r |-> !write_queue_empty && w_r.strb == newest_strb
+                  && w_r.addr == i_ring_base + ADDR_W'({newest_start[31:ENTRY_IDX_W], 6'b0}))
+  else $error("ring write differs from the newest queued write");
 `endif
 
 endmodule

@@ -56,6 +56,13 @@ module imc_alloc_grace
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
   else $error("grace list released a chunk too early");
+  a_list_in_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(u_list.count_r) <= DEPTH)
+  else $error("grace list count past its depth");
+  a_list_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(u_list.rd_ptr_r) + 32'(u_list.count_r)) % DEPTH == 32'(u_list.wr_ptr_r))
+  else $error("grace list pointers differ from the count");
 `endif
 
 endmodule

@@ -75,6 +75,12 @@ module imc_alloc_prefetch
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
   else $error("pop from an empty prefetch buffer");
+  a_count_in_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
+  else $error("prefetch count past its depth");
+  a_write_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == rd_ptr_r + PTR_W'(count_r))
+  else $error("prefetch pointers differ from the count");
 `endif
 
 endmodule

@@ -145,6 +145,19 @@ module imc_alloc_reader
       o_ar
   ))
   else $error("ring read request changed while stalled");
+  a_ar_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_valid_r |-> read_busy_r)
+  else $error("ring read request without a read");
+  a_read_in_head_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_busy_r |-> read_count_r != '0 && stage_left_r == '0
+                    && 32'(i_head[ENTRY_IDX_W-1:0]) + 32'(read_count_r) <= LINE_ENTRIES
+                    && ar_r.addr == i_ring_base + ADDR_W'({i_head[31:ENTRY_IDX_W], 6'b0}))
+  else $error("ring read left the head line");
+  a_stage_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(stage_pos_r) + 32'(stage_left_r) <= LINE_ENTRIES)
+  else $error("staged entries past the end of their line");
 `endif
 
 endmodule

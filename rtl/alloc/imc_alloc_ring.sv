@@ -301,6 +301,40 @@ module imc_alloc_ring
   a_unacked_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) RING_COUNT_W'(unacked_r) <= ring_count_r)
   else $error("more unacknowledged ring entries than ring entries");
+
+  // Entries from the head, and whether a ring write has failed since reset
+  logic [31:0] live;
+  logic [31:0] live_end;
+  logic write_failed_r;
+
+  assign live = 32'(ring_count_r) + 32'(signed'(ring_step_r));
+  assign live_end = (head_r + live >= i_ring_entries) ? head_r + live - i_ring_entries
+                    : head_r + live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_failed_r <= 1'b0;
+    else if (i_ack_error) write_failed_r <= 1'b1;
+  end
+
+  a_positions_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_entries == '0 || (head_r < i_ring_entries && tail_r < i_ring_entries))
+  else $error("ring position past the ring size");
+  a_live_ends_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_entries != '0 && !hole_valid && !o_loss_busy |-> live <= i_ring_entries
+                                                           && live_end == tail_r)
+  else $error("ring entries from the head do not end at the tail");
+  a_step_late_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ring_drop_r |-> !ring_step_r[DELTA_W-1]
+                     && ring_step_r - DELTA_W'(signed'(unacked_step_r)) <= DELTA_W'(LINE_ENTRIES))
+  else $error("ring count late by more than the acknowledged entries");
+  a_no_loss_without_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !write_failed_r |-> !fail_valid_r && !open_valid_r && hole_queue_empty && !merge_valid_r
+                        && !lost_valid_r && owed_r == '0)
+  else $error("ring loss with no failed write");
 `endif
 
 endmodule
