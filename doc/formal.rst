@@ -30,17 +30,17 @@ entry at the staged position, a gather entry at the newest slot, a ring read
 over the head line. The induction then checks one slot for the chunk and every
 other slot for its absence, and need not search for it.
 
-The proof is unbounded, by k-induction of depth 1 (``smtbmc`` with
-bitwuzla), and it is split into two tasks that meet at a contract. The
-``structure`` task proves the invariants of the first table below. The
-``chunks`` task takes the same invariants as assumptions in every cycle and
-proves the properties of the second table. The invariants hold in every
-reachable state of the harness, so assuming them only removes states that
-cannot be reached, and the ``chunks`` result holds for the allocator. The
-``reach`` task runs under the same assumptions and covers a chunk that goes
-from a POOL_ADD through the prefetch buffer, a FLUSH, the gather line, a ring
-write and a ring read back into the prefetch buffer at step 13, which shows
-that the assumptions leave that path open.
+The proof is unbounded, by k-induction (``smtbmc`` with bitwuzla), and it is
+split into tasks that meet at a contract. The ``structure`` task proves the
+invariants of the first table below. The ``chunks`` and ``claims`` tasks take
+the same invariants as assumptions in every cycle and prove the properties of
+the second table. The invariants hold in every reachable state of the harness,
+so assuming them only removes states that cannot be reached, and the results
+of both tasks hold for the allocator. The ``reach`` task runs under the same
+assumptions. It covers a chunk that goes from a POOL_ADD through the prefetch
+buffer, a FLUSH, the gather line, a ring write and a ring read back into the
+prefetch buffer at step 13, and a covered claim that waits a cycle and is then
+granted, which shows that the assumptions leave both paths open.
 
 .. list-table:: Invariants proved by the ``structure`` task
    :header-rows: 1
@@ -94,7 +94,7 @@ read it answers is the one in flight, at the head line, and the writes it
 acknowledges are the queued ones). Those invariants describe the model, so
 they have no assertion in the RTL.
 
-.. list-table:: Properties proved by the ``chunks`` task
+.. list-table:: Properties proved by the ``chunks`` and ``claims`` tasks
    :header-rows: 1
 
    * - Assertion
@@ -106,6 +106,9 @@ they have no assertion in the RTL.
    * - ``at_place``, ``!elsewhere``
      - The place kept by the harness holds the chunk, and no other place
        does.
+   * - ``wait_r <= MAX_WAIT`` (``claims`` task)
+     - A claim whose need the free count covers, with FLUSH idle and no
+       foreground take in the same cycle, is granted within four cycles.
 
 .. list-table:: Run of ``make formal-alloc``
    :header-rows: 1
@@ -117,17 +120,23 @@ they have no assertion in the RTL.
    * - ``structure``
      - prove, k-induction
      - 1
-     - 121 s
+     - 35 s
    * - ``chunks``
      - prove, k-induction
      - 1
-     - 140 s
+     - 50 s
+   * - ``claims``
+     - prove, k-induction
+     - 6
+     - 7 s
    * - ``reach``
      - cover
      - 14
-     - 129 s
+     - 47 s
 
-The three tasks run side by side, and ``make formal-alloc`` took 2 min 24 s.
+The four tasks run side by side, and ``make formal-alloc`` took 52 s. On a
+loaded machine the same target took about two and a half minutes.
+
 The proof runs at a ring of 32 entries (two lines), a prefetch buffer of 16
 entries (the smallest that takes a whole ring line), a grace list of two
 entries and two ring writes in flight. Every sum in the invariants is taken in
@@ -149,8 +158,8 @@ Every input of the harness is free apart from these assumptions:
 * A claim asks for one to eight chunks and holds its request until it is
   granted. RESERVE is constant and at most 40.
 
-The chunk property is checked in every simulation by ``a_chunk_one_place`` in
-``imc_alloc``. There the followed chunk is picked at random as chunks are
+The chunk and claim properties are checked in every simulation by
+``a_chunk_one_place`` and ``a_claim_progress`` in ``imc_alloc``. There the followed chunk is picked at random as chunks are
 added, the ring is followed through the entries the allocator wrote, and a
 ring error ends the watch. The invariants are checked by the assertions named
 in the first table.

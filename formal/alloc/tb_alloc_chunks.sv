@@ -677,6 +677,11 @@ module tb_alloc_chunks
     if (i_rst_n) cover (u_dut.pf_push0 && u_dut.stage_chunk == tracked);
   end
 
+  // Reach a covered claim that waits before its grant
+  always_comb begin
+    if (i_rst_n && started_r) cover (wait_r == 4'd1 && claim_gnt);
+  end
+
   // Every chunk of the pool is in exactly one place
   always_comb begin
     if (i_rst_n && started_r) begin
