@@ -89,10 +89,13 @@ granted, which shows that the assumptions leave both paths open.
        chunks handed out together hold the pool.
      - ``a_buffered_count``, ``a_free_plus_allocated`` in ``imc_alloc``
 
-The harness also proves that its DRAM model agrees with the allocator (the
-read it answers is the one in flight, at the head line, and the writes it
-acknowledges are the queued ones). Those invariants describe the model, so
-they have no assertion in the RTL.
+The ``structure`` task also proves invariants that belong to the harness
+rather than to the RTL, so they have no assertion there. The DRAM model
+answers the read in flight, at the head line, and acknowledges only the queued
+writes. The configuration copies hold the harness's ring size and base. The
+late ring count step lies within one line either way, which holds only because
+no ring access fails. The chunks handed out and not freed cover the tracked
+chunk while the requester holds it.
 
 .. list-table:: Properties proved by the ``chunks`` and ``claims`` tasks
    :header-rows: 1
@@ -120,22 +123,23 @@ they have no assertion in the RTL.
    * - ``structure``
      - prove, k-induction
      - 1
-     - 35 s
+     - 94 s
    * - ``chunks``
      - prove, k-induction
      - 1
-     - 50 s
+     - 114 s
    * - ``claims``
      - prove, k-induction
      - 6
-     - 7 s
+     - 22 s
    * - ``reach``
      - cover
      - 14
-     - 47 s
+     - 107 s
 
-The four tasks run side by side, and ``make formal-alloc`` took 52 s. On a
-loaded machine the same target took about two and a half minutes.
+The four tasks run side by side, and ``make formal-alloc`` took 1 min 57 s on
+a loaded machine. Its runs took from 52 s to about two and a half minutes with
+the load, and ``make formal`` ran all five proofs in 5 min 10 s.
 
 The proof runs at a ring of 32 entries (two lines), a prefetch buffer of 16
 entries (the smallest that takes a whole ring line), a grace list of two

@@ -23,9 +23,9 @@ reach: depth 14
 smtbmc bitwuzla
 
 [script]
-structure: read_slang -D SYNTHESIS -D STRUCTURE_ONLY --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
+structure: read_slang -D SYNTHESIS -D SKIP_CHUNKS --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
 chunks: read_slang -D SYNTHESIS -D ASSUME_STRUCTURE --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
-claims: read_slang -D SYNTHESIS -D STRUCTURE_ONLY -D ASSUME_STRUCTURE -D CLAIM_WAIT --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
+claims: read_slang -D SYNTHESIS -D SKIP_CHUNKS -D ASSUME_STRUCTURE -D CLAIM_WAIT --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
 reach: read_slang -D SYNTHESIS -D ASSUME_STRUCTURE --top tb_alloc_chunks imc_pkg.sv imc_fifo.sv imc_alloc_step.sv imc_alloc_count.sv imc_alloc_prefetch.sv imc_alloc_grace.sv imc_alloc_reader.sv imc_alloc_gather.sv imc_alloc_ring.sv imc_alloc.sv tb_alloc_chunks.sv
 prep -top tb_alloc_chunks
 # Map the small memories to flops, which the solver takes far faster than arrays

@@ -543,7 +543,7 @@ module tb_alloc_chunks
     endcase
   end
 
-`ifndef STRUCTURE_ONLY
+`ifndef SKIP_CHUNKS
   always_comb begin
     if (i_rst_n && started_r) begin
       assert ((place_r != AT_NONE) == tracked_added_r);
@@ -682,10 +682,10 @@ module tb_alloc_chunks
     if (i_rst_n && started_r) cover (wait_r == 4'd1 && claim_gnt);
   end
 
-  // Every chunk of the pool is in exactly one place
+  // Every chunk of the pool is in exactly one place, and a covered claim is granted
   always_comb begin
     if (i_rst_n && started_r) begin
-`ifndef STRUCTURE_ONLY
+`ifndef SKIP_CHUNKS
       assert (!elsewhere);
       assert (found == tracked_added_r && !twice);
 `endif
