@@ -228,7 +228,7 @@ module imc_alloc_gather
     end
     queue_in_lines = 1'b1;
     for (int index = 0; index < WRITE_DEPTH; index++) begin
-      slot = QUEUE_PTR_W'((int'(u_write_queue.rd_ptr_r) + index) % WRITE_DEPTH);
+      slot  = QUEUE_PTR_W'((int'(u_write_queue.rd_ptr_r) + index) % WRITE_DEPTH);
       start = u_write_queue.mem_r[slot][ENTRY_CNT_W+:ENTRY_IDX_W];
       count = u_write_queue.mem_r[slot][ENTRY_CNT_W-1:0];
       if (index < int'(u_write_queue.count_r)
