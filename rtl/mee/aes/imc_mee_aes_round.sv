@@ -69,4 +69,14 @@ module imc_mee_aes_round
   // Add the round key
   assign o_state = mixed_state ^ i_round_key;
 
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown({i_state, i_round_key})) begin
+      a_known :
+      assert final (!$isunknown(o_state))
+      else $error("round output unknown for a known state and key");
+    end
+  end
+`endif
+
 endmodule

@@ -268,4 +268,15 @@ module imc_mee_aes_sbox (
     endcase
   end
 
+`ifndef SYNTHESIS
+  // The AES S-box has no fixed point and no opposite fixed point
+  always_comb begin
+    if (!$isunknown(i_in)) begin
+      a_no_fixed_point :
+      assert final (o_out != i_in && o_out != ~i_in)
+      else $error("S-box maps %h to %h", i_in, o_out);
+    end
+  end
+`endif
+
 endmodule

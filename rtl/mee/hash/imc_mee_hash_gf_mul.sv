@@ -50,4 +50,19 @@ module imc_mee_hash_gf_mul
 
   assign o_product = wide[MAC_W-1:0] ^ fold[MAC_W-1:0] ^ MAC_W'(spill_fold);
 
+`ifndef SYNTHESIS
+  always_comb begin
+    if (i_b == MAC_W'(1)) begin
+      a_identity :
+      assert final (o_product == i_a)
+      else $error("product by one changed its operand");
+    end
+    if (i_a == '0 || i_b == '0) begin
+      a_zero :
+      assert final (o_product == '0)
+      else $error("product by zero is not zero");
+    end
+  end
+`endif
+
 endmodule
