@@ -106,6 +106,13 @@ module imc_mee_tag_cache
   logic [SET_W-1:0] tag_raddr;
 
   // Lookup decisions
+  logic [WAYS-1:0] way_valid;
+  logic [WAYS-1:0] way_dirty;
+  logic [WAYS-1:0] way_pending;
+  logic alloc_late_r;
+  entry_t alloc_late_entry_r;
+  logic hit_read;
+  logic hit_write;
   logic [WAYS-1:0] way_hit;
   logic hit;
   logic [WAY_W-1:0] hit_way;
@@ -324,12 +331,38 @@ module imc_mee_tag_cache
     end
   end
 
+  // State of the set's ways
+  // An allocation reaches the entry state a cycle late to keep the stall decision off the
+  // entry decoders, so the ways take it from its register until then.
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    entry_t entry;
+    logic   taken;
+
+    assign entry = entry_of(WAY_W'(way), s1_set);
+    assign taken = alloc_late_r && alloc_late_entry_r == entry;
+    assign way_valid[way] = valid_r[entry] && !taken;
+    assign way_dirty[way] = dirty_r[entry] && !taken;
+    assign way_pending[way] = pending_r[entry] || taken;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_late_r <= 1'b0;
+    end else begin
+      alloc_late_r <= alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) alloc_late_entry_r <= victim_entry;
+  end
+
   // Hit in the array
   always_comb begin
     hit = 1'b0;
     hit_way = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      way_hit[way] = valid_r[entry_of(WAY_W'(way), s1_set)] && (s1_tags[way] == s1_addr_tag);
+      way_hit[way] = way_valid[way] && (s1_tags[way] == s1_addr_tag);
       if (way_hit[way]) begin
         hit = 1'b1;
         hit_way = WAY_W'(way);
@@ -346,18 +379,14 @@ module imc_mee_tag_cache
     victim_way   = '0;
     for (int unsigned offset = 0; offset < WAYS; offset++) begin
       way = victim_ptr_r + WAY_W'(offset);
-      if (!victim_found && !pending_r[entry_of(
-              way, s1_set
-          )] && !valid_r[entry_of(
-              way, s1_set
-          )]) begin
+      if (!victim_found && !way_pending[way] && !way_valid[way]) begin
         victim_found = 1'b1;
         victim_way   = way;
       end
     end
     for (int unsigned offset = 0; offset < WAYS; offset++) begin
       way = victim_ptr_r + WAY_W'(offset);
-      if (!victim_found && !pending_r[entry_of(way, s1_set)]) begin
+      if (!victim_found && !way_pending[way]) begin
         victim_found = 1'b1;
         victim_way   = way;
       end
@@ -365,7 +394,7 @@ module imc_mee_tag_cache
   end
 
   assign victim_entry = entry_of(victim_way, s1_set);
-  assign victim_dirty = valid_r[victim_entry] && dirty_r[victim_entry];
+  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Decide the lookup: hit, merge into a miss register, or a new miss
   assign is_read = (s1_r.kind == TAG_READ);
@@ -379,6 +408,8 @@ module imc_mee_tag_cache
   assign s1_stall = maint_now_r || (mshr_wait && !wait_room) || (case_miss && !miss_ready);
   assign s1_act = s1_valid_r && !s1_stall;
   assign alloc = s1_act && case_miss;
+  assign hit_read = s1_valid_r && !maint_now_r && hit && is_read;
+  assign hit_write = s1_valid_r && !maint_now_r && hit && !is_read;
   assign evict = alloc && victim_dirty;
 
   always_ff @(posedge i_clk) begin
@@ -501,6 +532,7 @@ module imc_mee_tag_cache
     .i_alloc(wbq_alloc),
     .i_alloc_block(wbq_alloc_block),
     .i_alloc_flush(wbq_alloc_flush),
+    .i_flush_start(i_flush_start),
     .o_alloc_index(wbq_alloc_index),
     .i_data_valid(s2_push_r),
     .i_data_index(s2_push_index_r),
@@ -529,9 +561,9 @@ module imc_mee_tag_cache
   assign bank_waddr = maint_now_r ? install_entry : hit_entry;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_bank
-    assign bank_re[slot] = read_all || (s1_act && hit && is_read && s1_r.slot == SLOT_W'(slot));
+    assign bank_re[slot] = read_all || (hit_read && s1_r.slot == SLOT_W'(slot));
     assign bank_we[slot] = (maint_now_r && maint_install_r && !install_error)
-                           || (s1_act && hit && !is_read && s1_r.slot == SLOT_W'(slot));
+                           || (hit_write && s1_r.slot == SLOT_W'(slot));
     assign bank_wdata[slot] = maint_now_r ? install_data[MAC_W*slot+:MAC_W] : s1_r.mac;
 
     imc_ram_1r1w #(
@@ -591,11 +623,13 @@ module imc_mee_tag_cache
 
   // Install a filled block, or write back a flushed entry, in a cycle without a lookup
   assign install_pick = !maint_now_r && install_valid;
-  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r];
+  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r]
+                           && !(alloc_late_r && alloc_late_entry_r == scan_r);
   assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
   assign maint_next = install_pick || flush_pick;
   assign flush_now = maint_now_r && !maint_install_r && valid_r[maint_entry_r]
-                     && dirty_r[maint_entry_r] && wbq_room;
+                     && dirty_r[maint_entry_r] && wbq_room
+                     && !(alloc_late_r && alloc_late_entry_r == maint_entry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -627,12 +661,12 @@ module imc_mee_tag_cache
           if (mshr_dirty[index]) flush_r[mshr_entry[index]] <= 1'b1;
         end
       end
-      if (s1_act && hit && !is_read) dirty_r[hit_entry] <= 1'b1;
-      if (alloc) begin
-        valid_r[victim_entry]   <= 1'b0;
-        dirty_r[victim_entry]   <= 1'b0;
-        pending_r[victim_entry] <= 1'b1;
-        flush_r[victim_entry]   <= 1'b0;
+      if (hit_write) dirty_r[hit_entry] <= 1'b1;
+      if (alloc_late_r) begin
+        valid_r[alloc_late_entry_r]   <= 1'b0;
+        dirty_r[alloc_late_entry_r]   <= 1'b0;
+        pending_r[alloc_late_entry_r] <= 1'b1;
+        flush_r[alloc_late_entry_r]   <= 1'b0;
       end
       if (maint_now_r && maint_install_r) begin
         valid_r[install_entry]   <= !install_error;

@@ -14,6 +14,7 @@ module imc_mee_tag_wbq
   input logic i_alloc,
   input logic [TAGBLK_W-1:0] i_alloc_block,
   input logic i_alloc_flush,
+  input logic i_flush_start,
   output logic [INDEX_W-1:0] o_alloc_index,
 
   input logic i_data_valid,
@@ -84,7 +85,8 @@ module imc_mee_tag_wbq
   assign b_mine = i_b_valid && (i_b.src == DN_SRC_TAG);
   assign b_index = INDEX_W'(i_b.tag);
 
-  // Entries live from allocation to their B; only the newest copy of a block is current
+  // Entries live from allocation to their B; only the newest copy of a block is current.
+  // FLUSH also waits for the write-backs already queued when it starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
@@ -92,6 +94,7 @@ module imc_mee_tag_wbq
       flush_r <= '0;
     end else begin
       for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (i_flush_start && busy_r[index]) flush_r[index] <= 1'b1;
         if (b_mine && b_index == INDEX_W'(index)) begin
           busy_r[index] <= 1'b0;
           current_r[index] <= 1'b0;
