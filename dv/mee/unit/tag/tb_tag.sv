@@ -698,6 +698,7 @@ module tb_tag #(
     set_dram(4, 40, 300, 400, 100, 0, 0);
     for (int round = 0; round < 6; round++) begin
       int unsigned set;
+      if (round == 0) set_dram(4, 40, 5000, 6000, 100, 0, 0);
       set = $urandom_range(SETS - 1);
       for (int way = 0; way < 8; way++) begin
         req[0] = '0;
@@ -708,6 +709,18 @@ module tb_tag #(
         while (req_valid[0]) step();
       end
       run(20);
+
+      // The first round also runs FLUSH while the evictions' write-backs wait for their B,
+      // which takes longer than the scan of every entry
+      if (round == 0) begin
+        flush(failed);
+        set_dram(4, 40, 300, 400, 100, 0, 0);
+        if (dram_writes.size() != 0) begin
+          $error("%s: FLUSH done with %0d queued write-backs awaiting their B", NAME,
+                 dram_writes.size());
+          errors++;
+        end
+      end
       for (int way = 0; way < 8; way++) begin
         req_tag_t tag;
         void'(free_read_tag(0, tag));
