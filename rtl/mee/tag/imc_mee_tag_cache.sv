@@ -109,6 +109,7 @@ module imc_mee_tag_cache
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_dirty;
   logic [WAYS-1:0] way_pending;
+  logic [WAYS-1:0] way_flush;
   logic alloc_late_r;
   entry_t alloc_late_entry_r;
   logic hit_read;
@@ -343,6 +344,7 @@ module imc_mee_tag_cache
     assign way_valid[way] = valid_r[entry] && !taken;
     assign way_dirty[way] = dirty_r[entry] && !taken;
     assign way_pending[way] = pending_r[entry] || taken;
+    assign way_flush[way] = flush_r[entry] && !taken;
   end
 
   always_ff @(posedge i_clk) begin
@@ -518,7 +520,7 @@ module imc_mee_tag_cache
   // DRAM. The copy installs dirty, so a write-back that fails is written again later.
   assign wbq_alloc = evict || flush_now;
   assign wbq_alloc_block = flush_now ? flush_block : {s1_tags[victim_way], s1_set};
-  assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && flush_r[victim_entry]);
+  assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && way_flush[victim_way]);
   assign wbq_take = alloc && wbq_match;
   assign flush_block = {ram_tags[maint_entry_r[ENTRY_W-1-:WAY_W]], maint_entry_r[SET_W-1:0]};
 

@@ -73,6 +73,7 @@ module imc_mee_tag_mshr
   addr_t [MSHRS-1:0] addr_r;
   logic alloc_late_r;
   logic [MSHR_W-1:0] alloc_late_index_r;
+  logic [TAGBLK_W-1:0] alloc_late_block_r;
   logic rd_full;
   logic rd_empty;
   logic [$clog2(MSHRS+1)-1:0] rd_count;
@@ -170,9 +171,12 @@ module imc_mee_tag_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc) alloc_late_index_r <= o_free_index;
+    if (i_alloc) begin
+      alloc_late_index_r <= o_free_index;
+      alloc_late_block_r <= i_alloc_block;
+    end
     if (alloc_late_r) begin
-      addr_r[alloc_late_index_r] <= {i_tag_base + LINE_ADDR_W'(block_r[alloc_late_index_r]), 6'h0};
+      addr_r[alloc_late_index_r] <= {i_tag_base + LINE_ADDR_W'(alloc_late_block_r), 6'h0};
     end
   end
 
