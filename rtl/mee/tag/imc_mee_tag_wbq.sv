@@ -46,6 +46,8 @@ module imc_mee_tag_wbq
   logic [DEPTH-1:0][TAGBLK_W-1:0] block_r;
   data_t data_r[DEPTH];
   addr_t [DEPTH-1:0] addr_r;
+  logic [TAGBLK_W-1:0] alloc_block_r;
+  addr_t data_addr;
   logic [DEPTH-1:0] match;
   logic b_mine;
   logic [INDEX_W-1:0] b_index;
@@ -111,12 +113,20 @@ module imc_mee_tag_wbq
     end
   end
 
+  // Data follows its allocation by one cycle, so the address is formed from the block held
+  // since then
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) alloc_block_r <= i_alloc_block;
+  end
+
+  assign data_addr = {i_tag_base + LINE_ADDR_W'(alloc_block_r), 6'h0};
+
   always_ff @(posedge i_clk) begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
       if (i_alloc && o_alloc_index == INDEX_W'(index)) block_r[index] <= i_alloc_block;
       if (i_data_valid && i_data_index == INDEX_W'(index)) begin
         data_r[index] <= i_data;
-        addr_r[index] <= {i_tag_base + LINE_ADDR_W'(block_r[index]), 6'h0};
+        addr_r[index] <= data_addr;
       end
     end
   end
@@ -186,6 +196,15 @@ module imc_mee_tag_wbq
   a_b_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_mine |-> busy_r[b_index] && i_b.tag < req_tag_t'(DEPTH))
     else $error("write response for a free write-back entry");
+  logic alloc_late;
+  logic [INDEX_W-1:0] alloc_late_index;
+  always_ff @(posedge i_clk) begin
+    alloc_late <= i_rst_n && i_alloc;
+    alloc_late_index <= o_alloc_index;
+  end
+  a_data_follows_alloc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_data_valid == alloc_late && (!i_data_valid || i_data_index == alloc_late_index))
+    else $error("write-back data not in the cycle after its allocation");
   a_send_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_data_valid |-> !send_full && busy_r[i_data_index])
     else $error("write-back data for a free entry, or send queue overflow");
