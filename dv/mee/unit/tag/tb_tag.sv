@@ -337,8 +337,18 @@ module tb_tag #(
     dn_b_valid = 1'b0;
     dn_b = '0;
     pick = -1;
+    // Writes to one address keep their order, as writes of one AXI ID do
     foreach (dram_writes[index]) begin
-      if (dram_writes[index].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = index;
+      bit older_same;
+      older_same = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        if (dram_writes[older].addr == dram_writes[index].addr) older_same = 1'b1;
+      end
+      if (dram_writes[index].due <= cycle && !older_same && (pick < 0 || $urandom_range(
+              1
+          ) == 0)) begin
+        pick = index;
+      end
     end
     if (pick >= 0) begin
       b_write = dram_writes[pick];
