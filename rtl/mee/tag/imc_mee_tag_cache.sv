@@ -146,6 +146,8 @@ module imc_mee_tag_cache
   logic [MSHR_W-1:0] mshr_write_index;
   logic fill_valid;
   logic [MSHR_W-1:0] fill_index;
+  data_t fill_data;
+  logic fill_error;
   addr_t fill_addr;
   line_addr_t tag_base_r;
   logic mshr_rd_valid;
@@ -429,8 +431,22 @@ module imc_mee_tag_cache
   assign mshr_prepare = s1_valid_r && !maint_now_r && case_miss && mshr_free;
   assign mshr_write = s1_valid_r && !maint_now_r && !is_read && (case_mshr || mshr_prepare);
   assign mshr_write_index = case_mshr ? mshr_match_index : mshr_free_index;
-  assign fill_valid = i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
-  assign fill_index = MSHR_W'(i_dn_rsp.tag);
+  // Take each fill into a register before it meets the lookup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      fill_valid <= i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dn_rsp_valid && i_dn_rsp.src == DN_SRC_TAG) begin
+      fill_index <= MSHR_W'(i_dn_rsp.tag);
+      fill_data  <= i_dn_rsp.data;
+      fill_error <= i_dn_rsp.error;
+    end
+  end
 
   imc_mee_tag_mshr #(
     .MSHRS  (MSHRS),
@@ -460,8 +476,8 @@ module imc_mee_tag_cache
     .i_write_mac(s1_r.mac),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
-    .i_fill_data(i_dn_rsp.data),
-    .i_fill_error(i_dn_rsp.error),
+    .i_fill_data(fill_data),
+    .i_fill_error(fill_error),
     .o_fill_addr(fill_addr),
     .o_rd_valid(mshr_rd_valid),
     .o_rd_index(mshr_rd_index),
@@ -507,8 +523,8 @@ module imc_mee_tag_cache
     .i_add_tag(s1_r.tag),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
-    .i_fill_data(i_dn_rsp.data),
-    .i_fill_error(i_dn_rsp.error),
+    .i_fill_data(fill_data),
+    .i_fill_error(fill_error),
     .o_answer_valid(wait_answer_valid),
     .o_answer(wait_answer),
     .i_answer_take(wait_take),
@@ -721,7 +737,7 @@ module imc_mee_tag_cache
       err_rd_r <= '0;
       evt_miss_r <= 1'b0;
     end else begin
-      fill_fail_r <= fill_valid && i_dn_rsp.error;
+      fill_fail_r <= fill_valid && fill_error;
       err_rd_r.valid <= fill_fail_r;
       err_rd_r.kind <= ERR_READ;
       err_rd_r.addr <= fill_fail_addr_r;
@@ -740,7 +756,7 @@ module imc_mee_tag_cache
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, wbq_match_index};
+  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, i_dn_rsp.tag, wbq_match_index};
 
 `ifndef SYNTHESIS
   // verilog_format: off
