@@ -47,7 +47,6 @@ module imc_mee_tag_cache
   localparam int unsigned ADDR_TAG_W = TAGBLK_W - SET_W;
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned WB_DEPTH = 8;
-  localparam int unsigned WB_W = $clog2(WB_DEPTH);
   localparam int unsigned WAITS = 2 * MSHRS;
   localparam int unsigned SLOTS = TAGS_PER_BLOCK;
   localparam int unsigned SLOT_W = 3;
@@ -169,14 +168,16 @@ module imc_mee_tag_cache
   logic [PORTS-1:0] wait_take;
   logic wait_empty;
   logic wbq_room;
-  logic wbq_alloc;
-  block_t wbq_alloc_block;
-  logic wbq_alloc_flush;
-  logic [WB_W-1:0] wbq_alloc_index;
+  logic wbq_room_two;
+  logic wbq_space;
   logic wbq_match;
-  logic [WB_W-1:0] wbq_match_index;
   data_t wbq_data;
   logic wbq_take;
+  logic push_match;
+  logic copy_found;
+  data_t copy_data;
+  block_t push_block_r;
+  logic push_flush_r;
   logic wbq_flush_busy;
   logic wbq_flush_fail;
   logic wbq_empty;
@@ -190,7 +191,6 @@ module imc_mee_tag_cache
   mac_t s2_mac_r;
   tag_status_e s2_status_r;
   logic s2_push_r;
-  logic [WB_W-1:0] s2_push_index_r;
   tag_rsp_t s2_rsp;
   logic [PORTS-1:0] s2_answer;
 
@@ -406,8 +406,8 @@ module imc_mee_tag_cache
   assign case_miss = !hit && !mshr_match;
   assign mshr_answer = case_mshr && is_read && (mshr_filled || mshr_merged[s1_r.slot]);
   assign mshr_wait = case_mshr && is_read && !mshr_answer;
-  assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_room)
-                      && (!is_read || wbq_match || wait_room);
+  assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_space)
+                      && (!is_read || copy_found || wait_room);
 
   assign s1_stall = maint_now_r || (mshr_wait && !wait_room) || (case_miss && !miss_ready);
   assign s1_act = s1_valid_r && !s1_stall;
@@ -468,8 +468,8 @@ module imc_mee_tag_cache
     .i_alloc(alloc),
     .i_alloc_block(s1_r.block),
     .i_alloc_entry(victim_entry),
-    .i_alloc_copy(wbq_match),
-    .i_alloc_data(wbq_data),
+    .i_alloc_copy(copy_found),
+    .i_alloc_data(copy_data),
     .i_write(mshr_write),
     .i_write_index(mshr_write_index),
     .i_write_slot(s1_r.slot),
@@ -507,7 +507,7 @@ module imc_mee_tag_cache
   end
 
   // Reads waiting on a fill
-  assign wait_add = s1_act && is_read && ((case_miss && !wbq_match) || mshr_wait);
+  assign wait_add = s1_act && is_read && ((case_miss && !copy_found) || mshr_wait);
 
   imc_mee_tag_wait #(
     .WAITS (WAITS),
@@ -534,10 +534,20 @@ module imc_mee_tag_cache
   // Write-back queue
   // A miss on a block still queued or awaiting its B takes the queued copy instead of reading
   // DRAM. The copy installs dirty, so a write-back that fails is written again later.
-  assign wbq_alloc = evict || flush_now;
-  assign wbq_alloc_block = flush_now ? flush_block : {s1_tags[victim_way], s1_set};
-  assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && way_flush[victim_way]);
-  assign wbq_take = alloc && wbq_match;
+  // An eviction or flush read enters the queue with its data in the next cycle, so a lookup
+  // in that cycle finds the copy on its way in. One slot stays free for it.
+  assign push_match = s2_push_r && push_block_r == s1_r.block;
+  assign copy_found = push_match || wbq_match;
+  assign copy_data  = push_match ? bank_rdata : wbq_data;
+  assign wbq_take   = alloc && wbq_match && !push_match;
+  assign wbq_space  = s2_push_r ? wbq_room_two : wbq_room;
+
+  always_ff @(posedge i_clk) begin
+    if (read_all) begin
+      push_block_r <= flush_now ? flush_block : {s1_tags[victim_way], s1_set};
+      push_flush_r <= flush_now || i_flush_start || (flush_active_r && way_flush[victim_way]);
+    end
+  end
   assign flush_block = {ram_tags[maint_entry_r[ENTRY_W-1-:WAY_W]], maint_entry_r[SET_W-1:0]};
 
   imc_mee_tag_wbq #(
@@ -547,17 +557,15 @@ module imc_mee_tag_cache
     .i_rst_n(i_rst_n),
     .i_tag_base(tag_base_r),
     .o_room(wbq_room),
-    .i_alloc(wbq_alloc),
-    .i_alloc_block(wbq_alloc_block),
-    .i_alloc_flush(wbq_alloc_flush),
+    .o_room_two(wbq_room_two),
+    .i_alloc(s2_push_r),
+    .i_alloc_block(push_block_r),
+    .i_alloc_flush(push_flush_r),
+    .i_alloc_current(!(alloc && push_match)),
+    .i_alloc_data(bank_rdata),
     .i_flush_start(i_flush_start),
-    .o_alloc_index(wbq_alloc_index),
-    .i_data_valid(s2_push_r),
-    .i_data_index(s2_push_index_r),
-    .i_data(bank_rdata),
     .i_lookup_block(s1_r.block),
     .o_match(wbq_match),
-    .o_match_index(wbq_match_index),
     .o_match_data(wbq_data),
     .i_take(wbq_take),
     .o_wr_valid(o_dn_wr_valid),
@@ -604,7 +612,7 @@ module imc_mee_tag_cache
       s2_valid_r <= 1'b0;
       s2_push_r  <= 1'b0;
     end else begin
-      s2_valid_r <= s1_act && is_read && (hit || mshr_answer || (case_miss && wbq_match));
+      s2_valid_r <= s1_act && is_read && (hit || mshr_answer || (case_miss && copy_found));
       s2_push_r  <= read_all;
     end
   end
@@ -616,9 +624,8 @@ module imc_mee_tag_cache
       s2_slot_r <= s1_r.slot;
       s2_from_ram_r <= hit;
       s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1_r.slot]) ? TAG_FAIL_READ : TAG_OK;
-      s2_mac_r <= case_miss ? wbq_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
+      s2_mac_r <= case_miss ? copy_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
     end
-    if (read_all) s2_push_index_r <= wbq_alloc_index;
   end
 
   always_comb begin
@@ -646,7 +653,7 @@ module imc_mee_tag_cache
   assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
   assign maint_next = install_pick || flush_pick;
   assign flush_now = maint_now_r && !maint_install_r && valid_r[maint_entry_r]
-                     && dirty_r[maint_entry_r] && wbq_room
+                     && dirty_r[maint_entry_r] && wbq_space
                      && !(alloc_late_r && alloc_late_entry_r == maint_entry_r);
 
   always_ff @(posedge i_clk) begin
@@ -714,7 +721,8 @@ module imc_mee_tag_cache
         scan_r <= '0;
       end else if (flush_active_r) begin
         if (wbq_flush_fail) flush_error_r <= 1'b1;
-        if (flush_r == '0 && !wbq_flush_busy && !wbq_flush_fail) begin
+        if (flush_r == '0 && !wbq_flush_busy && !wbq_flush_fail && !(s2_push_r && push_flush_r))
+        begin
           flush_active_r <= 1'b0;
           flush_done_r   <= 1'b1;
         end
@@ -756,7 +764,7 @@ module imc_mee_tag_cache
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, i_dn_rsp.tag, wbq_match_index};
+  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, i_dn_rsp.tag};
 
 `ifndef SYNTHESIS
   // verilog_format: off

@@ -11,19 +11,16 @@ module imc_mee_tag_wbq
   input line_addr_t i_tag_base,
 
   output logic o_room,
+  output logic o_room_two,
   input logic i_alloc,
   input logic [TAGBLK_W-1:0] i_alloc_block,
   input logic i_alloc_flush,
+  input logic i_alloc_current,
+  input data_t i_alloc_data,
   input logic i_flush_start,
-  output logic [INDEX_W-1:0] o_alloc_index,
-
-  input logic i_data_valid,
-  input logic [INDEX_W-1:0] i_data_index,
-  input data_t i_data,
 
   input logic [TAGBLK_W-1:0] i_lookup_block,
   output logic o_match,
-  output logic [INDEX_W-1:0] o_match_index,
   output data_t o_match_data,
   input logic i_take,
 
@@ -46,8 +43,8 @@ module imc_mee_tag_wbq
   logic [DEPTH-1:0][TAGBLK_W-1:0] block_r;
   data_t data_r[DEPTH];
   addr_t [DEPTH-1:0] addr_r;
-  logic [TAGBLK_W-1:0] alloc_block_r;
-  addr_t data_addr;
+  logic [INDEX_W-1:0] alloc_index;
+  logic [INDEX_W-1:0] match_index;
   logic [DEPTH-1:0] match;
   logic b_mine;
   logic [INDEX_W-1:0] b_index;
@@ -59,30 +56,31 @@ module imc_mee_tag_wbq
   addr_t b_fail_addr_r;
   err_rpt_t err_r;
 
-  // First free entry, and the current copy of a block
+  // First free entry, room for two, and the current copy of a block
   always_comb begin
-    o_room = 1'b0;
-    o_alloc_index = '0;
+    int unsigned free;
+    free = 0;
+    alloc_index = '0;
     for (int index = DEPTH - 1; index >= 0; index--) begin
-      if (!busy_r[index]) begin
-        o_room = 1'b1;
-        o_alloc_index = INDEX_W'(index);
-      end
+      if (!busy_r[index]) alloc_index = INDEX_W'(index);
     end
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      free += int'(!busy_r[index]);
+    end
+    o_room = (free >= 1);
+    o_room_two = (free >= 2);
     o_match = 1'b0;
-    o_match_index = '0;
+    match_index = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
       match[index] = busy_r[index] && current_r[index] && (block_r[index] == i_lookup_block);
       if (match[index]) begin
         o_match = 1'b1;
-        o_match_index = INDEX_W'(index);
+        match_index = INDEX_W'(index);
       end
     end
   end
 
-  // A copy whose data is written in this cycle is taken from the write
-  assign o_match_data = (i_data_valid && i_data_index == o_match_index) ? i_data
-                        : data_r[o_match_index];
+  assign o_match_data = data_r[match_index];
 
   assign b_mine = i_b_valid && (i_b.src == DN_SRC_TAG);
   assign b_index = INDEX_W'(i_b.tag);
@@ -102,44 +100,36 @@ module imc_mee_tag_wbq
           current_r[index] <= 1'b0;
           flush_r[index] <= 1'b0;
         end
-        if (i_take && o_match_index == INDEX_W'(index)) current_r[index] <= 1'b0;
+        if (i_take && match_index == INDEX_W'(index)) current_r[index] <= 1'b0;
         if (i_alloc && block_r[index] == i_alloc_block) current_r[index] <= 1'b0;
-        if (i_alloc && o_alloc_index == INDEX_W'(index)) begin
+        if (i_alloc && alloc_index == INDEX_W'(index)) begin
           busy_r[index] <= 1'b1;
-          current_r[index] <= 1'b1;
-          flush_r[index] <= i_alloc_flush;
+          current_r[index] <= i_alloc_current;
+          flush_r[index] <= i_alloc_flush || i_flush_start;
         end
       end
     end
   end
 
-  // Data follows its allocation by one cycle, so the address is formed from the block held
-  // since then
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) alloc_block_r <= i_alloc_block;
-  end
-
-  assign data_addr = {i_tag_base + LINE_ADDR_W'(alloc_block_r), 6'h0};
-
   always_ff @(posedge i_clk) begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      if (i_alloc && o_alloc_index == INDEX_W'(index)) block_r[index] <= i_alloc_block;
-      if (i_data_valid && i_data_index == INDEX_W'(index)) begin
-        data_r[index] <= i_data;
-        addr_r[index] <= data_addr;
+      if (i_alloc && alloc_index == INDEX_W'(index)) begin
+        block_r[index] <= i_alloc_block;
+        data_r[index]  <= i_alloc_data;
+        addr_r[index]  <= {i_tag_base + LINE_ADDR_W'(i_alloc_block), 6'h0};
       end
     end
   end
 
-  // Send in the order the data came in
+  // Send in allocation order
   imc_fifo #(
     .WIDTH(INDEX_W),
     .DEPTH(DEPTH)
   ) u_send (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_data_valid),
-    .i_data (i_data_index),
+    .i_push (i_alloc),
+    .i_data (alloc_index),
     .o_full (send_full),
     .i_pop  (o_wr_valid && i_wr_ready),
     .o_data (send_index),
@@ -175,8 +165,6 @@ module imc_mee_tag_wbq
     if (b_mine) b_fail_addr_r <= addr_r[b_index];
   end
 
-  // Flush writes still owed
-
   assign o_flush_busy = (flush_r != '0);
   assign o_flush_fail = b_mine && i_b.error && flush_r[b_index];
   assign o_err = err_r;
@@ -188,7 +176,7 @@ module imc_mee_tag_wbq
 `ifndef SYNTHESIS
   // verilog_format: off
   a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> o_room)
+    i_alloc |-> o_room && !send_full)
     else $error("write-back queued with the queue full");
   a_one_current: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(match))
@@ -196,18 +184,6 @@ module imc_mee_tag_wbq
   a_b_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_mine |-> busy_r[b_index] && i_b.tag < req_tag_t'(DEPTH))
     else $error("write response for a free write-back entry");
-  logic alloc_late;
-  logic [INDEX_W-1:0] alloc_late_index;
-  always_ff @(posedge i_clk) begin
-    alloc_late <= i_rst_n && i_alloc;
-    alloc_late_index <= o_alloc_index;
-  end
-  a_data_follows_alloc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_data_valid == alloc_late && (!i_data_valid || i_data_index == alloc_late_index))
-    else $error("write-back data not in the cycle after its allocation");
-  a_send_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_data_valid |-> !send_full && busy_r[i_data_index])
-    else $error("write-back data for a free entry, or send queue overflow");
   a_wr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr))
     else $error("write-back request changed while waiting");

@@ -373,7 +373,7 @@ module tb_tag #(
     if (evt_miss) miss_count++;
 
     // Cases the traffic must reach, counted inside the cache
-    if (u_dut.alloc && u_dut.wbq_match) copies_taken++;
+    if (u_dut.alloc && u_dut.copy_found) copies_taken++;
     if (u_dut.s1_act && u_dut.case_mshr) merges++;
 
     // Answers
