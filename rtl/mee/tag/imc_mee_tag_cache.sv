@@ -47,7 +47,6 @@ module imc_mee_tag_cache
   localparam int unsigned ADDR_TAG_W = TAGBLK_W - SET_W;
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned WB_DEPTH = 8;
-  localparam int unsigned WB_W = $clog2(WB_DEPTH);
   localparam int unsigned WAITS = 2 * MSHRS;
   localparam int unsigned SLOTS = TAGS_PER_BLOCK;
   localparam int unsigned SLOT_W = 3;
@@ -106,6 +105,14 @@ module imc_mee_tag_cache
   logic [SET_W-1:0] tag_raddr;
 
   // Lookup decisions
+  logic [WAYS-1:0] way_valid;
+  logic [WAYS-1:0] way_dirty;
+  logic [WAYS-1:0] way_pending;
+  logic [WAYS-1:0] way_flush;
+  logic alloc_late_r;
+  entry_t alloc_late_entry_r;
+  logic hit_read;
+  logic hit_write;
   logic [WAYS-1:0] way_hit;
   logic hit;
   logic [WAY_W-1:0] hit_way;
@@ -138,6 +145,8 @@ module imc_mee_tag_cache
   logic [MSHR_W-1:0] mshr_write_index;
   logic fill_valid;
   logic [MSHR_W-1:0] fill_index;
+  data_t fill_data;
+  logic fill_error;
   addr_t fill_addr;
   line_addr_t tag_base_r;
   logic mshr_rd_valid;
@@ -159,14 +168,16 @@ module imc_mee_tag_cache
   logic [PORTS-1:0] wait_take;
   logic wait_empty;
   logic wbq_room;
-  logic wbq_alloc;
-  block_t wbq_alloc_block;
-  logic wbq_alloc_flush;
-  logic [WB_W-1:0] wbq_alloc_index;
+  logic wbq_room_two;
+  logic wbq_space;
   logic wbq_match;
-  logic [WB_W-1:0] wbq_match_index;
   data_t wbq_data;
   logic wbq_take;
+  logic push_match;
+  logic copy_found;
+  data_t copy_data;
+  block_t push_block_r;
+  logic push_flush_r;
   logic wbq_flush_busy;
   logic wbq_flush_fail;
   logic wbq_empty;
@@ -180,7 +191,6 @@ module imc_mee_tag_cache
   mac_t s2_mac_r;
   tag_status_e s2_status_r;
   logic s2_push_r;
-  logic [WB_W-1:0] s2_push_index_r;
   tag_rsp_t s2_rsp;
   logic [PORTS-1:0] s2_answer;
 
@@ -324,12 +334,39 @@ module imc_mee_tag_cache
     end
   end
 
+  // State of the set's ways
+  // An allocation reaches the entry state a cycle late to keep the stall decision off the
+  // entry decoders, so the ways take it from its register until then.
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    entry_t entry;
+    logic   taken;
+
+    assign entry = entry_of(WAY_W'(way), s1_set);
+    assign taken = alloc_late_r && alloc_late_entry_r == entry;
+    assign way_valid[way] = valid_r[entry] && !taken;
+    assign way_dirty[way] = dirty_r[entry] && !taken;
+    assign way_pending[way] = pending_r[entry] || taken;
+    assign way_flush[way] = flush_r[entry] && !taken;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_late_r <= 1'b0;
+    end else begin
+      alloc_late_r <= alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) alloc_late_entry_r <= victim_entry;
+  end
+
   // Hit in the array
   always_comb begin
     hit = 1'b0;
     hit_way = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      way_hit[way] = valid_r[entry_of(WAY_W'(way), s1_set)] && (s1_tags[way] == s1_addr_tag);
+      way_hit[way] = way_valid[way] && (s1_tags[way] == s1_addr_tag);
       if (way_hit[way]) begin
         hit = 1'b1;
         hit_way = WAY_W'(way);
@@ -346,18 +383,14 @@ module imc_mee_tag_cache
     victim_way   = '0;
     for (int unsigned offset = 0; offset < WAYS; offset++) begin
       way = victim_ptr_r + WAY_W'(offset);
-      if (!victim_found && !pending_r[entry_of(
-              way, s1_set
-          )] && !valid_r[entry_of(
-              way, s1_set
-          )]) begin
+      if (!victim_found && !way_pending[way] && !way_valid[way]) begin
         victim_found = 1'b1;
         victim_way   = way;
       end
     end
     for (int unsigned offset = 0; offset < WAYS; offset++) begin
       way = victim_ptr_r + WAY_W'(offset);
-      if (!victim_found && !pending_r[entry_of(way, s1_set)]) begin
+      if (!victim_found && !way_pending[way]) begin
         victim_found = 1'b1;
         victim_way   = way;
       end
@@ -365,7 +398,7 @@ module imc_mee_tag_cache
   end
 
   assign victim_entry = entry_of(victim_way, s1_set);
-  assign victim_dirty = valid_r[victim_entry] && dirty_r[victim_entry];
+  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Decide the lookup: hit, merge into a miss register, or a new miss
   assign is_read = (s1_r.kind == TAG_READ);
@@ -373,12 +406,14 @@ module imc_mee_tag_cache
   assign case_miss = !hit && !mshr_match;
   assign mshr_answer = case_mshr && is_read && (mshr_filled || mshr_merged[s1_r.slot]);
   assign mshr_wait = case_mshr && is_read && !mshr_answer;
-  assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_room)
-                      && (!is_read || wbq_match || wait_room);
+  assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_space)
+                      && (!is_read || copy_found || wait_room);
 
   assign s1_stall = maint_now_r || (mshr_wait && !wait_room) || (case_miss && !miss_ready);
   assign s1_act = s1_valid_r && !s1_stall;
   assign alloc = s1_act && case_miss;
+  assign hit_read = s1_valid_r && !maint_now_r && hit && is_read;
+  assign hit_write = s1_valid_r && !maint_now_r && hit && !is_read;
   assign evict = alloc && victim_dirty;
 
   always_ff @(posedge i_clk) begin
@@ -396,8 +431,22 @@ module imc_mee_tag_cache
   assign mshr_prepare = s1_valid_r && !maint_now_r && case_miss && mshr_free;
   assign mshr_write = s1_valid_r && !maint_now_r && !is_read && (case_mshr || mshr_prepare);
   assign mshr_write_index = case_mshr ? mshr_match_index : mshr_free_index;
-  assign fill_valid = i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
-  assign fill_index = MSHR_W'(i_dn_rsp.tag);
+  // Take each fill into a register before it meets the lookup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      fill_valid <= i_dn_rsp_valid && (i_dn_rsp.src == DN_SRC_TAG);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dn_rsp_valid && i_dn_rsp.src == DN_SRC_TAG) begin
+      fill_index <= MSHR_W'(i_dn_rsp.tag);
+      fill_data  <= i_dn_rsp.data;
+      fill_error <= i_dn_rsp.error;
+    end
+  end
 
   imc_mee_tag_mshr #(
     .MSHRS  (MSHRS),
@@ -419,16 +468,16 @@ module imc_mee_tag_cache
     .i_alloc(alloc),
     .i_alloc_block(s1_r.block),
     .i_alloc_entry(victim_entry),
-    .i_alloc_copy(wbq_match),
-    .i_alloc_data(wbq_data),
+    .i_alloc_copy(copy_found),
+    .i_alloc_data(copy_data),
     .i_write(mshr_write),
     .i_write_index(mshr_write_index),
     .i_write_slot(s1_r.slot),
     .i_write_mac(s1_r.mac),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
-    .i_fill_data(i_dn_rsp.data),
-    .i_fill_error(i_dn_rsp.error),
+    .i_fill_data(fill_data),
+    .i_fill_error(fill_error),
     .o_fill_addr(fill_addr),
     .o_rd_valid(mshr_rd_valid),
     .o_rd_index(mshr_rd_index),
@@ -458,7 +507,7 @@ module imc_mee_tag_cache
   end
 
   // Reads waiting on a fill
-  assign wait_add = s1_act && is_read && ((case_miss && !wbq_match) || mshr_wait);
+  assign wait_add = s1_act && is_read && ((case_miss && !copy_found) || mshr_wait);
 
   imc_mee_tag_wait #(
     .WAITS (WAITS),
@@ -474,8 +523,8 @@ module imc_mee_tag_cache
     .i_add_tag(s1_r.tag),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
-    .i_fill_data(i_dn_rsp.data),
-    .i_fill_error(i_dn_rsp.error),
+    .i_fill_data(fill_data),
+    .i_fill_error(fill_error),
     .o_answer_valid(wait_answer_valid),
     .o_answer(wait_answer),
     .i_answer_take(wait_take),
@@ -485,10 +534,20 @@ module imc_mee_tag_cache
   // Write-back queue
   // A miss on a block still queued or awaiting its B takes the queued copy instead of reading
   // DRAM. The copy installs dirty, so a write-back that fails is written again later.
-  assign wbq_alloc = evict || flush_now;
-  assign wbq_alloc_block = flush_now ? flush_block : {s1_tags[victim_way], s1_set};
-  assign wbq_alloc_flush = flush_now || i_flush_start || (flush_active_r && flush_r[victim_entry]);
-  assign wbq_take = alloc && wbq_match;
+  // An eviction or flush read enters the queue with its data in the next cycle, so a lookup
+  // in that cycle finds the copy on its way in. One slot stays free for it.
+  assign push_match = s2_push_r && push_block_r == s1_r.block;
+  assign copy_found = push_match || wbq_match;
+  assign copy_data  = push_match ? bank_rdata : wbq_data;
+  assign wbq_take   = alloc && wbq_match && !push_match;
+  assign wbq_space  = s2_push_r ? wbq_room_two : wbq_room;
+
+  always_ff @(posedge i_clk) begin
+    if (read_all) begin
+      push_block_r <= flush_now ? flush_block : {s1_tags[victim_way], s1_set};
+      push_flush_r <= flush_now || i_flush_start || (flush_active_r && way_flush[victim_way]);
+    end
+  end
   assign flush_block = {ram_tags[maint_entry_r[ENTRY_W-1-:WAY_W]], maint_entry_r[SET_W-1:0]};
 
   imc_mee_tag_wbq #(
@@ -498,16 +557,15 @@ module imc_mee_tag_cache
     .i_rst_n(i_rst_n),
     .i_tag_base(tag_base_r),
     .o_room(wbq_room),
-    .i_alloc(wbq_alloc),
-    .i_alloc_block(wbq_alloc_block),
-    .i_alloc_flush(wbq_alloc_flush),
-    .o_alloc_index(wbq_alloc_index),
-    .i_data_valid(s2_push_r),
-    .i_data_index(s2_push_index_r),
-    .i_data(bank_rdata),
+    .o_room_two(wbq_room_two),
+    .i_alloc(s2_push_r),
+    .i_alloc_block(push_block_r),
+    .i_alloc_flush(push_flush_r),
+    .i_alloc_current(!(alloc && push_match)),
+    .i_alloc_data(bank_rdata),
+    .i_flush_start(i_flush_start),
     .i_lookup_block(s1_r.block),
     .o_match(wbq_match),
-    .o_match_index(wbq_match_index),
     .o_match_data(wbq_data),
     .i_take(wbq_take),
     .o_wr_valid(o_dn_wr_valid),
@@ -529,9 +587,9 @@ module imc_mee_tag_cache
   assign bank_waddr = maint_now_r ? install_entry : hit_entry;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_bank
-    assign bank_re[slot] = read_all || (s1_act && hit && is_read && s1_r.slot == SLOT_W'(slot));
+    assign bank_re[slot] = read_all || (hit_read && s1_r.slot == SLOT_W'(slot));
     assign bank_we[slot] = (maint_now_r && maint_install_r && !install_error)
-                           || (s1_act && hit && !is_read && s1_r.slot == SLOT_W'(slot));
+                           || (hit_write && s1_r.slot == SLOT_W'(slot));
     assign bank_wdata[slot] = maint_now_r ? install_data[MAC_W*slot+:MAC_W] : s1_r.mac;
 
     imc_ram_1r1w #(
@@ -554,7 +612,7 @@ module imc_mee_tag_cache
       s2_valid_r <= 1'b0;
       s2_push_r  <= 1'b0;
     end else begin
-      s2_valid_r <= s1_act && is_read && (hit || mshr_answer || (case_miss && wbq_match));
+      s2_valid_r <= s1_act && is_read && (hit || mshr_answer || (case_miss && copy_found));
       s2_push_r  <= read_all;
     end
   end
@@ -566,9 +624,8 @@ module imc_mee_tag_cache
       s2_slot_r <= s1_r.slot;
       s2_from_ram_r <= hit;
       s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1_r.slot]) ? TAG_FAIL_READ : TAG_OK;
-      s2_mac_r <= case_miss ? wbq_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
+      s2_mac_r <= case_miss ? copy_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
     end
-    if (read_all) s2_push_index_r <= wbq_alloc_index;
   end
 
   always_comb begin
@@ -591,11 +648,13 @@ module imc_mee_tag_cache
 
   // Install a filled block, or write back a flushed entry, in a cycle without a lookup
   assign install_pick = !maint_now_r && install_valid;
-  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r];
+  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r]
+                           && !(alloc_late_r && alloc_late_entry_r == scan_r);
   assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
   assign maint_next = install_pick || flush_pick;
   assign flush_now = maint_now_r && !maint_install_r && valid_r[maint_entry_r]
-                     && dirty_r[maint_entry_r] && wbq_room;
+                     && dirty_r[maint_entry_r] && wbq_space
+                     && !(alloc_late_r && alloc_late_entry_r == maint_entry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -627,12 +686,12 @@ module imc_mee_tag_cache
           if (mshr_dirty[index]) flush_r[mshr_entry[index]] <= 1'b1;
         end
       end
-      if (s1_act && hit && !is_read) dirty_r[hit_entry] <= 1'b1;
-      if (alloc) begin
-        valid_r[victim_entry]   <= 1'b0;
-        dirty_r[victim_entry]   <= 1'b0;
-        pending_r[victim_entry] <= 1'b1;
-        flush_r[victim_entry]   <= 1'b0;
+      if (hit_write) dirty_r[hit_entry] <= 1'b1;
+      if (alloc_late_r) begin
+        valid_r[alloc_late_entry_r]   <= 1'b0;
+        dirty_r[alloc_late_entry_r]   <= 1'b0;
+        pending_r[alloc_late_entry_r] <= 1'b1;
+        flush_r[alloc_late_entry_r]   <= 1'b0;
       end
       if (maint_now_r && maint_install_r) begin
         valid_r[install_entry]   <= !install_error;
@@ -662,7 +721,8 @@ module imc_mee_tag_cache
         scan_r <= '0;
       end else if (flush_active_r) begin
         if (wbq_flush_fail) flush_error_r <= 1'b1;
-        if (flush_r == '0 && !wbq_flush_busy && !wbq_flush_fail) begin
+        if (flush_r == '0 && !wbq_flush_busy && !wbq_flush_fail && !(s2_push_r && push_flush_r))
+        begin
           flush_active_r <= 1'b0;
           flush_done_r   <= 1'b1;
         end
@@ -685,7 +745,7 @@ module imc_mee_tag_cache
       err_rd_r <= '0;
       evt_miss_r <= 1'b0;
     end else begin
-      fill_fail_r <= fill_valid && i_dn_rsp.error;
+      fill_fail_r <= fill_valid && fill_error;
       err_rd_r.valid <= fill_fail_r;
       err_rd_r.kind <= ERR_READ;
       err_rd_r.addr <= fill_fail_addr_r;
@@ -704,7 +764,7 @@ module imc_mee_tag_cache
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, wbq_match_index};
+  assign unused_inputs = ^{i_cfg, i_dn_rsp.hash, i_dn_rsp.tag};
 
 `ifndef SYNTHESIS
   // verilog_format: off

@@ -337,8 +337,18 @@ module tb_tag #(
     dn_b_valid = 1'b0;
     dn_b = '0;
     pick = -1;
+    // Writes to one address keep their order, as writes of one AXI ID do
     foreach (dram_writes[index]) begin
-      if (dram_writes[index].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = index;
+      bit older_same;
+      older_same = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        if (dram_writes[older].addr == dram_writes[index].addr) older_same = 1'b1;
+      end
+      if (dram_writes[index].due <= cycle && !older_same && (pick < 0 || $urandom_range(
+              1
+          ) == 0)) begin
+        pick = index;
+      end
     end
     if (pick >= 0) begin
       b_write = dram_writes[pick];
@@ -363,7 +373,7 @@ module tb_tag #(
     if (evt_miss) miss_count++;
 
     // Cases the traffic must reach, counted inside the cache
-    if (u_dut.alloc && u_dut.wbq_match) copies_taken++;
+    if (u_dut.alloc && u_dut.copy_found) copies_taken++;
     if (u_dut.s1_act && u_dut.case_mshr) merges++;
 
     // Answers
@@ -698,6 +708,7 @@ module tb_tag #(
     set_dram(4, 40, 300, 400, 100, 0, 0);
     for (int round = 0; round < 6; round++) begin
       int unsigned set;
+      if (round == 0) set_dram(4, 40, 5000, 6000, 100, 0, 0);
       set = $urandom_range(SETS - 1);
       for (int way = 0; way < 8; way++) begin
         req[0] = '0;
@@ -708,6 +719,18 @@ module tb_tag #(
         while (req_valid[0]) step();
       end
       run(20);
+
+      // The first round also runs FLUSH while the evictions' write-backs wait for their B,
+      // which takes longer than the scan of every entry
+      if (round == 0) begin
+        flush(failed);
+        set_dram(4, 40, 300, 400, 100, 0, 0);
+        if (dram_writes.size() != 0) begin
+          $error("%s: FLUSH done with %0d queued write-backs awaiting their B", NAME,
+                 dram_writes.size());
+          errors++;
+        end
+      end
       for (int way = 0; way < 8; way++) begin
         req_tag_t tag;
         void'(free_read_tag(0, tag));
