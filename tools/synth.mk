@@ -68,7 +68,7 @@ SYNTH_FLOP_ARRAY_BITS := 16384
 SYNTH_MEMORY_top := $(SYNTH_FLOP_ARRAY_BITS)
 SYNTH_MEMORY_meta := $(SYNTH_FLOP_ARRAY_BITS)
 
-SYNTH_RUNS := top $(SYNTH_UNITS)
+SYNTH_RUNS := top mee_top $(SYNTH_UNITS)
 
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_VT='$(SYNTH_VT)' \
 	SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_MACROS='$(SYNTH_MACROS)' SYNTH_FIGURES='$(SYNTH_FIGURES)'
@@ -90,16 +90,20 @@ define synth_run
 	@echo "synth: $(1) done, worst setup slack $$(awk '/worst slack/ {print $$3}' $(SYNTH_DIR)/$(1)/worst_slack.rpt) ps"
 endef
 
-.PHONY: synth synth-top synth-units synth-summary $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth synth-top synth-mee_top synth-units synth-summary $(addprefix synth-,$(SYNTH_UNITS))
 
 SYNTH_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 synth:
-	-@$(SYNTH_MAKE) -k synth-top synth-units
+	-@$(SYNTH_MAKE) -k synth-top synth-mee_top synth-units
 	@$(SYNTH_MAKE) synth-summary
 
 synth-top:
 	$(call synth_run,top,$(TOP),-f $(RTL_LIST))
+
+# The encryption engine's top, on its own file list
+synth-mee_top:
+	$(call synth_run,mee_top,imc_mee_top,-f rtl/mee/mee.f)
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
