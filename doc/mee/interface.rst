@@ -633,7 +633,8 @@ Errors
      - NODE_TAG
      - Node's DRAM address
    * - Downstream error on a data read or a fill
-     - SLVERR for the operations that needed it
+     - SLVERR for the operations that needed it. A tag written into a tag
+       block whose fill fails is lost, so its line fails its next read.
      - READ
      - Address read
    * - Downstream error on a data write
