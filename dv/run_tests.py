@@ -82,6 +82,8 @@ MEE_MODULES = [
     ("test_mee_smoke", 1, "large"),
     ("test_mee_random", 4, "large"),
     ("test_mee_capacity", 1, "large"),
+    ("test_mee_reencrypt", 1, "default"),
+    ("test_mee_review2", 1, "small"),
 ]
 
 
