@@ -133,8 +133,9 @@ def settle_failed_line(env, address):
     env.golden.settle(address, POISONED)
 
 
-async def evict_tags(env, pages, rng, factor=4, batch=128, latency=8):
-    """Write one line in each tag block of the pages given, factor times as many blocks as the tag cache holds.
+async def evict_tags(env, pages, rng, factor=4, read_back=False, batch=128, latency=8):
+    """Write one line in each tag block of the pages given, factor times as many blocks as the tag cache holds,
+    and read the lines back when read_back is set.
 
     Consecutive tag blocks reach every set, so every cached block is
     replaced. The DRAM model answers at a short latency meanwhile, because
@@ -150,6 +151,9 @@ async def evict_tags(env, pages, rng, factor=4, batch=128, latency=8):
     env.dram.latency = latency
     for first in range(0, len(lines), batch):
         await write_once(env, lines[first:first + batch], rng, ident=0x80)
+    if read_back:
+        for first in range(0, len(lines), batch):
+            await read_lines(env, lines[first:first + batch], ident=0x80)
     env.dram.latency = kept
 
 

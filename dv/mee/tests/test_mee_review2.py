@@ -273,8 +273,8 @@ async def test_overflow_with_both_slots_busy(dut):
 async def test_tag_miss_then_writes_to_overflow(dut):
     """A read that misses its tag block, then writes of the line up to an overflow, with the tag fill delayed."""
     rng = random.Random(SEED * 311)
-    # Eight times the tag cache's blocks, because four times left some blocks cached in this build
-    first_page = tag_pages_needed(8) + 2
+    # Writes alone left some blocks cached in this build, so the lines are read back as well
+    first_page = tag_pages_needed() + 2
     env = await started_env(dut, pages=first_page + 6)
     geometry = env.geometry
     latencies = (0, 80, 300)
@@ -283,7 +283,7 @@ async def test_tag_miss_then_writes_to_overflow(dut):
     await write_once(env, [geometry.line_address(page, 40) for page in pages], rng)
     await write_lines_times(env, targets, MINOR_LIMIT - 3, rng)
     await env.flush()
-    await evict_tags(env, range(tag_pages_needed(8)), rng, factor=8)
+    await evict_tags(env, range(tag_pages_needed()), rng, read_back=True)
     for page, address, extra in zip(pages, targets, latencies):
         await read(env, geometry.line_address(page, 40))
         tag_block = geometry.tag_block_address(geometry.region_line(address) // 8)
