@@ -78,6 +78,11 @@ module imc_mig_lines
   output err_report_t o_err
 );
 
+  // Compressed lines in flight, held in the queue and the skid buffer behind it
+  localparam int unsigned RSP_QUEUE_DEPTH = 6;
+  localparam int unsigned COMP_CREDITS = RSP_QUEUE_DEPTH + 2;
+  localparam int unsigned CREDIT_W = $clog2(COMP_CREDITS + 1);
+
   logic ar_last_r;
   logic zero_last_r;
   logic blk_last_r;
@@ -100,9 +105,16 @@ module imc_mig_lines
   logic buf_comp;
   logic buf_drop;
   mig_rsp_t rsp_in;
+  mig_rsp_t rsp_queued;
+  logic rsp_queue_full;
+  logic rsp_queue_empty;
+  logic rsp_queue_pop;
   logic rsp_valid;
   logic rsp_skid_ready;
   logic rsp_slot;
+  logic rsp_taken;
+  logic [CREDIT_W-1:0] credit_used_r;
+  logic credit_free;
   logic b_slot;
   logic b_to_init;
   err_report_t err_r;
@@ -156,7 +168,7 @@ module imc_mig_lines
   assign buf_drop = buf_valid && buf_error && !(i_b_valid && o_b_error);
   assign buf_write = buf_valid && !buf_error && !i_slot_ret_pack[buf_slot] && w_load
                      && !i_init_busy && !blk_write;
-  assign o_comp_valid = buf_valid && !buf_error && i_slot_ret_pack[buf_slot];
+  assign o_comp_valid = buf_valid && !buf_error && i_slot_ret_pack[buf_slot] && credit_free;
   assign buf_comp = o_comp_valid && i_comp_ready;
   assign buf_pop = buf_drop || buf_write || buf_comp;
   assign zero_pick = pick_of_two(i_slot_zero_valid, zero_last_r);
@@ -183,21 +195,52 @@ module imc_mig_lines
                                      && i_slot_zero_valid[slot] && (zero_pick == 1'(slot));
   end
 
-  // Compressed lines return through a skid buffer, so the compressor sees a registered
-  // ready. Each line's slot size is decoded ahead of the buffer, which keeps the code
-  // decode off the placement path.
+  // A line goes to the compressor only with room reserved for its result, so the mig
+  // never stalls the compressor output. A stalled block write would otherwise hold up every
+  // foreground write queued behind a pack line.
+  assign credit_free = (credit_used_r != CREDIT_W'(COMP_CREDITS));
+  assign rsp_taken = rsp_valid && i_slot_rsp_ready[rsp_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) credit_used_r <= '0;
+    else credit_used_r <= credit_used_r + CREDIT_W'(buf_comp) - CREDIT_W'(rsp_taken);
+  end
+
+  // Decode each line's slot size ahead of the queue, which keeps the code decode off the
+  // placement path
   always_comb begin
     rsp_in.granules = code_granules(i_comp_rsp.code);
     rsp_in.rsp = i_comp_rsp;
   end
 
+  imc_fifo #(
+    .WIDTH($bits(mig_rsp_t)),
+    .DEPTH(RSP_QUEUE_DEPTH)
+  ) u_rsp_queue (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_comp_rsp_valid && i_rst_n),
+    .i_data (rsp_in),
+    .o_full (rsp_queue_full),
+    .i_pop  (rsp_queue_pop),
+    .o_data (rsp_queued),
+    .o_empty(rsp_queue_empty),
+    // Occupancy is not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rsp_queue_pop = !rsp_queue_empty && rsp_skid_ready;
+
+  // Hand lines to the slots from a register
   imc_skid #(
     .WIDTH($bits(mig_rsp_t))
   ) u_rsp_skid (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_comp_rsp_valid && i_rst_n),
-    .i_data (rsp_in),
+    .i_valid(!rsp_queue_empty),
+    .i_data (rsp_queued),
     .o_ready(rsp_skid_ready),
     .o_valid(rsp_valid),
     .o_data (o_rsp),
@@ -205,7 +248,7 @@ module imc_mig_lines
   );
 
   assign rsp_slot = o_rsp.rsp.tag[TAG_W-1];
-  assign o_comp_rsp_ready = i_rst_n && rsp_skid_ready;
+  assign o_comp_rsp_ready = i_rst_n;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rsp
     assign o_slot_rsp_valid[slot] = rsp_valid && (rsp_slot == 1'(slot));
@@ -303,6 +346,13 @@ module imc_mig_lines
   a_w_strobes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> o_w.strb != '0)
   else $error("migration write with no strobe set");
+  a_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_rsp_valid |-> !rsp_queue_full)
+  else $error("compressed line without room in the queue");
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    credit_used_r <= CREDIT_W'(COMP_CREDITS))
+  else $error("more compressed lines in flight than credits");
   a_comp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_comp_valid && !i_comp_ready |=> o_comp_valid && $stable(
