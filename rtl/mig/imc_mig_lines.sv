@@ -79,7 +79,7 @@ module imc_mig_lines
 );
 
   // Compressed lines in flight, held in the queue and the skid buffer behind it
-  localparam int unsigned RSP_QUEUE_DEPTH = 6;
+  localparam int unsigned RSP_QUEUE_DEPTH = 4;
   localparam int unsigned COMP_CREDITS = RSP_QUEUE_DEPTH + 2;
   localparam int unsigned CREDIT_W = $clog2(COMP_CREDITS + 1);
 
