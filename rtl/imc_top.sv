@@ -259,6 +259,7 @@ module imc_top
   logic chunk_refill;
   logic alloc_flush_done;
   logic meta_flush_done;
+  logic meta_flush_error;
 
   // Migration engine and metadata cache
   logic lock_req_valid;
@@ -470,6 +471,7 @@ module imc_top
     .o_inval_done(inval_done),
     .i_flush_req(cmd_start[CMD_FLUSH]),
     .o_flush_done(meta_flush_done),
+    .o_flush_error(meta_flush_error),
     .o_err(meta_err),
     .o_hit(cnt_pulse[CNT_META_HIT]),
     .o_miss(cnt_pulse[CNT_META_MISS]),
@@ -839,11 +841,12 @@ module imc_top
     .i_rst_n(i_rst_n),
     .i_start(cmd_start[CMD_FLUSH]),
     .i_meta_done(meta_flush_done),
+    .i_meta_error(meta_flush_error),
     .i_alloc_done(alloc_flush_done),
     .o_busy(cmd_busy[CMD_FLUSH]),
-    .o_done(cmd_done[CMD_FLUSH])
+    .o_done(cmd_done[CMD_FLUSH]),
+    .o_error(cmd_error[CMD_FLUSH])
   );
-  assign cmd_error[CMD_FLUSH] = 1'b0;
 
   // Counters driven elsewhere
   assign cnt_pulse[CNT_FREE_CHUNKS] = 1'b0;

@@ -91,6 +91,7 @@ module imc_meta_cache
   output logic o_inval_done,
   input  logic i_flush_req,
   output logic o_flush_done,
+  output logic o_flush_error,
 
   output err_report_t [META_ERR_REPORTS-1:0] o_err,
   output logic o_hit,
@@ -202,15 +203,25 @@ module imc_meta_cache
   logic [ROW_W-1:0] victim_row;
   page_t victim_page;
   logic victim_valid;
-  logic victim_dirty;
   header_t victim_hdr;
   logic [ACCESS_W-1:0] victim_access;
   logic alloc;
 
   // Miss unit
-  logic miss_victim_valid;
-  logic [ROW_W-1:0] miss_victim_row;
-  page_t miss_victim_page;
+  logic clean_found;
+  logic [ROW_W-1:0] clean_row;
+  logic clean_req;
+  logic clean_valid;
+  logic [ROW_W-1:0] clean_req_row;
+  logic clean_ok;
+  page_t clean_page;
+  logic clean_drop;
+  logic retry_valid;
+  logic [ROW_W-1:0] retry_row;
+  logic retry_take;
+  logic wb_done_valid;
+  logic [ROW_W-1:0] wb_done_row;
+  logic fl_error_r;
   logic wb_ready;
   logic wb_idle;
   logic inst_valid;
@@ -243,7 +254,7 @@ module imc_meta_cache
   logic unlock_done;
   logic [ROW_W-1:0] unlock_row;
   logic whole_open;
-  logic whole_victim;
+  logic whole_clean;
   logic lock_read_req;
   logic whole_lock;
   logic whole_flush;
@@ -496,6 +507,8 @@ module imc_meta_cache
   end
 
   assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_found;
+  assign clean_req = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
+                     && clean_found;
 
   // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
   // unpack. The conditions leave out the field decode and the placement to keep them off the
@@ -512,7 +525,7 @@ module imc_meta_cache
   //--------------------------------------------------------------------------
   // Entry state
 
-  assign inval_now = inval_pend_r && !(|mshr_valid) && !l1_valid_r && !upd_busy;
+  assign inval_now = inval_pend_r && !(|mshr_valid) && !l1_valid_r && !upd_busy && wb_idle;
 
   imc_meta_entries #(
     .META_ENTRIES(META_ENTRIES),
@@ -533,10 +546,22 @@ module imc_meta_cache
     .o_victim_row(victim_row),
     .o_victim_page(victim_page),
     .o_victim_valid(victim_valid),
-    .o_victim_dirty(victim_dirty),
     .o_victim_hdr(victim_hdr),
     .o_victim_access(victim_access),
     .i_alloc(alloc),
+    .o_clean_found(clean_found),
+    .o_clean_row(clean_row),
+    .i_clean_row(clean_req_row),
+    .o_clean_ok(clean_ok),
+    .o_clean_page(clean_page),
+    .i_wb_take(whole_clean || whole_flush),
+    .i_wb_row(whole_read_row),
+    .i_wb_done(wb_done_valid),
+    .i_wb_done_row(wb_done_row),
+    .i_wb_done_error(wb_err_valid),
+    .o_retry_valid(retry_valid),
+    .o_retry_row(retry_row),
+    .i_retry_take(retry_take),
     .i_place_fire(place_fire),
     .i_place_hdr(place_hdr),
     .i_commit(commit),
@@ -550,7 +575,6 @@ module imc_meta_cache
     .o_rd_hdr(rd_hdr),
     .i_flush_check_row(fl_check_row),
     .i_flush_row(fl_row_r),
-    .i_flush_take(whole_flush),
     .o_flush_need(fl_need),
     .o_flush_page(fl_page),
     .i_install(install),
@@ -601,12 +625,12 @@ module imc_meta_cache
 
   always_comb begin
     whole_open = i_rst_n && !install && !pw_valid_r && !unlock_we && (!l1_valid_r || l1_fire);
-    whole_victim = whole_open && miss_victim_valid;
-    whole_lock = whole_open && !whole_victim && lock_read_req;
-    whole_flush = whole_open && !whole_victim && !whole_lock && fl_need_r
+    whole_clean = whole_open && clean_valid && clean_ok;
+    whole_lock = whole_open && !whole_clean && lock_read_req;
+    whole_flush = whole_open && !whole_clean && !whole_lock && fl_need_r
                   && (fl_state_r == FL_WALK) && wb_ready;
-    whole_read = whole_victim || whole_lock || whole_flush;
-    if (whole_victim) whole_read_row = miss_victim_row;
+    whole_read = whole_clean || whole_lock || whole_flush;
+    if (whole_clean) whole_read_row = clean_req_row;
     else if (whole_lock) whole_read_row = ls_row[whole_lock_slot];
     else whole_read_row = fl_row_r;
   end
@@ -758,15 +782,19 @@ module imc_meta_cache
     .i_alloc_idx(mshr_free_idx),
     .i_alloc_page(l1_page_r),
     .i_alloc_row(victim_row),
-    .i_alloc_dirty(victim_dirty),
-    .i_alloc_victim_page(victim_page),
-    .o_victim_valid(miss_victim_valid),
-    .o_victim_row(miss_victim_row),
-    .o_victim_page(miss_victim_page),
-    .i_victim_grant(whole_victim),
+    .i_clean_req(clean_req),
+    .i_clean_req_row(clean_row),
+    .i_retry_valid(retry_valid && !inval_pend_r),
+    .i_retry_row(retry_row),
+    .o_retry_take(retry_take),
+    .o_clean_valid(clean_valid),
+    .o_clean_row(clean_req_row),
+    .i_clean_grant(whole_clean),
+    .i_clean_drop(clean_drop),
     .o_wb_ready(wb_ready),
-    .i_wb_read(whole_victim || whole_flush),
-    .i_wb_read_page(whole_victim ? miss_victim_page : fl_page),
+    .i_wb_read(whole_clean || whole_flush),
+    .i_wb_read_page(whole_clean ? clean_page : fl_page),
+    .i_wb_read_row(whole_read_row),
     .i_wb_load(rd_pending_r && !rd_to_lock_r),
     .i_wb_entry(rd_entry),
     .o_wb_idle(wb_idle),
@@ -789,8 +817,13 @@ module imc_meta_cache
     .i_b_valid(i_b_valid),
     .i_b(i_b),
     .o_wb_err_valid(wb_err_valid),
-    .o_wb_err_addr(wb_err_addr)
+    .o_wb_err_addr(wb_err_addr),
+    .o_wb_done_valid(wb_done_valid),
+    .o_wb_done_row(wb_done_row)
   );
+
+  // Drop a write-back request whose entry was written back or replaced since
+  assign clean_drop  = clean_valid && !clean_ok;
 
   //--------------------------------------------------------------------------
   // Lock slots
@@ -843,16 +876,28 @@ module imc_meta_cache
   assign fl_check_row = (fl_state_r == FL_IDLE) ? '0 : fl_row_r + 1'b1;
 
   // Check the next row a cycle ahead, so the flag mux stays off the entry access choice. Only
-  // a miss that claims the row can clean it in between.
+  // a miss that claims the row or another write-back of it can clean it in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fl_need_r <= 1'b0;
     end else if (((fl_state_r == FL_IDLE) && i_flush_req) || fl_advance) begin
-      fl_need_r <= fl_need && !(alloc && (victim_row == fl_check_row)) && !inval_now;
-    end else if ((alloc && (victim_row == fl_row_r)) || inval_now) begin
+      fl_need_r <= fl_need && !(alloc && (victim_row == fl_check_row))
+                   && !(whole_clean && (clean_req_row == fl_check_row)) && !inval_now;
+    end else if ((alloc && (victim_row == fl_row_r)) || (whole_clean && (clean_req_row == fl_row_r))
+                 || inval_now) begin
       fl_need_r <= 1'b0;
     end
   end
+
+  // A FLUSH during which any write-back failed ends with an error, because an entry may be
+  // left dirty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fl_error_r <= 1'b0;
+    else if ((fl_state_r == FL_IDLE) && i_flush_req) fl_error_r <= 1'b0;
+    else if (wb_err_valid && (fl_state_r != FL_IDLE)) fl_error_r <= 1'b1;
+  end
+
+  assign o_flush_error = fl_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -929,6 +974,7 @@ module imc_meta_cache
     .i_mshr_freed(mshr_freed),
     .i_wb_err_valid(wb_err_valid),
     .i_wb_err_addr(wb_err_addr),
+    .i_wb_done(wb_done_valid),
     .i_unlock_done(unlock_done),
     .i_unlock_page(i_unlock_page),
     .i_lock_grant(rd_pending_r && rd_to_lock_r),

@@ -34,10 +34,28 @@ module imc_meta_entries
   output logic [ROW_W-1:0] o_victim_row,
   output page_t o_victim_page,
   output logic o_victim_valid,
-  output logic o_victim_dirty,
   output header_t o_victim_hdr,
   output logic [ACCESS_W-1:0] o_victim_access,
   input logic i_alloc,
+
+  // Dirty way of the set in stage 1 to write back ahead of a replacement
+  output logic o_clean_found,
+  output logic [ROW_W-1:0] o_clean_row,
+
+  // Write-back requests: checked before their read, taken, and finished
+  input logic [ROW_W-1:0] i_clean_row,
+  output logic o_clean_ok,
+  output page_t o_clean_page,
+  input logic i_wb_take,
+  input logic [ROW_W-1:0] i_wb_row,
+  input logic i_wb_done,
+  input logic [ROW_W-1:0] i_wb_done_row,
+  input logic i_wb_done_error,
+
+  // Entries whose write-back failed, visited in turn for a retry
+  output logic o_retry_valid,
+  output logic [ROW_W-1:0] o_retry_row,
+  input logic i_retry_take,
 
   // Placement of a write in stage 1
   input logic i_place_fire,
@@ -59,7 +77,6 @@ module imc_meta_entries
   // Flush walk
   input logic [ROW_W-1:0] i_flush_check_row,
   input logic [ROW_W-1:0] i_flush_row,
-  input logic i_flush_take,
   output logic o_flush_need,
   output page_t o_flush_page,
 
@@ -97,11 +114,16 @@ module imc_meta_entries
   logic [META_ENTRIES-1:0] lock_r;
   logic [META_ENTRIES-1:0] claim_r;
   logic [META_ENTRIES-1:0] pinned_r;
+  logic [META_ENTRIES-1:0] wb_busy_r;
+  logic [META_ENTRIES-1:0] wb_failed_r;
+  logic [ROW_W-1:0] retry_row_r;
   logic [2:0] plru_r[SETS];
 
   logic [SET_W-1:0] l1_set;
   logic [1:0] l1_way;
   logic [WAYS-1:0] victim_cand;
+  logic [WAYS-1:0] way_free;
+  logic [WAYS-1:0] clean_cand;
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_dirty;
   logic [WAYS-1:0][PTAG_W-1:0] way_tag;
@@ -121,8 +143,8 @@ module imc_meta_entries
   logic [ROW_W-1:0] hdr_commit_row_r;
   header_t hdr_commit_r;
   logic [ROW_W-1:0] rd_row_r;
-  logic flush_clear_r;
-  logic [ROW_W-1:0] flush_clear_row_r;
+  logic wb_clear_r;
+  logic [ROW_W-1:0] wb_clear_row_r;
 
   // Saturating access count
   function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
@@ -188,14 +210,18 @@ module imc_meta_entries
   // Choose a victim way that is neither claimed, locked nor pinned, counting the pin of the
   // previous cycle's placement that is still held. Every way of the set is read from the set
   // register first and the late way choice only picks among four, to keep the choice off the
-  // wide header mux.
+  // wide header mux. Only a clean way is replaced. A dirty one is written back first and stays
+  // resident until its write-back succeeds, so a failed write-back loses nothing.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      victim_cand[way] = !claim_r[{l1_set, 2'(way)}] && !lock_r[{l1_set, 2'(way)}]
-                         && !pinned_r[{l1_set, 2'(way)}]
-                         && !(hdr_place_we_r && (hdr_place_row_r == {l1_set, 2'(way)}));
       way_valid[way] = valid_r[{l1_set, 2'(way)}];
       way_dirty[way] = dirty_r[{l1_set, 2'(way)}];
+      way_free[way] = !claim_r[{l1_set, 2'(way)}] && !lock_r[{l1_set, 2'(way)}]
+                      && !pinned_r[{l1_set, 2'(way)}]
+                      && !(hdr_place_we_r && (hdr_place_row_r == {l1_set, 2'(way)}))
+                      && !wb_busy_r[{l1_set, 2'(way)}] && !wb_failed_r[{l1_set, 2'(way)}];
+      victim_cand[way] = way_free[way] && !(way_valid[way] && way_dirty[way]);
+      clean_cand[way] = way_free[way] && way_valid[way] && way_dirty[way];
       way_tag[way] = tag_r[{l1_set, 2'(way)}];
       way_access[way] = access_r[{l1_set, 2'(way)}];
       way_hdr[way] = header_at(
@@ -233,9 +259,33 @@ module imc_meta_entries
     o_victim_row = {l1_set, victim_way};
     o_victim_page = page_t'({way_tag[victim_way], l1_set});
     o_victim_valid = way_valid[victim_way];
-    o_victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
     o_victim_access = way_access[victim_way];
     o_victim_hdr = way_hdr[victim_way];
+  end
+
+  // Lowest dirty way to write back when no way is clean
+  always_comb begin
+    o_clean_found = |clean_cand;
+    o_clean_row   = {l1_set, 2'd0};
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (clean_cand[way]) o_clean_row = {l1_set, 2'(way)};
+    end
+  end
+
+  // A write-back request is still wanted when its entry is dirty and no write-back of it runs
+  assign o_clean_ok = valid_r[i_clean_row] && dirty_r[i_clean_row] && !wb_busy_r[i_clean_row]
+                      && !claim_r[i_clean_row];
+  assign o_clean_page = page_t'({tag_r[i_clean_row], i_clean_row[ROW_W-1:2]});
+
+  // Step through the entries and stop at one whose write-back failed until it is taken, so an
+  // entry is tried again at most once in every META_ENTRIES cycles
+  assign o_retry_valid = valid_r[retry_row_r] && wb_failed_r[retry_row_r] && dirty_r[retry_row_r]
+                         && !wb_busy_r[retry_row_r];
+  assign o_retry_row = retry_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retry_row_r <= '0;
+    else if (!o_retry_valid || i_retry_take) retry_row_r <= retry_row_r + 1'b1;
   end
 
   // Add the slot of a failed write to the dead count
@@ -266,7 +316,8 @@ module imc_meta_entries
   assign o_rd_hdr = hdr_r[rd_row_r];
 
   // Flush walk
-  assign o_flush_need = valid_r[i_flush_check_row] && dirty_r[i_flush_check_row];
+  assign o_flush_need = valid_r[i_flush_check_row] && dirty_r[i_flush_check_row]
+                        && !wb_busy_r[i_flush_check_row];
   assign o_flush_page = page_t'({tag_r[i_flush_row], i_flush_row[ROW_W-1:2]});
 
   always_comb begin
@@ -275,32 +326,42 @@ module imc_meta_entries
     end
   end
 
-  // Clear the dirty flag of a flushed entry a cycle late, so the flush decision stays off the
-  // enables of every flag. A write to the entry in either cycle leaves it dirty.
+  // Clear the dirty flag of an entry read for its write-back a cycle late, so the decision
+  // stays off the enables of every flag. A write to the entry in either cycle leaves it dirty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_clear_r <= 1'b0;
+      wb_clear_r <= 1'b0;
     end else begin
-      flush_clear_r <= i_flush_take && !(i_place_fire && (i_l1_row == i_flush_row))
-                       && !(i_commit && (i_commit_row == i_flush_row));
+      wb_clear_r <= i_wb_take && !(i_place_fire && (i_l1_row == i_wb_row))
+                    && !(i_commit && (i_commit_row == i_wb_row));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    flush_clear_row_r <= i_flush_row;
+    wb_clear_row_r <= i_wb_row;
   end
 
   // Entry flags, with the later statements taking priority
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      dirty_r  <= '0;
-      lock_r   <= '0;
-      claim_r  <= '0;
+      valid_r <= '0;
+      dirty_r <= '0;
+      lock_r <= '0;
+      claim_r <= '0;
       pinned_r <= '0;
+      wb_busy_r <= '0;
+      wb_failed_r <= '0;
       for (int set = 0; set < SETS; set++) plru_r[set] <= '0;
     end else begin
-      if (flush_clear_r) dirty_r[flush_clear_row_r] <= 1'b0;
+      if (wb_clear_r) dirty_r[wb_clear_row_r] <= 1'b0;
+
+      // Keep an entry resident while its write-back runs, and dirty again if it failed
+      if (i_wb_take) wb_busy_r[i_wb_row] <= 1'b1;
+      if (i_wb_done) begin
+        wb_busy_r[i_wb_done_row]   <= 1'b0;
+        wb_failed_r[i_wb_done_row] <= i_wb_done_error && valid_r[i_wb_done_row];
+        if (i_wb_done_error && valid_r[i_wb_done_row]) dirty_r[i_wb_done_row] <= 1'b1;
+      end
 
       // Update recency, pins and dirty state; a placement pins its entry a cycle late, with
       // its header write, so the placement outcome stays off the enables of every flag
@@ -342,6 +403,7 @@ module imc_meta_entries
       if (i_inval) begin
         valid_r <= '0;
         dirty_r <= '0;
+        wb_failed_r <= '0;
       end
     end
   end
@@ -399,6 +461,17 @@ module imc_meta_entries
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> !pinned_r[o_victim_row] && !lock_r[o_victim_row] && !claim_r[o_victim_row])
   else $error("pinned, locked or claimed way chosen as victim");
+  a_victim_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> !(valid_r[o_victim_row] && dirty_r[o_victim_row]) && !wb_busy_r[o_victim_row]
+    && !wb_failed_r[o_victim_row])
+  else $error("dirty way or way with a write-back chosen as victim");
+  a_wb_take_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> !wb_busy_r[i_wb_row])
+  else $error("second write-back of an entry while one runs");
+  a_wb_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> wb_busy_r[i_wb_done_row])
+  else $error("write-back finished for an entry without one");
   a_pin_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> pinned_r[i_commit_row])
   else $error("pin released twice");

@@ -24,22 +24,26 @@ module imc_meta_miss
   input logic [MSHR_W-1:0] i_alloc_idx,
   input page_t i_alloc_page,
   input logic [ROW_W-1:0] i_alloc_row,
-  input logic i_alloc_dirty,
-  input page_t i_alloc_victim_page,
 
-  // Dirty victim to be read whole
-  output logic o_victim_valid,
-  output logic [ROW_W-1:0] o_victim_row,
-  output page_t o_victim_page,
-  input logic i_victim_grant,
+  // Write-back of a dirty way that a miss wants, or of an entry whose write-back failed
+  input logic i_clean_req,
+  input logic [ROW_W-1:0] i_clean_req_row,
+  input logic i_retry_valid,
+  input logic [ROW_W-1:0] i_retry_row,
+  output logic o_retry_take,
+  output logic o_clean_valid,
+  output logic [ROW_W-1:0] o_clean_row,
+  input logic i_clean_grant,
+  input logic i_clean_drop,
 
   // Write-back buffer load, the entry one cycle after its read
-  output logic   o_wb_ready,
-  input  logic   i_wb_read,
-  input  page_t  i_wb_read_page,
-  input  logic   i_wb_load,
-  input  entry_t i_wb_entry,
-  output logic   o_wb_idle,
+  output logic o_wb_ready,
+  input logic i_wb_read,
+  input page_t i_wb_read_page,
+  input logic [ROW_W-1:0] i_wb_read_row,
+  input logic i_wb_load,
+  input entry_t i_wb_entry,
+  output logic o_wb_idle,
 
   // Fill requests and data
   output logic   o_fill_ar_valid,
@@ -59,19 +63,20 @@ module imc_meta_miss
   output logic o_mshr_freed,
 
   // Write-back bursts and their responses
-  output logic  o_wb_w_valid,
+  output logic o_wb_w_valid,
   output dn_w_t o_wb_w,
-  input  logic  i_wb_w_ready,
-  input  logic  i_b_valid,
-  input  dn_b_t i_b,
-  output logic  o_wb_err_valid,
-  output addr_t o_wb_err_addr
+  input logic i_wb_w_ready,
+  input logic i_b_valid,
+  input dn_b_t i_b,
+  output logic o_wb_err_valid,
+  output addr_t o_wb_err_addr,
+  output logic o_wb_done_valid,
+  output logic [ROW_W-1:0] o_wb_done_row
 );
 
   typedef enum logic [2:0] {
     MS_FREE,
     MS_ADDR,
-    MS_VICTIM,
     MS_ISSUE,
     MS_DATA,
     MS_RELEASE
@@ -80,22 +85,25 @@ module imc_meta_miss
   mshr_state_e [MSHRS-1:0] state_r;
   page_t [MSHRS-1:0] page_r;
   logic [MSHRS-1:0][ROW_W-1:0] row_r;
-  page_t [MSHRS-1:0] victim_page_r;
   logic [MSHRS-1:0] beat_error_r;
   logic [DATA_W-1:0] low_beat_r[MSHRS];
   addr_t [MSHRS-1:0] addr_r;
-  logic [MSHRS-1:0] dirty_r;
   logic addr_pending_r;
   logic [MSHR_W-1:0] addr_idx_r;
   logic [LOW_W:0] addr_low_r;
   logic [PAGE_W-LOW_W-1:0] addr_page_high_r;
   logic [LOW_W:0] buf_low_r;
   addr_t [WB_SLOTS-1:0] slot_addr_r;
+  logic [WB_SLOTS-1:0][ROW_W-1:0] slot_row_r;
+  logic clean_valid_r;
+  logic [ROW_W-1:0] clean_row_r;
+  logic clean_open;
   logic [ADDR_W-8:0] meta_base_r;
   logic unused_base;
   addr_t ar_addr_r;
   addr_t buf_addr_r;
   logic err_valid_r;
+  logic done_valid_r;
   logic [MSHR_W-1:0] err_slot_r;
 
   logic ar_valid_r;
@@ -118,8 +126,6 @@ module imc_meta_miss
   logic [MSHRS-1:0] ready_to_issue;
   logic issue_found;
   logic [MSHR_W-1:0] issue_idx;
-  logic victim_found;
-  logic [MSHR_W-1:0] victim_idx;
   logic slot_found;
   logic [MSHR_W-1:0] slot_idx;
   logic fill_beat;
@@ -158,25 +164,13 @@ module imc_meta_miss
       for (int s = 0; s < WB_SLOTS; s++) begin
         if (slot_busy_r[s] && (slot_page_r[s] == page_r[m])) ready_to_issue[m] = 1'b0;
       end
-      for (int v = 0; v < MSHRS; v++) begin
-        if (((state_r[v] == MS_VICTIM) || ((state_r[v] == MS_ADDR) && dirty_r[v]))
-            && (victim_page_r[v] == page_r[m])) begin
-          ready_to_issue[m] = 1'b0;
-        end
-      end
     end
     issue_found = 1'b0;
-    issue_idx = '0;
-    victim_found = 1'b0;
-    victim_idx = '0;
+    issue_idx   = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (ready_to_issue[m]) begin
         issue_found = 1'b1;
         issue_idx   = MSHR_W'(m);
-      end
-      if (state_r[m] == MS_VICTIM) begin
-        victim_found = 1'b1;
-        victim_idx   = MSHR_W'(m);
       end
     end
     slot_found = 1'b0;
@@ -207,10 +201,9 @@ module imc_meta_miss
     end else begin
       inst_valid_r <= 1'b0;
 
-      if (addr_pending_r) state_r[addr_idx_r] <= dirty_r[addr_idx_r] ? MS_VICTIM : MS_ISSUE;
+      if (addr_pending_r) state_r[addr_idx_r] <= MS_ISSUE;
       if (i_alloc_valid) state_r[i_alloc_idx] <= MS_ADDR;
       addr_pending_r <= i_alloc_valid;
-      if (i_victim_grant) state_r[victim_idx] <= MS_ISSUE;
 
       // Hold the fill request until taken, then load the next
       if (ar_valid_r && i_fill_ar_ready) ar_valid_r <= 1'b0;
@@ -232,12 +225,10 @@ module imc_meta_miss
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       page_r[i_alloc_idx] <= i_alloc_page;
-      dirty_r[i_alloc_idx] <= i_alloc_dirty;
       addr_idx_r <= i_alloc_idx;
       addr_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_alloc_page[LOW_W-1:0]);
       addr_page_high_r <= i_alloc_page[PAGE_W-1:LOW_W];
       row_r[i_alloc_idx] <= i_alloc_row;
-      victim_page_r[i_alloc_idx] <= i_alloc_victim_page;
     end
     if (addr_pending_r)
       addr_r[addr_idx_r] <= addr_join(meta_base_r[ADDR_W-8:LOW_W], addr_page_high_r, addr_low_r);
@@ -258,12 +249,33 @@ module imc_meta_miss
     end
   end
 
+  // One write-back request waits at a time. A miss's own request goes first, and a dropped
+  // one is asked for again when the waiting operation looks its page up after the next event.
+  assign clean_open   = !clean_valid_r || i_clean_grant || i_clean_drop;
+  assign o_retry_take = clean_open && !i_clean_req && i_retry_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_valid_r <= 1'b0;
+    end else if (clean_open) begin
+      clean_valid_r <= i_clean_req || i_retry_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clean_open) clean_row_r <= i_clean_req ? i_clean_req_row : i_retry_row;
+  end
+
+  assign o_clean_valid = clean_valid_r && o_wb_ready;
+  assign o_clean_row   = clean_row_r;
+
   // Write-back slots and the burst buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_busy_r <= '0;
       load_pending_r <= 1'b0;
       err_valid_r <= 1'b0;
+      done_valid_r <= 1'b0;
       buf_valid_r <= 1'b0;
       buf_beat_r <= 1'b0;
     end else begin
@@ -271,6 +283,7 @@ module imc_meta_miss
       if (i_wb_read) slot_busy_r[slot_idx] <= 1'b1;
       load_pending_r <= i_wb_read;
       err_valid_r <= b_meta && i_b.resp[1];
+      done_valid_r <= b_meta;
       if (i_wb_load) begin
         buf_valid_r <= 1'b1;
         buf_beat_r  <= 1'b0;
@@ -284,6 +297,7 @@ module imc_meta_miss
   always_ff @(posedge i_clk) begin
     if (i_wb_read) begin
       slot_page_r[slot_idx] <= i_wb_read_page;
+      slot_row_r[slot_idx] <= i_wb_read_row;
       load_slot_r <= slot_idx;
       buf_page_high_r <= i_wb_read_page[PAGE_W-1:LOW_W];
       buf_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_wb_read_page[LOW_W-1:0]);
@@ -306,10 +320,6 @@ module imc_meta_miss
       o_mshr_page[m]  = page_r[m];
     end
   end
-
-  assign o_victim_valid = victim_found && o_wb_ready;
-  assign o_victim_row = row_r[victim_idx];
-  assign o_victim_page = victim_page_r[victim_idx];
 
   assign o_wb_ready = !buf_valid_r && !load_pending_r && slot_found;
   assign o_wb_idle = !buf_valid_r && !load_pending_r && !(|slot_busy_r);
@@ -350,9 +360,12 @@ module imc_meta_miss
           last: buf_beat_r
       };
 
-  // Report a failed write-back a cycle after its response
+  // Report a failed write-back a cycle after its response, and every write-back's end to its
+  // entry in the same cycle
   assign o_wb_err_valid = err_valid_r;
   assign o_wb_err_addr = slot_addr_r[err_slot_r];
+  assign o_wb_done_valid = done_valid_r;
+  assign o_wb_done_row = slot_row_r[err_slot_r];
 
 `ifndef SYNTHESIS
   a_fill_ar_hold :
@@ -378,6 +391,9 @@ module imc_meta_miss
   a_wb_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_read |-> o_wb_ready)
   else $error("write-back read without a free buffer");
+  a_clean_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clean_grant |-> o_clean_valid)
+  else $error("write-back read without a request");
   a_b_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_meta |-> slot_busy_r[b_slot])
   else $error("write-back response for an idle slot");

@@ -133,6 +133,7 @@ module tb_meta_body
   logic inval_done;
   logic flush_req;
   logic flush_done;
+  logic flush_error;
   err_report_t [META_ERR_REPORTS-1:0] err;
   logic hit;
   logic miss;
@@ -208,6 +209,7 @@ module tb_meta_body
     .o_inval_done(inval_done),
     .i_flush_req(flush_req),
     .o_flush_done(flush_done),
+    .o_flush_error(flush_error),
     .o_err(err),
     .o_hit(hit),
     .o_miss(miss),
@@ -225,6 +227,10 @@ module tb_meta_body
   longint unlock_cycle[page_t];
   bit unpack_expected[page_t];
   bit wb_pending[page_t];
+  bit wb_failed[page_t];
+  bit wb_fail_always[page_t];
+  longint model_cycle[page_t];
+  longint wb_end_cycle[page_t];
   bit line_busy[int];
   bit poisoned_by_write[int];
   logic [DATA_W-1:0] mem[addr_t];
@@ -300,8 +306,8 @@ module tb_meta_body
       "new chunk",
       "poison line rewritten raw",
       "miss joins an MSHR",
-      "miss while the page is written back",
-      "dirty victim",
+      "dirty way written back for a miss",
+      "failed write-back tried again",
       "lookup in the first cycle after reset",
       "read of a line poisoned by a failed write",
       "hot page",
@@ -328,6 +334,7 @@ module tb_meta_body
   entry_t unlock_want_entry;
   page_t unpack_jobs[$];
   bit flush_seen;
+  bit flush_error_seen;
   bit inval_seen;
   int wb_beat_index;
   data_t wb_low_beat;
@@ -695,6 +702,23 @@ module tb_meta_body
     foreach (fill_active[m]) begin
       if (fill_active[m] && (set_of(fill_page[m]) == set)) busy[fill_page[m]] = 1'b1;
     end
+
+    // A dirty way is written back before it is replaced
+    foreach (resident[page]) begin
+      if (resident[page] && (set_of(
+              page
+          ) == set) && ((model_dirty.exists(
+              page
+          ) && model_dirty[page]) || (wb_pending.exists(
+              page
+          ) && wb_pending[page]) || (wb_end_cycle.exists(
+              page
+          ) && (cycle - wb_end_cycle[page] <= 3)) || (wb_failed.exists(
+              page
+          ) && wb_failed[page]))) begin
+        busy[page] = 1'b1;
+      end
+    end
     foreach (parked[i]) begin
       if ((ops[parked[i]].reason == PARK_MSHR_FILL) && (set_of(ops[parked[i]].page) == set)) begin
         busy[ops[parked[i]].page] = 1'b1;
@@ -766,8 +790,6 @@ module tb_meta_body
     op = ops[uid];
     check(!(resident.exists(op.page) && resident[op.page]), $sformatf(
           "miss answer for resident page %0h", op.page));
-    if (wb_pending.exists(op.page) && wb_pending[op.page])
-      cover_hit("miss while the page is written back");
     foreach (parked[i]) begin
       if ((reason == PARK_MSHR_FILL) && (ops[parked[i]].reason == PARK_MSHR_FILL)
           && (ops[parked[i]].mshr == mshr)) begin
@@ -876,6 +898,7 @@ module tb_meta_body
     entry.header = pl.header;
     model[op.page] = entry;
     model_dirty[op.page] = 1'b1;
+    model_cycle[op.page] = cycle;
     ops[uid].new_field = pl.field;
     ops[uid].granules = pl.granules;
     if (!page_writes.exists(op.page)) page_writes[op.page] = 0;
@@ -915,6 +938,7 @@ module tb_meta_body
     end
     model[op.page] = entry;
     model_dirty[op.page] = 1'b1;
+    model_cycle[op.page] = cycle;
     page_writes[op.page]--;
     finish_op(uid);
   endfunction
@@ -1066,6 +1090,7 @@ module tb_meta_body
     int m;
     exp_w_t w;
     entry_t entry;
+    bit error;
 
     // A lookup presented in the first cycle after reset is taken
     if (check_first_accept) begin
@@ -1188,15 +1213,49 @@ module tb_meta_body
         wb_beat_index = 0;
         page = page_t'((wb_w.addr - META_BASE) >> 7);
         entry = {wb_w.data, wb_low_beat};
-        check(entry == get_model(page), $sformatf(
-              "write-back of page %0h differs from the model", page));
-        mem[entry_addr(page)] = entry[DATA_W-1:0];
-        mem[entry_addr(page)+64] = entry[ENTRY_BITS-1:DATA_W];
+        error = wb_error_next || (wb_fail_always.exists(page) && wb_fail_always[page]);
+
+        // A resident entry is written back, and the entry can change between its read and
+        // this beat, so it is compared only when the model has been still for a while
+        check(resident.exists(page) && resident[page], $sformatf(
+              "write-back of page %0h that is not resident", page));
+        if (!(page_writes.exists(
+                page
+            ) && page_writes[page] > 0) && !lock_granted_page(
+                page
+            ) && !(lock_active.exists(
+                page
+            ) && lock_active[page]) && !(model_cycle.exists(
+                page
+            ) && (cycle - model_cycle[page] < 32))) begin
+          check(entry == get_model(page), $sformatf(
+                "write-back of page %0h differs from the model", page));
+          if (!error && (entry == get_model(page))) model_dirty[page] = 1'b0;
+        end
+        foreach (parked[i]) begin
+          if ((ops[parked[i]].reason == PARK_WAY_FREE) && (ops[parked[i]].page[$clog2(
+                  META_ENTRIES/4
+              )-1:0] == page[$clog2(
+                  META_ENTRIES/4
+              )-1:0])) begin
+            cover_hit("dirty way written back for a miss");
+            break;
+          end
+        end
+        if (wb_failed.exists(page) && wb_failed[page]) cover_hit("failed write-back tried again");
+        wb_failed[page] = error;
+
+        // A failed write-back leaves DRAM as it was
+        if (!error) begin
+          mem[entry_addr(page)] = entry[DATA_W-1:0];
+          mem[entry_addr(page)+64] = entry[ENTRY_BITS-1:DATA_W];
+        end
         wb_slot_page[int'(wb_w.id[2:0])] = page;
+        wb_pending[page] = 1'b1;
         wb_seen++;
         b_queue.push_back('{due: cycle + wb_b_lat, id: wb_w.id,
-                          resp: wb_error_next ? RESP_SLVERR : RESP_OKAY});
-        if (wb_error_next) begin
+                          resp: error ? RESP_SLVERR : RESP_OKAY});
+        if (error) begin
           err_expected.push_back('{valid: 1'b1, kind: ERR_WRITEBACK, addr: entry_addr(page)});
           wb_error_next = 1'b0;
         end
@@ -1211,11 +1270,11 @@ module tb_meta_body
       check(!(page_writes.exists(evict_page) && page_writes[evict_page] > 0),
             "page with writes in flight evicted");
       check(!lock_granted_page(evict_page), "locked page evicted");
+      check(!(wb_pending.exists(evict_page) && wb_pending[evict_page]), $sformatf(
+            "page %0h evicted while its write-back runs", evict_page));
+      check(dram_entry(evict_page) == get_model(evict_page), $sformatf(
+            "page %0h evicted with its DRAM entry behind the model", evict_page));
       resident[evict_page] = 1'b0;
-      if (model_dirty.exists(evict_page) && model_dirty[evict_page]) begin
-        cover_hit("dirty victim");
-        wb_pending[evict_page] = 1'b1;
-      end
     end
 
     // Events: fills installed and MSHRs freed
@@ -1276,6 +1335,7 @@ module tb_meta_body
       if (unlock_write) begin
         model[page] = unlock_entry;
         model_dirty[page] = 1'b1;
+        model_cycle[page] = cycle;
       end
       unlock_want = 1'b0;
     end
@@ -1327,7 +1387,10 @@ module tb_meta_body
     if (hit) hit_count++;
     if (miss) miss_count++;
     if (grow) grow_count++;
-    if (flush_done) flush_seen = 1'b1;
+    if (flush_done) begin
+      flush_seen = 1'b1;
+      flush_error_seen = flush_error;
+    end
     if (inval_done) begin
       inval_seen = 1'b1;
       foreach (resident[page]) resident[page] = 1'b0;
@@ -1486,7 +1549,8 @@ module tb_meta_body
       if (b_queue[pick].id[7:6] == 2'b10)
         mark_write_error(b_queue[pick].id[5:0], b_queue[pick].resp);
       else if (wb_slot_page.exists(int'(b_queue[pick].id[2:0]))) begin
-        wb_pending[wb_slot_page[int'(b_queue[pick].id[2:0])]] = 1'b0;
+        wb_pending[wb_slot_page[int'(b_queue[pick].id[2:0])]]   = 1'b0;
+        wb_end_cycle[wb_slot_page[int'(b_queue[pick].id[2:0])]] = cycle;
       end
       b_queue.delete(pick);
     end
@@ -1781,6 +1845,56 @@ module tb_meta_body
     wb_b_lat = 20;
   endtask
 
+  // Failed write-backs keep the entry resident and dirty until one succeeds
+  task automatic scenario_failed_writeback();
+    page_t page;
+    $display("%0d entries, cycle %0d: failed write-backs, once and then persistent", META_ENTRIES,
+             cycle);
+    page = make_page(82, 23);
+    store_entry(page, build_packed(1'b0, '0, 30, 1'b0));
+    write_line(page, 6'd5, CODE_RAW);
+    quiesce("page to write back");
+
+    // One failure: FLUSH ends with its error, and the entry stays dirty
+    wb_error_next = 1'b1;
+    run_flush();
+    check(flush_error_seen, "FLUSH with a failed write-back ended without its error");
+    check(resident.exists(page) && resident[page],
+          "page left the cache after its failed write-back");
+
+    // Other pages of the set come and go while the entry is tried again
+    for (int tag = 0; tag < 6; tag++) read_page(make_page(83 + tag, 23));
+    quiesce("set traffic after a failed write-back");
+    run_flush();
+    check(!flush_error_seen, "FLUSH after a good write-back ended with its error");
+    check(dram_entry(page) == get_model(page), "entry in DRAM after a good write-back");
+
+    // Persistent failure: the way stays put while the set's other ways are replaced
+    write_line(page, 6'd6, CODE_RAW);
+    quiesce("second write to the page");
+    wb_fail_always[page] = 1'b1;
+    run_flush();
+    check(flush_error_seen, "FLUSH with a persistent write-back failure ended without its error");
+    for (int tag = 0; tag < 6; tag++) read_page(make_page(83 + tag, 23));
+    read_page(page);
+    quiesce("set traffic with a persistent failure");
+    check(resident.exists(page) && resident[page], "page with a failing write-back left the cache");
+    wb_fail_always.delete(page);
+    run_flush();
+    check(!flush_error_seen, "FLUSH once the write-back works ended with its error");
+    check(dram_entry(page) == get_model(page), "entry in DRAM once the write-back works");
+  endtask
+
+  task automatic run_flush();
+    flush_seen = 1'b0;
+    @(posedge clk);
+    flush_req <= 1'b1;
+    @(posedge clk);
+    flush_req <= 1'b0;
+    while (!flush_seen) @(posedge clk);
+    quiesce("flush");
+  endtask
+
   task automatic scenario_errors();
     page_t page;
     $display("%0d entries, cycle %0d: fill errors and failed writes", META_ENTRIES, cycle);
@@ -1955,6 +2069,7 @@ module tb_meta_body
     fill_done_wait.delete();
     fill_error_mark.delete();
     wb_pending.delete();
+    wb_failed.delete();
     wb_slot_page.delete();
     resident.delete();
     model_dirty.delete();
@@ -2087,6 +2202,7 @@ module tb_meta_body
     scenario_mshrs();
     scenario_pinned();
     scenario_victims();
+    scenario_failed_writeback();
     scenario_errors();
     scenario_locks();
     scenario_lock_refused();
