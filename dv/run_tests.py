@@ -48,6 +48,7 @@ MODULES = [
     ("test_bursts", 1, "default"),
     ("test_lock_refusal", 1, "default"),
     ("test_error_reports", 1, "default"),
+    ("test_writeback_errors", 1, "default"),
 ]
 
 TOP = "imc_top"

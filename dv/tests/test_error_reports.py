@@ -403,8 +403,8 @@ async def test_ring_and_writeback_reports(dut):
         watch.arm("write", lambda ident, address: meta_low <= address < meta_high, count=count, label="write-back")
         done = await env.regs.flush(allow_refusal=True)
         watch.disarm()
-        if not done:
-            failures.append(f"FLUSH with {count} failed write-backs did not end with CMD_DONE")
+        if done:
+            failures.append(f"FLUSH with {count} failed write-backs ended with CMD_DONE, expected CMD_ERROR")
         errors = reports.take()
         for _, _, address, _ in errors:
             reports.model.report([(reg.ERR_WRITEBACK, address)])

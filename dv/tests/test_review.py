@@ -7,10 +7,11 @@ import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
 from model.errors import ErrorRegisters
-from model.flatmem import OKAY, SLVERR, _Version
+from model.flatmem import OKAY, SLVERR
 from model.image import UNPACKED
 from tb import Env, EnvConfig
 from tb import regs as reg
+from tb.env import build_parameters
 from test_corners import describe, fill_page, make_full_page_with_zero_line, page_entry, read_page
 from test_errors import DownstreamWatch, in_pool, line_block, wait_w_handshake
 from test_latency import RAW_TARGET, LatencyProbe
@@ -561,14 +562,6 @@ async def test_second_review5_pool_add_past_ring(dut):
     check(failures)
 
 
-def restore_line(env, address, data):
-    """Record in the flat memory that a line reads its earlier data again, as an entry that was not written back gives."""
-    memory = env.memory
-    line = memory._line(address - address % LINE_BYTES)
-    stamp = memory._stamp()
-    line.versions.append(_Version(bytes(data), stamp, stamp))
-
-
 async def error_check(env, errors, mark, bit, what, failures):
     """Feed one report of a kind per failed downstream request since a mark, and compare the error registers."""
     logged = env.dram.error_log[mark:]
@@ -584,9 +577,10 @@ async def error_check(env, errors, mark, bit, what, failures):
 async def test_failed_entry_writes(dut):
     """Design review row 26: a failed metadata write-back (bit 7) and a failed INIT entry write (bit 6).
 
-    The page whose write-back failed reads as it was at its last successful
-    write-back once its entry is fetched again. The page whose INIT entry
-    write failed can be left partly written until a second INIT.
+    The entry whose write-back failed stays cached and is written back again
+    by the block, so the page reads as last written even once the cache is
+    dropped. The page whose INIT entry write failed can be left partly
+    written until a second INIT.
     """
     rng = random.Random(SEED + 26)
     page_count = 32
@@ -614,21 +608,18 @@ async def test_failed_entry_writes(dut):
     env.dram.inject_error("write", entry)
     flushed = await env.regs.flush(allow_refusal=True)
     logged = await error_check(env, errors, mark, reg.ERR_WRITEBACK, "failed write-back", failures)
-    if not flushed:
-        failures.append("FLUSH with a failed write-back ended with CMD_ERROR")
+    if flushed:
+        failures.append("FLUSH with a failed write-back ended with CMD_DONE, expected CMD_ERROR")
     if [(kind, address) for _, kind, address, _ in logged] != [("write", entry)]:
         failures.append(f"failed requests {logged}, expected the write-back of page {page}'s entry alone")
-    if env.dram.read(entry, 128) != before:
-        failures.append(f"page {page}'s entry in DRAM changed although its write-back failed")
 
-    # Drop the cache without writing back: the zeroed lines read their old data again
+    # The block writes the entry back again by itself, so dropping the cache keeps the zeroed lines
+    await env.cycles(2 * build_parameters()["META_ENTRIES"])
+    if env.dram.read(entry, 128) == before:
+        failures.append(f"page {page}'s entry was not written back again after its failed write-back")
     await env.enable(False)
     await env.init_pages(page_count - 1, 1)
     await env.enable(True)
-    if env.dram.read(entry, 128) != before:
-        failures.append(f"page {page}'s entry in DRAM changed after its failed write-back")
-    for line in zeroed:
-        restore_line(env, line_address(page, line), lines[line])
     for line in lines:
         await env.up.read(line_address(page, line), LINE_BYTES)
 
