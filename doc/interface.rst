@@ -822,7 +822,9 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - FLUSH
      - Write back every dirty metadata entry and every buffered free chunk,
        so the DRAM image alone describes every page and every free chunk.
-       Issue it with no upstream traffic and no page operation running.
+       Issue it with no upstream traffic and no page operation running. It
+       ends with CMD_ERROR when a metadata write-back fails while it runs,
+       and the DRAM image then lacks that entry (see Errors).
    * - 3
      - REGION_COMMIT
      - Copy every shadow region to the active table, drop the queued policy
@@ -865,8 +867,9 @@ A command started while it is busy is refused. A refused command sets its
 CMD_ERROR bit and does nothing else. A command that completes sets its
 CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
 REGION_COMMIT of which a page operation could not lock its page (see Page
-operations) ends with its CMD_ERROR bit instead. Every command ends with
-exactly one of the two bits.
+operations), and a FLUSH during which a metadata write-back failed, end with
+their CMD_ERROR bit instead. Every command ends with exactly one of the two
+bits.
 
 .. list-table:: Error kinds in ERR_STATUS
    :header-rows: 1
@@ -1006,9 +1009,14 @@ the upstream response or the command bit that its event causes.
        write also loses the chunks written between it and the previous one.
        Bit 8.
    * - Downstream error on a metadata write-back
-     - Bit 7. The entry in DRAM keeps its old content, so the page reads as
-       it was at its last successful write-back. A FLUSH of which a
-       write-back failed still ends with CMD_DONE.
+     - Bit 7, one report for each failed write-back. The entry in DRAM keeps
+       its old content, and the cached entry stays resident and dirty, so
+       every line still reads as last written and every chunk of the page
+       stays referenced. Its way is not replaced until a write-back of the
+       entry succeeds. The block tries the write-back again by itself, at
+       most once in every META_ENTRIES cycles and with no limit on the number
+       of tries, and every FLUSH tries it too. A FLUSH during which any
+       metadata write-back failed ends with CMD_ERROR.
    * - Downstream error on an INIT entry write
      - Bit 6 with the DRAM address of the entry, one report for each failed
        request. The entry in DRAM can be left partly written, so INIT the

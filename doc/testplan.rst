@@ -230,7 +230,8 @@ registers refuse because it was started while busy.
    * - ``c_cmd_error_pool_add``
      - POOL_ADD sets CMD_ERROR under traffic
    * - ``c_cmd_error_flush``
-     - FLUSH sets CMD_ERROR (started while busy)
+     - FLUSH sets CMD_ERROR (started while busy, or after a failed metadata
+       write-back)
    * - ``c_cmd_error_region_commit``
      - REGION_COMMIT sets CMD_ERROR under traffic
    * - ``c_cmd_error_walk``
