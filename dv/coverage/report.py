@@ -70,6 +70,13 @@ def function_lines(source, name):
     return None
 
 
+def default_arm_lines(source):
+    """Line numbers of the default arms of the case statements in a file."""
+    lines = source.read_text().splitlines()
+    found = {number for number, text in enumerate(lines, 1) if re.match(r"^\s*default\s*:", text)}
+    return found or None
+
+
 def read_plan(path):
     """Cover point names listed in the test plan's tables."""
     return [match.group(1) for match in map(COVER_ROW.match, path.read_text().splitlines()) if match]
@@ -104,9 +111,12 @@ def main():
             if function is None:
                 excluded_files.add(name)
                 continue
-            lines = function_lines(ROOT / name, function)
+            if function == "default-arms":
+                lines = default_arm_lines(ROOT / name)
+            else:
+                lines = function_lines(ROOT / name, function)
             if lines is None:
-                failures.append(f"exclusion {pattern} {function}: no such function")
+                failures.append(f"exclusion {pattern} {function}: not found in {name}")
             else:
                 excluded_lines[name] |= lines
 
