@@ -138,6 +138,7 @@ module imc_meta_lock_check
     .o_inval_done(),
     .i_flush_req(i_flush_req),
     .o_flush_done(),
+    .o_flush_error(),
     .o_err(),
     .o_hit(),
     .o_miss(),
