@@ -239,7 +239,8 @@ chunk, so its slot starts at byte address 512 * pointer + 16 * o[4:0]. A slot
 never crosses a 64-byte boundary. ZERO and POISON lines in a packed page own
 no space and have offset 0.
 
-These rules hold for every entry in DRAM after FLUSH:
+These rules hold for every entry in DRAM after a FLUSH that ends with
+CMD_DONE:
 
 * UNPACKED: chunk count 8, every line RAW or POISON at offset 4L, bump 256,
   dead 0, base valid 0.
@@ -572,13 +573,16 @@ Free-chunk accounting
 
 The allocator keeps free chunks in the ring, in an on-chip prefetch buffer
 and in a gather line. FREE_CHUNKS counts every chunk that can be allocated.
-POOL_CHUNKS counts every chunk added since reset. After FLUSH, with no
-traffic and no page operation running, the ring holds every free chunk: the
+POOL_CHUNKS counts every chunk added since reset. After a FLUSH that ends
+with CMD_DONE, with no traffic and no page operation running, the ring holds
+every free chunk: the
 FREE_CHUNKS entries starting at position RING_HEAD, wrapping at
 RING_ENTRIES, and RING_TAIL equals (RING_HEAD + FREE_CHUNKS) modulo
 RING_ENTRIES. Free chunks plus chunks referenced by pages (below each packed
 page's chunk count, and all eight of an unpacked page) equal POOL_CHUNKS, and
-no chunk is referenced twice.
+no chunk is referenced twice. The chunks of a page whose metadata write-back
+fails stay referenced by its cached entry, and reach the DRAM image with the
+first write-back of the entry that succeeds.
 
 Registers
 ---------
