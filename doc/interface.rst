@@ -239,7 +239,8 @@ chunk, so its slot starts at byte address 512 * pointer + 16 * o[4:0]. A slot
 never crosses a 64-byte boundary. ZERO and POISON lines in a packed page own
 no space and have offset 0.
 
-These rules hold for every entry in DRAM after FLUSH:
+These rules hold for every entry in DRAM after a FLUSH that ends with
+CMD_DONE:
 
 * UNPACKED: chunk count 8, every line RAW or POISON at offset 4L, bump 256,
   dead 0, base valid 0.
@@ -572,13 +573,16 @@ Free-chunk accounting
 
 The allocator keeps free chunks in the ring, in an on-chip prefetch buffer
 and in a gather line. FREE_CHUNKS counts every chunk that can be allocated.
-POOL_CHUNKS counts every chunk added since reset. After FLUSH, with no
-traffic and no page operation running, the ring holds every free chunk: the
+POOL_CHUNKS counts every chunk added since reset. After a FLUSH that ends
+with CMD_DONE, with no traffic and no page operation running, the ring holds
+every free chunk: the
 FREE_CHUNKS entries starting at position RING_HEAD, wrapping at
 RING_ENTRIES, and RING_TAIL equals (RING_HEAD + FREE_CHUNKS) modulo
 RING_ENTRIES. Free chunks plus chunks referenced by pages (below each packed
 page's chunk count, and all eight of an unpacked page) equal POOL_CHUNKS, and
-no chunk is referenced twice.
+no chunk is referenced twice. The chunks of a page whose metadata write-back
+fails stay referenced by its cached entry, and reach the DRAM image with the
+first write-back of the entry that succeeds.
 
 Registers
 ---------
@@ -822,7 +826,9 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - FLUSH
      - Write back every dirty metadata entry and every buffered free chunk,
        so the DRAM image alone describes every page and every free chunk.
-       Issue it with no upstream traffic and no page operation running.
+       Issue it with no upstream traffic and no page operation running. It
+       ends with CMD_ERROR when a metadata write-back fails while it runs,
+       and the DRAM image then lacks that entry (see Errors).
    * - 3
      - REGION_COMMIT
      - Copy every shadow region to the active table, drop the queued policy
@@ -865,8 +871,9 @@ A command started while it is busy is refused. A refused command sets its
 CMD_ERROR bit and does nothing else. A command that completes sets its
 CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
 REGION_COMMIT of which a page operation could not lock its page (see Page
-operations) ends with its CMD_ERROR bit instead. Every command ends with
-exactly one of the two bits.
+operations), and a FLUSH during which a metadata write-back failed, end with
+their CMD_ERROR bit instead. Every command ends with exactly one of the two
+bits.
 
 .. list-table:: Error kinds in ERR_STATUS
    :header-rows: 1
@@ -1006,9 +1013,14 @@ the upstream response or the command bit that its event causes.
        write also loses the chunks written between it and the previous one.
        Bit 8.
    * - Downstream error on a metadata write-back
-     - Bit 7. The entry in DRAM keeps its old content, so the page reads as
-       it was at its last successful write-back. A FLUSH of which a
-       write-back failed still ends with CMD_DONE.
+     - Bit 7, one report for each failed write-back. The entry in DRAM keeps
+       its old content, and the cached entry stays resident and dirty, so
+       every line still reads as last written and every chunk of the page
+       stays referenced. Its way is not replaced until a write-back of the
+       entry succeeds. The block tries the write-back again by itself, at
+       most once in every META_ENTRIES cycles and with no limit on the number
+       of tries, and every FLUSH tries it too. A FLUSH during which any
+       metadata write-back failed ends with CMD_ERROR.
    * - Downstream error on an INIT entry write
      - Bit 6 with the DRAM address of the entry, one report for each failed
        request. The entry in DRAM can be left partly written, so INIT the
