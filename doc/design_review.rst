@@ -285,12 +285,14 @@ never merged or dropped, counted in ERR_COUNT.
        entry write that fails ends with CMD_DONE while the entry still holds
        old chunk pointers.
      - data corruption
-     - Specified: a failed write-back is reported (bit 7) and the page reads
-       as it was at its last successful write-back, and a failed INIT entry
-       write is reported (bit 6), can leave the entry partly written, and
-       the page must be initialised again.
-       Keeping the entry dirty until its write-back succeeds is not built.
-     - ``test_review.test_failed_entry_writes``
+     - A dirty entry is written back before its way is replaced. An entry
+       whose write-back fails stays cached and dirty, is reported (bit 7)
+       at each failed try and written back again until it succeeds, and a
+       FLUSH during which one failed ends with CMD_ERROR. A failed INIT
+       entry write is reported (bit 6), can leave the entry partly written,
+       and the page must be initialised again.
+     - ``test_review.test_failed_entry_writes``,
+       ``test_writeback_errors``
    * - 27
      - A REGION_COMMIT whose visit is refused ends with CMD_ERROR after it
        copied the table. A second REGION_COMMIT finds no change and sets
