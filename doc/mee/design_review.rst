@@ -32,7 +32,8 @@ Review of the plan
      - A slot waits until every operation of its page past its counter
        access has its data and its B, and unlocks only after its own last
        B.
-     - ``test_mee_reencrypt.test_hot_line``
+     - ``test_mee_reencrypt.test_hot_line``,
+       ``test_mee_review.test_hot_line_reencryption``
    * - 2
      - KEY_LOAD, INIT, traffic, then INIT again under the same key. Lines
        are written again under the same counters, so the keystream repeats
