@@ -89,16 +89,18 @@ module imc_mee_rekey_slot
   localparam logic [COUNT_W-1:0] ALL_LINES = COUNT_W'(PAGE_LINES);
 
   typedef enum logic [3:0] {
-    ST_IDLE   = 4'd0,
-    ST_DRAIN  = 4'd1,
-    ST_GET    = 4'd2,
-    ST_LEAF   = 4'd3,
-    ST_READ   = 4'd4,
-    ST_BUMP   = 4'd5,
-    ST_WRITE  = 4'd6,
-    ST_DROP   = 4'd7,
-    ST_REPORT = 4'd8,
-    ST_DONE   = 4'd9
+    ST_IDLE    = 4'd0,
+    ST_DRAIN   = 4'd1,
+    ST_GET     = 4'd2,
+    ST_LEAF    = 4'd3,
+    ST_READ    = 4'd4,
+    ST_BUMP    = 4'd5,
+    ST_WRITE   = 4'd6,
+    ST_DROP    = 4'd7,
+    ST_REPORT  = 4'd8,
+    ST_DONE    = 4'd9,
+    ST_BUMPED  = 4'd10,
+    ST_DROPPED = 4'd11
   } state_e;
 
   // Outgoing data writes
@@ -521,11 +523,19 @@ module imc_mee_rekey_slot
         else if (verified) state_nxt = ST_BUMP;
       end
       ST_BUMP: begin
-        if (take_leaf) state_nxt = ST_WRITE;
+        if (take_leaf) state_nxt = ST_BUMPED;
         else if (i_cfg.lockdown && !leaf_stall_r) state_nxt = ST_DROP;
       end
+      // Write nothing before the counter cache has made the bump, and abandon if it failed
+      ST_BUMPED: begin
+        if (leaf_ok) state_nxt = ST_WRITE;
+        else if (i_leaf_rsp_valid) state_nxt = ST_REPORT;
+      end
       ST_WRITE: if (write_finished && write_err_r == '0) state_nxt = ST_DONE;
-      ST_DROP:  if (take_leaf) state_nxt = ST_REPORT;
+      ST_DROP:  if (take_leaf) state_nxt = ST_DROPPED;
+      ST_DROPPED: begin
+        if (i_leaf_rsp_valid) state_nxt = ST_REPORT;
+      end
       ST_REPORT: begin
         if ((!cause_pend_r || i_err_rd_ready) && (!rekey_pend_r || i_err_wr_ready)) begin
           state_nxt = ST_DONE;
@@ -814,8 +824,11 @@ module imc_mee_rekey_slot
     o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
     else $error("slot %0d write changed while stalled", SLOT);
   a_leaf_answer_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_leaf_rsp_valid |-> state_r == ST_LEAF)
+    i_leaf_rsp_valid |-> state_r == ST_LEAF || state_r == ST_BUMPED || state_r == ST_DROPPED)
     else $error("slot %0d leaf answer not expected", SLOT);
+  a_write_after_bump_ok: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writing && !$past(writing) |-> $past(state_r == ST_BUMPED && leaf_ok))
+    else $error("slot %0d writes without a successful bump", SLOT);
   a_read_answer_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dn_rsp_valid |-> reading && rd_out_r != '0 && !rd_arrived_r[rd_rsp_line])
     else $error("slot %0d read answer not expected", SLOT);

@@ -127,6 +127,8 @@ module tb_reenc;
   int dn_latency_min;
   int dn_latency_max;
   int leaf_latency_max;
+  int bump_latency_min;
+  int bump_latency_max;
   int tag_latency_max;
   int drain_delay_max;
   int foreign_pct;
@@ -191,7 +193,10 @@ module tb_reenc;
   int bumps[page_t];
   int drops[page_t];
   int gets[page_t];
+  int bump_fails[page_t];
   logic leaf_fail[page_t];
+  logic bump_fail[page_t];
+  logic bump_answered[page_t];
   data_t plain_of[line_addr_t];
   data_t dram[line_addr_t];
   mac_t tag_of[rline_t];
@@ -219,7 +224,10 @@ module tb_reenc;
     bumps[page] = 0;
     drops[page] = 0;
     gets[page] = 0;
+    bump_fails[page] = 0;
     leaf_fail[page] = 1'b0;
+    bump_fail[page] = 1'b0;
+    bump_answered[page] = 1'b0;
     for (int line = 0; line < PAGE_LINES; line++) begin
       line_addr_t where;
       rline_t rline;
@@ -316,9 +324,11 @@ module tb_reenc;
     end
   end
 
-  // Counter cache leaf port
+  // Counter cache leaf port. A bump changes the leaf when it is answered, as the cache does.
   typedef struct {
     longint due;
+    page_t page;
+    ctr_leaf_kind_e kind;
     ctr_leaf_rsp_t rsp;
   } leaf_answer_t;
 
@@ -347,6 +357,7 @@ module tb_reenc;
               if (pinned[page]) fail($sformatf("leaf of page %h fetched twice", page));
               pinned[page] = !leaf_fail[page];
               leaf_answers.push_back('{due: cycle + $urandom_range(1, leaf_latency_max),
+                                     page: page, kind: CTR_LEAF_GET,
                                      rsp: '{
                                          slot: leaf_req.slot,
                                          status: leaf_fail[page] ? CTR_FAIL_TAG : CTR_OK,
@@ -367,15 +378,30 @@ module tb_reenc;
                        ));
                 if (writes_of[where] != 0) fail($sformatf("page %h written before its bump", page));
               end
-              leaf_of[page].major = leaf_of[page].major + 1'b1;
-              leaf_of[page].minors = '0;
               pinned[page] = 1'b0;
-              bumps[page]++;
+              if (bump_fail[page]) bump_fails[page]++;
+              else bumps[page]++;
+              leaf_answers.push_back('{
+                                     due:
+                                     cycle
+                                     + $urandom_range(
+                                         bump_latency_min, bump_latency_max
+                                     ),
+                                     page: page, kind: CTR_LEAF_BUMP,
+                                     rsp: '{
+                                         slot: leaf_req.slot,
+                                         status: bump_fail[page] ? CTR_FAIL_READ : CTR_OK,
+                                         leaf: '0
+                                     }
+                                     });
             end
             CTR_LEAF_DROP: begin
               if (!pinned[page]) fail($sformatf("drop of page %h that is not pinned", page));
               pinned[page] = 1'b0;
               drops[page]++;
+              leaf_answers.push_back('{due: cycle + $urandom_range(1, leaf_latency_max),
+                                     page: page, kind: CTR_LEAF_DROP,
+                                     rsp: '{slot: leaf_req.slot, status: CTR_OK, leaf: '0}});
             end
             default: fail("leaf request of unknown kind");
           endcase
@@ -385,8 +411,16 @@ module tb_reenc;
       // One due answer a cycle
       leaf_rsp_valid <= 1'b0;
       if (leaf_answers.size() != 0 && leaf_answers[0].due <= cycle) begin
+        leaf_answer_t answer;
+        answer = leaf_answers[0];
+        if (answer.kind == CTR_LEAF_BUMP && answer.rsp.status == CTR_OK) begin
+          leaf_of[answer.page].major = leaf_of[answer.page].major + 1'b1;
+          leaf_of[answer.page].minors = '0;
+          answer.rsp.leaf = leaf_of[answer.page];
+          bump_answered[answer.page] = 1'b1;
+        end
         leaf_rsp_valid <= 1'b1;
-        leaf_rsp <= leaf_answers[0].rsp;
+        leaf_rsp <= answer.rsp;
         leaf_answers.delete(0);
       end
       leaf_req_ready <= $urandom_range(0, 99) < ready_pct;
@@ -572,6 +606,8 @@ module tb_reenc;
         end else begin
           writes_of[where]++;
           if (bumps[page] == 0) fail($sformatf("write of %h before its page's bump", dn_wr.addr));
+          if (!bump_answered[page])
+            fail($sformatf("write of %h before the answer to its page's bump", dn_wr.addr));
           if (dn_wr.tag[LINE_W-1:0] != where[LINE_W-1:0] || !dn_wr.tag[7])
             fail($sformatf("write of %h with tag %h", dn_wr.addr, dn_wr.tag));
           dram[where] = dn_wr.data;
@@ -766,6 +802,7 @@ module tb_reenc;
     end else begin
       if (bumps[page] != 0 || drops[page] != int'(expect_drop))
         fail($sformatf("%s: %0d bumps and %0d drops", name, bumps[page], drops[page]));
+      if (bump_answered[page]) fail($sformatf("%s: leaf bumped", name));
       if (leaf_of[page].major != old_major) fail($sformatf("%s: major changed", name));
       for (int line = 0; line < PAGE_LINES; line++) begin
         if (writes_of[line_address(page, line)] != 0 || tag_writes_of[{page, 6'(line)}] != 0)
@@ -774,6 +811,8 @@ module tb_reenc;
     end
     if (pinned[page]) fail($sformatf("%s: leaf left pinned", name));
     bumps[page] = 0;
+    bump_fails[page] = 0;
+    bump_answered[page] = 1'b0;
     drops[page] = 0;
     gets[page] = 0;
     drained_seen[page] = 1'b0;
@@ -860,6 +899,11 @@ module tb_reenc;
         tag_error_at[{page, 6'(line)}] = 1'b1;
         expected.push_back('{write_side: 1'b1, kind: ERR_REKEY, addr: line_byte});
       end
+      "bump": begin
+        bump_fail[page] = 1'b1;
+        expected.push_back('{write_side: 1'b1, kind: ERR_REKEY,
+                           addr: {cfg.ctr_base + LINE_ADDR_W'(page), 6'd0}});
+      end
       default: begin
         leaf_fail[page] = 1'b1;
         expected.push_back('{write_side: 1'b1, kind: ERR_REKEY,
@@ -869,7 +913,9 @@ module tb_reenc;
     events_before = events;
     request(page, taken_at);
     wait_done(page, answer);
-    check_page(name, page, 64'd5, 1'b0, what != "leaf", answer);
+    if (what == "bump" && bump_fails[page] != 1)
+      fail($sformatf("%s: %0d failed bumps", name, bump_fails[page]));
+    check_page(name, page, 64'd5, 1'b0, what != "leaf" && what != "bump", answer);
     check_reports(name, expected);
     if (events != events_before) fail($sformatf("%s: abandoned page counted", name));
     $display("%s: line %0d, abandoned after %0d cycles", name, line, answer.at - taken_at);
@@ -1018,6 +1064,8 @@ module tb_reenc;
     dn_latency_min = 80;
     dn_latency_max = 80;
     leaf_latency_max = 4;
+    bump_latency_min = 1;
+    bump_latency_max = 4;
     tag_latency_max = 3;
     drain_delay_max = 0;
     foreign_pct = 0;
@@ -1038,6 +1086,8 @@ module tb_reenc;
     dn_latency_min = 1;
     dn_latency_max = 120;
     leaf_latency_max = 30;
+    bump_latency_min = 1;
+    bump_latency_max = 120;
     tag_latency_max = 40;
     drain_delay_max = 40;
     foreign_pct = 30;
@@ -1059,6 +1109,12 @@ module tb_reenc;
     run_failure("tampered line 0", 24'($urandom()), 0, "data");
     run_failure("tampered line 63", 24'($urandom()), 63, "data");
     run_failure("leaf fails its check", 24'($urandom()), 0, "leaf");
+    bump_latency_min = 150;
+    bump_latency_max = 250;
+    run_failure("bump fails on a parent read error", 24'($urandom()), 0, "bump");
+    run_page("slow bump", 24'($urandom()), 64'd3, 20, took);
+    bump_latency_min = 1;
+    bump_latency_max = 120;
     run_page("clean after failures", 24'($urandom()), 64'd4, 20, took);
     run_write_error("write errors on lines 17 and 50");
 
