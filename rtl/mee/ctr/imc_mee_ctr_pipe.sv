@@ -126,7 +126,6 @@ module imc_mee_ctr_pipe
   logic [WAYS-1:0] b_way_valid;
   logic [WAYS-1:0] b_way_dirty;
   logic [WAYS-1:0] b_way_pinned;
-  logic [WAYS-1:0] b_way_walk_pinned;
   logic b_victim_found;
   logic [WAY_W-1:0] b_victim_way;
   logic b_victim_valid;
@@ -143,8 +142,6 @@ module imc_mee_ctr_pipe
   logic b_set_dirty;
   logic b_clear_dirty;
   logic b_walk_pin;
-  logic b_slot_pin;
-  logic b_slot_unpin;
   logic [WAY_W-1:0] b_flush_way;
 
   // Last stage
@@ -260,7 +257,6 @@ module imc_mee_ctr_pipe
     .o_way_valid(b_way_valid),
     .o_way_dirty(b_way_dirty),
     .o_way_pinned(b_way_pinned),
-    .o_way_walk_pinned(b_way_walk_pinned),
     .o_victim_found(b_victim_found),
     .o_victim_way(b_victim_way),
     .o_victim_valid(b_victim_valid),
@@ -275,10 +271,6 @@ module imc_mee_ctr_pipe
     .i_walk_pin(b_walk_pin),
     .i_walk_pin_row(b_row),
     .i_walk_unpin_all(i_unpin_all),
-    .i_slot_pin(b_slot_pin),
-    .i_slot_unpin(b_slot_unpin),
-    .i_slot(b_op_r.client.slot),
-    .i_slot_row(b_row),
     .o_valid(o_valid),
     .o_dirty(o_dirty)
   );
@@ -301,15 +293,12 @@ module imc_mee_ctr_pipe
   always_comb begin
     logic leaf_port;
     logic inc;
-    logic leaf_get;
     logic leaf_bump;
     logic leaf_drop;
     logic needs_dirty;
     logic serve;
-    logic retry;
     leaf_port = b_op_r.client.leaf_port;
     inc = !leaf_port && b_op_r.client.inc;
-    leaf_get = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_GET;
     leaf_bump = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_BUMP;
     leaf_drop = leaf_port && b_op_r.client.leaf_kind == CTR_LEAF_DROP;
     needs_dirty = leaf_bump || inc;
@@ -323,8 +312,6 @@ module imc_mee_ctr_pipe
     b_set_dirty = 1'b0;
     b_clear_dirty = 1'b0;
     b_walk_pin = 1'b0;
-    b_slot_pin = 1'b0;
-    b_slot_unpin = 1'b0;
     o_park = 1'b0;
     o_park_dirty = needs_dirty;
     o_mshr_alloc = 1'b0;
@@ -341,37 +328,28 @@ module imc_mee_ctr_pipe
     o_res.mshr = MAX_MSHR_W'(i_mshr_free_idx);
     o_res.want_dirty = needs_dirty;
     serve = 1'b0;
-    retry = 1'b0;
 
     if (b_valid_r) begin
       case (b_op_r.kind)
         PK_CLIENT, PK_REPLAY: begin
           o_res.valid = (b_op_r.kind == PK_REPLAY);
           o_res.res   = RES_DONE;
+          // Answer a drop at once, even while a walk holds its page, since it changes nothing
           if (b_op_r.kind == PK_REPLAY && b_op_r.fail) begin
             b_action = ACT_FAIL;
+          end else if (leaf_drop) begin
+            b_action = ACT_SERVE;
           end else if (b_op_r.kind == PK_CLIENT && i_cam_hit) begin
             o_park   = 1'b1;
             b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
           end else begin
-            if (leaf_drop) begin
-              serve = 1'b1;
-            end else if (leaf_get) begin
-              serve = b_hit && b_pin_room;
-              retry = b_hit && !b_pin_room;
-            end else if (needs_dirty) begin
-              serve = b_hit && b_hit_dirty;
-            end else begin
-              serve = b_hit;
-            end
+            serve = b_hit && (!needs_dirty || b_hit_dirty);
             if (serve) begin
               b_action = ACT_SERVE;
-              b_read = 1'b1;
-              b_write = leaf_bump || inc;
-              b_slot_pin = leaf_get;
-              b_slot_unpin = leaf_bump || leaf_drop;
+              b_read   = 1'b1;
+              b_write  = needs_dirty;
             end else if (b_op_r.kind == PK_REPLAY) begin
-              o_res.res = retry ? RES_RETRY : RES_REJECT;
+              o_res.res = RES_REJECT;
             end else begin
               o_park   = 1'b1;
               b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
@@ -440,7 +418,7 @@ module imc_mee_ctr_pipe
           if (b_way_valid[b_flush_way] && b_way_dirty[b_flush_way]
               && i_flush_mark[ROW_W'(b_op_r.row)]) begin
             // A node pinned by a walk may be about to change under its nonce; it waits
-            if (i_wb_space && !b_way_walk_pinned[b_flush_way]) begin
+            if (i_wb_space && !b_way_pinned[b_flush_way]) begin
               b_action = ACT_FLUSH;
               b_read = 1'b1;
               b_wb = 1'b1;
@@ -618,6 +596,7 @@ module imc_mee_ctr_pipe
           o_leaf_rsp_valid  = 1'b1;
           o_leaf_rsp.status = CTR_OK;
           if (c_client_r.leaf_kind == CTR_LEAF_BUMP) o_leaf_rsp.leaf = c_new_leaf;
+          if (c_client_r.leaf_kind == CTR_LEAF_DROP) o_leaf_rsp.leaf = '0;
         end else begin
           o_rsp_valid = 1'b1;
           o_rsp.ctr.major = c_leaf.major;
@@ -676,9 +655,6 @@ module imc_mee_ctr_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_park && !o_park_new |-> b_op_r.kind == PK_CLIENT)
   else $error("replay parked on its own walk again");
-  a_leaf_drop_pinned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_slot_pin |-> b_hit)
-  else $error("pin of an entry that is not cached");
   a_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc |-> i_wb_space)
   else $error("write-back without a free slot");
@@ -740,6 +716,17 @@ module imc_mee_ctr_pipe
       end
     end
   end
+
+  // Every copy for the write-back queue is the entry's newest image, and a served change
+  // never lands on a clean entry, so a FLUSH that cleared dirty cannot miss an increment
+  a_wb_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_push |-> {o_wb_push_nonce, o_wb_push_body} == shadow_entry[c_row_r])
+  else $error("write-back copy differs from the entry's newest image");
+  a_serve_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_we && c_action_r == ACT_SERVE |-> o_dirty[c_row_r])
+  else $error("change written to a clean entry");
 
   a_nonce_parent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,7 +30,6 @@ module imc_mee_ctr_tags
   output logic [WAYS-1:0] o_way_valid,
   output logic [WAYS-1:0] o_way_dirty,
   output logic [WAYS-1:0] o_way_pinned,
-  output logic [WAYS-1:0] o_way_walk_pinned,
 
   // Victim of the decision stage's set
   output logic o_victim_found,
@@ -49,10 +48,6 @@ module imc_mee_ctr_tags
   input logic i_walk_pin,
   input logic [ROW_W-1:0] i_walk_pin_row,
   input logic i_walk_unpin_all,
-  input logic i_slot_pin,
-  input logic i_slot_unpin,
-  input logic i_slot,
-  input logic [ROW_W-1:0] i_slot_row,
 
   // Whole-array views for FLUSH and the checks
   output logic [ENTRIES-1:0] o_valid,
@@ -62,8 +57,6 @@ module imc_mee_ctr_tags
   logic [ENTRIES-1:0] valid_r;
   logic [ENTRIES-1:0] dirty_r;
   logic [ENTRIES-1:0] walk_pin_r;
-  logic [REKEY_SLOTS-1:0] slot_pin_r;
-  logic [REKEY_SLOTS-1:0][ROW_W-1:0] slot_row_r;
   logic [SETS-1:0][WAY_W-1:0] next_way_r;
 
   logic [TAG_ROW_W-1:0] ram_row;
@@ -79,10 +72,6 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] read_valid;
   logic [WAYS-1:0] read_dirty;
   logic [WAYS-1:0] read_walk_pin;
-  logic [WAYS-1:0] read_slot_pin;
-  logic [REKEY_SLOTS-1:0] slot_pin_nxt;
-  logic [REKEY_SLOTS-1:0][ROW_W-1:0] slot_row_nxt;
-  logic [WAYS-1:0] set_slot_pin_r;
   logic [WAY_W-1:0] read_start_way;
   logic [WAYS-1:0] set_valid_r;
   logic [WAYS-1:0] set_dirty_r;
@@ -110,17 +99,6 @@ module imc_mee_ctr_tags
   // is known when the read goes
   assign row_nodes = tag_forward_r ? tag_wr_row_r : ram_row;
 
-  // Slot pins after this cycle's updates
-  always_comb begin
-    slot_pin_nxt = slot_pin_r;
-    slot_row_nxt = slot_row_r;
-    if (i_slot_pin) begin
-      slot_pin_nxt[i_slot] = 1'b1;
-      slot_row_nxt[i_slot] = i_slot_row;
-    end
-    if (i_slot_unpin) slot_pin_nxt[i_slot] = 1'b0;
-  end
-
   // State of the set read in the first stage, with this cycle's updates applied, so the
   // decision stage starts from registers
   always_comb begin
@@ -139,14 +117,6 @@ module imc_mee_ctr_tags
       if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
       else if (i_walk_pin && i_walk_pin_row == row) read_walk_pin[way] = 1'b1;
     end
-    for (int way = 0; way < WAYS; way++) begin
-      read_slot_pin[way] = 1'b0;
-      for (int slot = 0; slot < REKEY_SLOTS; slot++) begin
-        if (slot_pin_nxt[slot] && slot_row_nxt[slot] == {i_rd_set, WAY_W'(way)}) begin
-          read_slot_pin[way] = 1'b1;
-        end
-      end
-    end
     read_start_way = next_way_r[i_rd_set];
     if (i_install && i_set == i_rd_set) read_start_way = i_install_way + 1'b1;
   end
@@ -156,10 +126,8 @@ module imc_mee_ctr_tags
       set_valid_r <= '0;
       set_dirty_r <= '0;
       set_walk_pin_r <= '0;
-      set_slot_pin_r <= '0;
       set_start_way_r <= '0;
     end else begin
-      set_slot_pin_r <= read_slot_pin;
       set_valid_r <= read_valid;
       set_dirty_r <= read_dirty;
       set_walk_pin_r <= read_walk_pin;
@@ -173,8 +141,7 @@ module imc_mee_ctr_tags
       o_way_node[way] = row_nodes[way];
       o_way_valid[way] = set_valid_r[way];
       o_way_dirty[way] = set_dirty_r[way];
-      o_way_walk_pinned[way] = set_walk_pin_r[way];
-      o_way_pinned[way] = set_walk_pin_r[way] || set_slot_pin_r[way];
+      o_way_pinned[way] = set_walk_pin_r[way];
       way_hit[way] = set_valid_r[way] && row_nodes[way] == i_node;
     end
   end
@@ -238,7 +205,6 @@ module imc_mee_ctr_tags
       valid_r <= '0;
       dirty_r <= '0;
       walk_pin_r <= '0;
-      slot_pin_r <= '0;
       next_way_r <= '0;
     end else begin
       if (i_install) begin
@@ -253,35 +219,26 @@ module imc_mee_ctr_tags
       end else if (i_walk_pin) begin
         walk_pin_r[i_walk_pin_row] <= 1'b1;
       end
-      if (i_slot_pin) slot_pin_r[i_slot] <= 1'b1;
-      if (i_slot_unpin) slot_pin_r[i_slot] <= 1'b0;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_slot_pin) slot_row_r[i_slot] <= i_slot_row;
   end
 
 `ifndef SYNTHESIS
   logic [WAYS-1:0] live_valid;
   logic [WAYS-1:0] live_dirty;
   logic [WAYS-1:0] live_walk_pin;
-  logic [WAYS-1:0] live_slot_pin;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       live_valid[way] = valid_r[{i_set, WAY_W'(way)}];
       live_dirty[way] = dirty_r[{i_set, WAY_W'(way)}];
       live_walk_pin[way] = walk_pin_r[{i_set, WAY_W'(way)}];
-      live_slot_pin[way] = (slot_pin_r[0] && slot_row_r[0] == {i_set, WAY_W'(way)})
-                           || (slot_pin_r[1] && slot_row_r[1] == {i_set, WAY_W'(way)});
     end
   end
 
   a_state_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> set_valid_r == live_valid && set_dirty_r == live_dirty
-                && set_walk_pin_r == live_walk_pin && set_slot_pin_r == live_slot_pin
+                && set_walk_pin_r == live_walk_pin
                 && set_start_way_r == next_way_r[i_set])
   else $error("registered set state differs from the entries");
 
@@ -295,10 +252,7 @@ module imc_mee_ctr_tags
       for (int way = 0; way < WAYS; way++) begin
         logic [ROW_W-1:0] row;
         row = {SET_W'(set), WAY_W'(way)};
-        if (walk_pin_r[row] || (slot_pin_r[0] && slot_row_r[0] == row)
-            || (slot_pin_r[1] && slot_row_r[1] == row)) begin
-          pinned++;
-        end
+        if (walk_pin_r[row]) pinned++;
       end
       set_over_pinned[set] = (pinned > WAYS - 1);
     end
