@@ -332,6 +332,7 @@ module imc_mee_ctr_cache
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_cfg(i_cfg),
+    .i_flush_start(i_flush_start),
     .o_space(wb_space),
     .o_alloc_slot(wb_slot),
     .i_alloc(wb_alloc),

@@ -7,6 +7,7 @@ module imc_mee_ctr_wbq
   input logic i_clk,
   input logic i_rst_n,
   input mee_cfg_t i_cfg,
+  input logic i_flush_start,
 
   // Slot taken in the decision stage, filled a cycle later
   output logic o_space,
@@ -149,11 +150,16 @@ module imc_mee_ctr_wbq
     end
   end
 
-  // Slot contents
+  // Slot contents. A FLUSH also waits for every write-back queued when it starts.
   always_ff @(posedge i_clk) begin
+    if (i_flush_start) begin
+      for (int slot = 0; slot < WB_SLOTS; slot++) begin
+        if (state_r[slot] != SLOT_FREE) flush_r[slot] <= 1'b1;
+      end
+    end
     if (i_alloc) begin
       node_r[tail_r]  <= i_alloc_node;
-      flush_r[tail_r] <= i_alloc_flush;
+      flush_r[tail_r] <= i_alloc_flush || i_flush_start;
     end
     if (i_push) nonce_r[i_push_slot] <= i_push_nonce;
     if (mask_hit) mask_r[mask_slot] <= i_aes_rsp_mask;
