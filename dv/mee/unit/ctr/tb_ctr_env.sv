@@ -320,6 +320,29 @@ module tb_ctr_env
 
   write_job_t writes[$];
   bit written[line_addr_t];
+  data_t leaf_sent[line_addr_t];
+
+  // A leaf written again never holds a smaller counter for any line than it did before
+  function automatic void check_leaf_order(line_addr_t addr, data_t line);
+    data_t previous;
+    if (!leaf_sent.exists(addr)) return;
+    previous = leaf_sent[addr];
+    if (line[63:0] < previous[63:0]) begin
+      fail($sformatf("leaf %h written with major %0d after %0d", addr, line[63:0], previous[63:0]));
+    end else if (line[63:0] == previous[63:0]) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        if (line[64+6*slot+:6] < previous[64+6*slot+:6]) begin
+          fail($sformatf(
+               "leaf %h line %0d written with minor %0d after %0d",
+               addr,
+               slot,
+               line[64+6*slot+:6],
+               previous[64+6*slot+:6]
+               ));
+        end
+      end
+    end
+  endfunction
 
   function automatic bit leaf_written(line_addr_t addr);
     return written.exists(addr);
@@ -348,6 +371,10 @@ module tb_ctr_env
         job.tag   = dn_wr.tag;
         job.data  = {body_hash(dn_wr.data[BODY_W-1:0]) ^ dn_wr.mask, dn_wr.data[BODY_W-1:0]};
         job.error = write_fail.exists(job.addr);
+        if (addr_level(job.addr, index) == 0) begin
+          check_leaf_order(job.addr, job.data);
+          leaf_sent[job.addr] = job.data;
+        end
         writes.push_back(job);
         written[job.addr] = 1;
         node_writes++;
@@ -397,6 +424,7 @@ module tb_ctr_env
     ctr_status_e status;
     line_ctr_t ctr;
     longint page;
+    int line;
     longint accepted;
   } op_record_t;
 
@@ -406,6 +434,17 @@ module tb_ctr_env
   int misses_seen;
   int answers;
   longint direct_latency_max;
+
+  // Counters whose increment has been answered, for the FLUSH checks
+  leaf_model_t answered[longint];
+
+  function automatic void note_answered(longint page, int line, line_ctr_t ctr);
+    leaf_model_t leaf;
+    leaf = answered.exists(page) ? answered[page] : '{major: '0, minors: '0};
+    leaf.major = ctr.major;
+    leaf.minors[line] = ctr.minor;
+    answered[page] = leaf;
+  endfunction
 
   function automatic leaf_model_t model_leaf(longint page);
     leaf_model_t leaf;
@@ -423,6 +462,7 @@ module tb_ctr_env
     ops[id].inc = inc;
     ops[id].miss_seen = 0;
     ops[id].page = page;
+    ops[id].line = line;
     ops[id].accepted = cycle;
     ops[id].ctr.major = leaf.major;
     ops[id].ctr.minor = leaf.minors[line];
@@ -472,6 +512,7 @@ module tb_ctr_env
                ops[id].ctr.minor
                ));
         end
+        if (rsp.status == CTR_OK && ops[id].inc) note_answered(ops[id].page, ops[id].line, rsp.ctr);
         if (!ops[id].miss_seen && cycle - ops[id].accepted > direct_latency_max) begin
           direct_latency_max = cycle - ops[id].accepted;
         end
@@ -536,32 +577,45 @@ module tb_ctr_env
   // ------------------------------------------------------------------
   // Leaf port
 
-  bit leaf_answered;
-  ctr_leaf_rsp_t leaf_answer;
+  bit leaf_answered[2];
+  ctr_leaf_rsp_t leaf_answer[2];
 
   always @(posedge clk) begin
     if (rst_n && leaf_rsp_valid) begin
-      if (leaf_answered) fail("leaf answer not taken");
-      leaf_answered = 1;
-      leaf_answer   = leaf_rsp;
+      if (leaf_answered[leaf_rsp.slot]) fail("leaf answer not taken");
+      leaf_answered[leaf_rsp.slot] = 1;
+      leaf_answer[leaf_rsp.slot]   = leaf_rsp;
     end
   end
 
-  task automatic leaf_op(bit slot, ctr_leaf_kind_e kind, longint page,
-                         output ctr_leaf_rsp_t answer);
-    longint limit;
-    leaf_answered  = 0;
+  // Send a leaf request, holding it until it is taken
+  task automatic leaf_send(bit slot, ctr_leaf_kind_e kind, longint page);
+    leaf_answered[slot] = 0;
     leaf_req_valid = 1'b1;
-    leaf_req.slot  = slot;
-    leaf_req.kind  = kind;
-    leaf_req.page  = page_t'(page);
+    leaf_req.slot = slot;
+    leaf_req.kind = kind;
+    leaf_req.page = page_t'(page);
     while (!leaf_req_ready) @(negedge clk);
     @(negedge clk);
     leaf_req_valid = 1'b0;
+  endtask
+
+  // Wait for a slot's answer
+  task automatic leaf_wait(bit slot, ctr_leaf_kind_e kind, longint page,
+                           output ctr_leaf_rsp_t answer);
+    longint limit;
     limit = cycle + WATCHDOG_CYCLES;
-    while (!leaf_answered && cycle < limit) @(negedge clk);
-    if (!leaf_answered) fail($sformatf("leaf %s of page %0d never answered", kind.name(), page));
-    answer = leaf_answer;
+    while (!leaf_answered[slot] && cycle < limit) @(negedge clk);
+    if (!leaf_answered[slot])
+      fail($sformatf("leaf %s of page %0d never answered", kind.name(), page));
+    answer = leaf_answer[slot];
+    leaf_answered[slot] = 0;
+  endtask
+
+  task automatic leaf_op(bit slot, ctr_leaf_kind_e kind, longint page,
+                         output ctr_leaf_rsp_t answer);
+    leaf_send(slot, kind, page);
+    leaf_wait(slot, kind, page, answer);
   endtask
 
   // ------------------------------------------------------------------
@@ -648,7 +702,9 @@ module tb_ctr_env
     write_fail.delete();
     reads_of.delete();
     written.delete();
+    leaf_sent.delete();
     model.delete();
+    answered.delete();
     bad_pages.delete();
     read_reports.delete();
     write_reports.delete();
@@ -902,15 +958,15 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
-  // Pins wanted on all four ways of a set: the walk waits until a slot lets go
-  task automatic test_pin_limit();
+  // A GET keeps no pin, so leaves fetched for two slots leave their set free for walks
+  task automatic test_get_holds_no_pin();
     longint page;
     longint held[2];
     int set;
     int found;
     ctr_leaf_rsp_t answer;
     restart(20000);
-    $display("[%s %0d] pin limit", NAME, cycle);
+    $display("[%s %0d] fetched leaves hold no pin", NAME, cycle);
     page = 0;
     while (cache_set(1, page >> 3) != cache_set(0, page)) page++;
     set   = cache_set(0, page);
@@ -931,16 +987,230 @@ module tb_ctr_env
     drain();
     send(page, 1, 1);
     repeat (300) @(negedge clk);
-    if (in_flight != 1) fail("increment done with four ways of its set wanted");
+    if (in_flight != 0) fail("increment held up by leaves that a GET fetched");
     traffic(30, 4096, 50);
     send(page, 1, 0);
-    repeat (200) @(negedge clk);
     leaf_op(0, CTR_LEAF_DROP, held[0], answer);
+    if (answer.status != CTR_OK) fail($sformatf("DROP answered %s", answer.status.name()));
     drain();
     leaf_op(1, CTR_LEAF_DROP, held[1], answer);
+    if (answer.status != CTR_OK) fail($sformatf("DROP answered %s", answer.status.name()));
     flush(0);
     check_image();
     expect_no_reports();
+  endtask
+
+  // Check a leaf answer against the model
+  function automatic void check_leaf_answer(string what, longint page, ctr_leaf_rsp_t answer);
+    leaf_model_t leaf;
+    leaf = model_leaf(page);
+    if (answer.status != CTR_OK) begin
+      fail($sformatf("%s of page %0d answered %s", what, page, answer.status.name()));
+    end else if (answer.leaf.major != leaf.major || answer.leaf.minors != leaf.minors) begin
+      fail($sformatf(
+           "%s of page %0d: major %0d, expected %0d", what, page, answer.leaf.major, leaf.major));
+    end
+  endfunction
+
+  // Bump the model's leaf as the cache must have done when it answers OK
+  function automatic void model_bump(longint page);
+    leaf_model_t leaf;
+    leaf = model_leaf(page);
+    leaf.major++;
+    leaf.minors = '0;
+    model[page] = leaf;
+  endfunction
+
+  // Two re-encryptions whose leaves share a set bump their clean leaves while an increment
+  // of a third leaf of that set climbs through its clean parent, which shares the set too
+  task automatic test_two_slots_one_set();
+    longint page;
+    longint held[2];
+    int set;
+    int found;
+    ctr_leaf_rsp_t answer[2];
+    restart(20000);
+    page = 0;
+    while (cache_set(1, page >> 3) != cache_set(0, page)) page++;
+    set   = cache_set(0, page);
+    found = 0;
+    for (longint other = page + 1; other < pages && found < 2; other++) begin
+      if (cache_set(
+              0, other
+          ) == set && cache_set(
+              1, other >> 3
+          ) != set && (other >> 3) != (page >> 3)) begin
+        held[found] = other;
+        found++;
+      end
+    end
+    $display("[%s %0d] two re-encryptions in set %0d: pages %0d and %0d, increment of %0d", NAME,
+             cycle, set, held[0], held[1], page);
+    send(page, 1, 1);
+    send(held[0], 3, 1);
+    send(held[1], 9, 1);
+    drain();
+    flush(0);
+
+    // Fetch both leaves, start the increment, then bump both at once
+    leaf_op(0, CTR_LEAF_GET, held[0], answer[0]);
+    check_leaf_answer("GET", held[0], answer[0]);
+    leaf_op(1, CTR_LEAF_GET, held[1], answer[1]);
+    check_leaf_answer("GET", held[1], answer[1]);
+    send(page, 1, 1);
+    repeat (300) @(negedge clk);
+    if (in_flight != 0) fail("increment held up while two slots hold leaves of its set");
+    leaf_send(0, CTR_LEAF_BUMP, held[0]);
+    leaf_send(1, CTR_LEAF_BUMP, held[1]);
+    for (int slot = 0; slot < 2; slot++) begin
+      leaf_wait(1'(slot), CTR_LEAF_BUMP, held[slot], answer[slot]);
+      model_bump(held[slot]);
+      check_leaf_answer("BUMP", held[slot], answer[slot]);
+    end
+    wait_answers();
+
+    // The new counters are seen at once
+    for (int slot = 0; slot < 2; slot++) begin
+      send(held[slot], 3, 0);
+      send(held[slot], 9, 1);
+    end
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
+  // A bump that needs the leaf's parent fetched fails on a read error and changes nothing
+  task automatic test_bump_read_error();
+    longint page;
+    line_addr_t parent;
+    int parent_reads;
+    ctr_leaf_rsp_t answer;
+    restart(20000);
+    $display("[%s %0d] bump failing on a parent read error", NAME, cycle);
+    page   = 8 * 300 + 2;
+    parent = node_addr(1, page >> 3);
+    for (int line = 0; line < 4; line++) send(page, line, 1);
+    drain();
+    flush(0);
+    leaf_op(0, CTR_LEAF_GET, page, answer);
+    check_leaf_answer("GET", page, answer);
+    evict_parent(page);
+    parent_reads = reads_of[parent];
+    read_fail[parent] = 1;
+    leaf_op(0, CTR_LEAF_BUMP, page, answer);
+    if (answer.status != CTR_FAIL_READ)
+      fail($sformatf("BUMP over a failed parent read answered %s", answer.status.name()));
+    if (reads_of[parent] != parent_reads + 1) fail("parent not fetched for the bump");
+    expect_read_report(ERR_READ, parent);
+    read_fail.delete();
+
+    // The leaf still holds its old counters, and a second try succeeds
+    send(page, 2, 0);
+    wait_answers();
+    leaf_op(0, CTR_LEAF_GET, page, answer);
+    check_leaf_answer("GET after the failed BUMP", page, answer);
+    leaf_op(0, CTR_LEAF_BUMP, page, answer);
+    model_bump(page);
+    check_leaf_answer("BUMP", page, answer);
+    send(page, 2, 0);
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
+  // Start a FLUSH and, at its done, compare every leaf in DRAM with the increments answered
+  // before the start
+  task automatic flush_at_done(bit exact);
+    leaf_model_t previous[longint];
+    longint limit;
+    @(negedge clk);
+    previous = answered;
+    flush_start = 1'b1;
+    @(negedge clk);
+    flush_start = 1'b0;
+    limit = cycle + WATCHDOG_CYCLES;
+    while (!flush_done && cycle < limit) @(posedge clk);
+    if (!flush_done) begin
+      fail("FLUSH never done");
+      return;
+    end
+    if (flush_error) fail("FLUSH error flag set");
+    foreach (previous[page]) begin
+      data_t line;
+      leaf_model_t want;
+      line = dram_line(node_addr(0, page));
+      want = exact ? model_leaf(page) : previous[page];
+      if (line[63:0] < want.major || (exact && line[63:0] != want.major)) begin
+        fail($sformatf(
+             "leaf %0d in DRAM at FLUSH done has major %0d, expected %0d",
+             page,
+             line[63:0],
+             want.major
+             ));
+      end else if (line[63:0] == want.major) begin
+        for (int slot = 0; slot < 64; slot++) begin
+          if (line[64+6*slot+:6] < want.minors[slot]
+              || (exact && line[64+6*slot+:6] != want.minors[slot])) begin
+            fail($sformatf(
+                 "leaf %0d line %0d in DRAM at FLUSH done holds %0d, expected %0d",
+                 page,
+                 slot,
+                 line[64+6*slot+:6],
+                 want.minors[slot]
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // FLUSH again and again while increments of six leaves of one set run back to back, so
+  // dirty leaves are evicted and their write-backs are queued when a FLUSH starts
+  task automatic test_flush_under_increments();
+    longint hot[6];
+    int found;
+    restart(4096);
+    $display("[%s %0d] FLUSH under back-to-back increments", NAME, cycle);
+    write_latency_min = 150;
+    write_latency_max = 300;
+    found = 0;
+    for (longint page = 0; page < pages && found < 6; page++) begin
+      if (cache_set(0, page) == 5) begin
+        hot[found] = page;
+        found++;
+      end
+    end
+    for (int round = 0; round < 10; round++) begin
+      fork
+        for (int n = 0; n < 80; n++) send(hot[$urandom_range(5)], $urandom_range(63), 1'b1);
+        begin
+          repeat ($urandom_range(5, 80)) @(negedge clk);
+          flush_at_done(1'b0);
+        end
+      join
+    end
+    wait_answers();
+
+    // Push every dirty entry out with lookups, so the last FLUSH finds only queued write-backs
+    write_latency_min = 1500;
+    write_latency_max = 1500;
+    for (int n = 0; n < 24; n++) send(hot[n%6], n, 1'b1);
+    wait_answers();
+    for (int n = 0; n < 4000 && u_dut.entry_dirty != '0; n++) begin
+      send($urandom_range(pages - 1), 0, 1'b0);
+    end
+    if (u_dut.entry_dirty != '0) fail("dirty entries left after the lookups");
+    if (u_dut.wb_empty) fail("no write-back queued at the last FLUSH start");
+    flush_at_done(1'b1);
+    while (writes.size() != 0) @(negedge clk);
+    write_latency_min = 10;
+    write_latency_max = 60;
+    drain();
+    check_image();
+    expect_no_reports();
+    $display("[%s %0d] 12 FLUSHes checked at their done", NAME, cycle);
   endtask
 
   // A flipped bit or a read error at each level fails the waiting requests
@@ -1203,6 +1473,7 @@ module tb_ctr_env
     dram.delete();
     model.delete();
     reads_of.delete();
+    leaf_sent.delete();
     send(3, 0, 0);
     send(3, 0, 1);
     drain();
@@ -1254,7 +1525,10 @@ module tb_ctr_env
       test_leaf_port();
       test_fill_behind_writeback();
       test_evict_during_parent_fill();
-      test_pin_limit();
+      test_get_holds_no_pin();
+      test_two_slots_one_set();
+      test_bump_read_error();
+      test_flush_under_increments();
       test_bad_node(20000, 0);
       test_bad_node(64'd1 << 24, 0);
       test_bad_node(20000, 1);
