@@ -42,10 +42,14 @@ SYNTH_COMMON := rtl/imc_pkg.sv -f rtl/common/common.f
 
 # Units of the encryption engine, on the engine's own package
 SYNTH_MEE_UNITS := mee_verify mee_sign mee_aes mee_tag
-SYNTH_MEE_UNITS += mee_regs mee_rekey mee_dn
+SYNTH_MEE_UNITS += mee_regs mee_rekey mee_dn mee_ctr mee_up
 SYNTH_TOP_mee_regs := imc_mee_regs
 SYNTH_TOP_mee_rekey := imc_mee_rekey_engine
 SYNTH_TOP_mee_dn := imc_mee_dn_axi
+SYNTH_TOP_mee_ctr := imc_mee_ctr_cache
+SYNTH_TOP_mee_up := imc_mee_up_axi
+SYNTH_LIST_mee_ctr := rtl/mee/ctr/ctr.f
+SYNTH_LIST_mee_up := rtl/mee/up/up.f
 SYNTH_LIST_mee_regs := rtl/mee/regs/regs.f
 SYNTH_LIST_mee_rekey := rtl/mee/rekey/rekey.f
 SYNTH_LIST_mee_dn := rtl/mee/hash/hash.f -f rtl/mee/dn/dn.f
