@@ -380,7 +380,10 @@ data, its tag answer and its downstream B, and every write of the page has
 sent its tag update. The writes that wait for the slot do not count. It then reads and
 verifies all 64 lines into a page buffer, and writes nothing until every line
 has verified. Only then does it set the leaf to major + 1 with every minor 0,
-and write each line and its tag under (major + 1, 0). It unlocks once every
+and once the counter cache has made that change it writes each line and its
+tag under (major + 1, 0). If the change cannot be made (a read error or a
+failed check on the leaf's path), the re-encryption is abandoned with
+nothing written. It unlocks once every
 one of its writes has its B, and the waiting write continues.
 
 A line that fails verification, or a downstream read error, abandons the
