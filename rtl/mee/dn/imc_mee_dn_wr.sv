@@ -62,11 +62,6 @@ module imc_mee_dn_wr
     owner_t owner;
   } aw_entry_t;
 
-  typedef struct packed {
-    strb_t  strb;
-    owner_t owner;
-  } w_side_t;
-
   // Grant and sign
   logic [SOURCES-1:0] grant;
   logic take;
@@ -82,7 +77,7 @@ module imc_mee_dn_wr
   // Queues to AW and W
   aw_entry_t aw_head;
   data_t w_head;
-  w_side_t w_side;
+  strb_t w_strb;
   logic aw_empty;
   logic aw_full;
   logic w_empty;
@@ -94,10 +89,12 @@ module imc_mee_dn_wr
   logic w_pop;
   logic aw_pop;
   logic drain;
+  logic discard;
   logic slot_left;
+  logic aw_held_r;
   logic [RESERVE_W-1:0] aw_ahead_r;
-  logic [RESERVE_W-1:0] unused_aw_count;
-  logic [RESERVE_W-1:0] unused_w_count;
+  logic [RESERVE_W-1:0] aw_count;
+  logic [RESERVE_W-1:0] w_count;
   logic [RESERVE_W-1:0] unused_side_count;
 
   // B responses
@@ -169,8 +166,8 @@ module imc_mee_dn_wr
     o_sig.mac = signed_mac;
   end
 
-  // Signed beats queue for AW and W. The strobes and the owner sit beside the W data,
-  // which keeps each queue within the size of a flop array.
+  // Signed beats queue for AW and W. The strobes sit beside the W data, which keeps each
+  // queue within the size of a flop array.
   imc_fifo #(
     .WIDTH($bits(aw_entry_t)),
     .DEPTH(DEPTH)
@@ -183,7 +180,7 @@ module imc_mee_dn_wr
     .i_pop  (aw_pop),
     .o_data (aw_head),
     .o_empty(aw_empty),
-    .o_count(unused_aw_count)
+    .o_count(aw_count)
   );
 
   imc_fifo #(
@@ -198,39 +195,53 @@ module imc_mee_dn_wr
     .i_pop  (w_pop),
     .o_data (w_head),
     .o_empty(w_empty),
-    .o_count(unused_w_count)
+    .o_count(w_count)
   );
 
   imc_fifo #(
-    .WIDTH($bits(w_side_t)),
+    .WIDTH(STRB_W),
     .DEPTH(DEPTH)
   ) u_side_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (signed_valid),
-    .i_data ({signed_user.strb, signed_user.src, signed_user.tag}),
+    .i_data (signed_user.strb),
     .o_full (side_full),
     .i_pop  (w_pop),
-    .o_data (w_side),
+    .o_data (w_strb),
     .o_empty(side_empty),
     .o_count(unused_side_count)
   );
 
   // AW needs a write slot; W follows its AW by at least a cycle
-  assign o_awvalid = !aw_empty && slot_left && !i_lockdown;
+  // After lockdown no new AW is offered, but one already offered stays valid until it is
+  // taken, and the W of every AW that has left is still sent.
+  assign o_awvalid = !aw_empty && slot_left && (!i_lockdown || aw_held_r);
   assign o_awid = aw_head.line[ID_W-1:0];
   assign o_awaddr = {aw_head.line, 6'd0};
   assign aw_take = o_awvalid && i_awready;
 
-  assign o_wvalid = !w_empty && aw_ahead_r != '0 && !i_lockdown;
+  assign o_wvalid = !w_empty && aw_ahead_r != '0;
   assign o_wdata = w_head;
-  assign o_wstrb = w_side.strb;
+  assign o_wstrb = w_strb;
   assign w_take = o_wvalid && i_wready;
 
-  // After lockdown, answer the oldest unsent write in every cycle the B port is free
-  assign drain = i_lockdown && !w_empty && !dram_b_valid;
-  assign w_pop = w_take || drain;
-  assign aw_pop = aw_take || (drain && aw_ahead_r == '0);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+    end else begin
+      aw_held_r <= o_awvalid && !i_awready;
+    end
+  end
+
+  // After lockdown, answer the oldest write whose AW was never offered, one in each cycle
+  // the B port is free. Its W beat stays queued behind those of the AWs that left and is
+  // dropped when it reaches the head, which is when no AW is ahead and the W queue is the
+  // longer one.
+  assign drain   = i_lockdown && !aw_empty && !aw_held_r && !dram_b_valid;
+  assign discard = i_lockdown && aw_ahead_r == '0 && w_count > aw_count;
+  assign w_pop   = w_take || discard;
+  assign aw_pop  = aw_take || drain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,7 +293,7 @@ module imc_mee_dn_wr
 
   always_ff @(posedge i_clk) begin
     if (dram_b_valid) b_r <= dram_b;
-    else if (drain) b_r <= '{src: w_side.owner.src, tag: w_side.owner.tag, error: 1'b1};
+    else if (drain) b_r <= '{src: aw_head.owner.src, tag: aw_head.owner.tag, error: 1'b1};
   end
 
   assign o_b_valid = b_valid_r;
@@ -301,15 +312,18 @@ module imc_mee_dn_wr
   a_w_after_aw: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid |-> aw_ahead_r != '0)
     else $error("W offered before its AW");
-  a_locked_silent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lockdown |-> !o_awvalid && !o_wvalid)
-    else $error("AW or W offered after lockdown");
+  a_locked_no_new_aw: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lockdown && o_awvalid |-> aw_held_r)
+    else $error("new AW offered after lockdown");
   a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready ##1 !i_lockdown |-> o_awvalid && $stable({o_awid, o_awaddr}))
+    o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr}))
     else $error("AW changed while stalled");
   a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready ##1 !i_lockdown |-> o_wvalid && $stable({o_wdata, o_wstrb}))
+    o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb}))
     else $error("W changed while stalled");
+  a_discard_unsent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    discard |-> !w_empty && !o_wvalid)
+    else $error("W beat dropped with its AW sent");
 `endif
   // verilog_format: on
 

@@ -344,7 +344,7 @@ module tb_dn;
   dram_b_t dram_bs[256][$];
   int aw_count;
   int w_count;
-  logic locked_seen;
+  int aws_in_lockdown;
 
   // Find a record by source and tag among those not yet answered
   function automatic int find_read(dn_src_e src, req_tag_t tag);
@@ -382,7 +382,8 @@ module tb_dn;
       awready <= 1'b0;
       wready  <= 1'b0;
       aw_count = 0;
-      w_count  = 0;
+      w_count = 0;
+      aws_in_lockdown = 0;
     end else begin
       if (!rready || !bready) fail("RREADY or BREADY low outside reset");
 
@@ -459,7 +460,7 @@ module tb_dn;
             || awprot != 0 || awqos != 0 || awaddr[5:0] != 0)
           fail($sformatf("AW attributes of %h", awaddr));
         if (awid != awaddr[13:6]) fail($sformatf("AWID %02h for address %h", awid, awaddr));
-        if (locked_seen) fail("AW after lockdown");
+        if (cfg.lockdown) aws_in_lockdown++;
         foreach (writes[index]) begin
           if (match < 0 && !writes[index].aw_sent && writes[index].req.addr == awaddr)
             match = index;
@@ -475,7 +476,6 @@ module tb_dn;
 
       // W: in AW order, checked against the request of its AW
       if (wvalid && wready) begin
-        if (locked_seen) fail("W after lockdown");
         if (w_count >= aw_count) fail("W beat ahead of its AW");
         if (!wlast) fail("WLAST low on a single beat");
         w_count++;
@@ -630,7 +630,7 @@ module tb_dn;
             fail($sformatf("B for source %0d tag %0d before the DRAM answered", b.src, b.tag));
           end else begin
             if (!b.error) fail("write answered in lockdown without an error");
-            if (write.w_sent) fail("write sent in full answered by the lockdown");
+            if (write.aw_sent) fail("write whose AW left answered by the lockdown");
             if (cycle - ((write.accepted > lockdown_cycle) ? write.accepted : lockdown_cycle)
                 > DRAIN_CYCLES)
               fail($sformatf(
@@ -658,19 +658,16 @@ module tb_dn;
   always @(posedge clk) begin
     if (rst_n) begin
       if (ar_wait && (!arvalid || {arid, araddr} !== ar_past)) fail("AR dropped or changed");
-      if (aw_wait && !cfg.lockdown && (!awvalid || {awid, awaddr} !== aw_past))
-        fail("AW dropped or changed");
-      if (w_wait && !cfg.lockdown && (!wvalid || {wdata, wstrb} !== w_past))
-        fail("W dropped or changed");
-      if (cfg.lockdown && (awvalid || wvalid)) fail("AW or W offered in lockdown");
+      if (aw_wait && (!awvalid || {awid, awaddr} !== aw_past)) fail("AW dropped or changed");
+      if (w_wait && (!wvalid || {wdata, wstrb} !== w_past)) fail("W dropped or changed");
+      if (cfg.lockdown && awvalid && !aw_wait) fail("new AW offered in lockdown");
     end
     ar_wait <= rst_n && arvalid && !arready;
     aw_wait <= rst_n && awvalid && !awready;
-    w_wait <= rst_n && wvalid && !wready;
+    w_wait  <= rst_n && wvalid && !wready;
     ar_past <= {arid, araddr};
     aw_past <= {awid, awaddr};
-    w_past <= {wdata, wstrb};
-    locked_seen <= cfg.lockdown;
+    w_past  <= {wdata, wstrb};
   end
 
   // Stop the sources and wait until every request is answered
@@ -817,6 +814,54 @@ module tb_dn;
     quiesce("lockdown");
     $display("lockdown: %0d writes answered by the lockdown", drained_answers);
     if (drained_answers == 0) fail("lockdown answered no write");
+    if (w_count != aw_count)
+      fail($sformatf("lockdown: %0d AWs sent but %0d W beats", aw_count, w_count));
+  endtask
+
+  // Lockdown with W beats owed and an AW stalled: the stalled AW stays valid until taken, no
+  // other AW leaves, every AW that left gets its W, and the writes behind it are answered
+  // without waiting for W
+  task automatic lockdown_stalled_phase();
+    int waited;
+    int aws_before;
+    restart(2);
+    set_traffic(60, 100, 5, 40, 0);
+    w_ready_pct = 0;
+    drained_answers = 0;
+    sources_on = 1'b1;
+    waited = 0;
+    while (aw_count < 3 && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    aw_ready_pct = 0;
+    repeat (2) @(negedge clk);
+    waited = 0;
+    while (!(awvalid && aw_wait) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(awvalid && aw_wait)) fail("lockdown stalled: no AW waiting");
+    aws_before = aw_count;
+    cfg.lockdown = 1'b1;
+    lockdown_cycle = cycle;
+    repeat (30) @(negedge clk);
+    if (!awvalid) fail("lockdown stalled: waiting AW withdrawn");
+    if (aw_count != aws_before) fail("lockdown stalled: AW taken while AWREADY was low");
+    aw_ready_pct = 100;
+    repeat (8) @(negedge clk);
+    if (drained_answers == 0) fail("lockdown stalled: no write answered while W was stalled");
+    w_ready_pct = 100;
+    repeat (200) @(negedge clk);
+    quiesce("lockdown stalled");
+    $display("lockdown stalled: %0d AWs before, %0d in lockdown, %0d W beats, %0d drained",
+             aws_before, aws_in_lockdown, w_count, drained_answers);
+    if (aws_in_lockdown != 1)
+      fail($sformatf(
+           "lockdown stalled: %0d AWs left in lockdown, expected the waiting one", aws_in_lockdown
+           ));
+    if (w_count != aw_count)
+      fail($sformatf("lockdown stalled: %0d AWs sent but %0d W beats", aw_count, w_count));
   endtask
 
   initial begin
@@ -840,7 +885,6 @@ module tb_dn;
     arready = 1'b0;
     awready = 1'b0;
     wready = 1'b0;
-    locked_seen = 1'b0;
     restart(2);
 
     $display("random traffic");
@@ -867,6 +911,7 @@ module tb_dn;
 
     $display("lockdown");
     lockdown_phase();
+    lockdown_stalled_phase();
 
     restart(2);
     repeat (10) @(negedge clk);
