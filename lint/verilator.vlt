@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/imc_mee_pkg.sv"
 
 // The engine ignores upstream lock, cache, protection and QoS
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/imc_mee_top.sv" -match "*'unused_attributes'"
+
+// The counter cache's node address function takes the whole configuration, as the shared
+// package's does, and reads only the bases of the tree
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/ctr/imc_mee_ctr_pkg.sv" -match "*'cfg'*"
