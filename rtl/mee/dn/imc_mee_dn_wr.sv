@@ -76,6 +76,11 @@ module imc_mee_dn_wr
 
   // Queues to AW and W
   aw_entry_t aw_head;
+  aw_entry_t aw_out;
+  aw_entry_t hold_r;
+  logic hold_valid_r;
+  logic head_offer;
+  logic park;
   data_t w_head;
   strb_t w_strb;
   logic aw_empty;
@@ -216,9 +221,11 @@ module imc_mee_dn_wr
   // AW needs a write slot; W follows its AW by at least a cycle
   // After lockdown no new AW is offered, but one already offered stays valid until it is
   // taken, and the W of every AW that has left is still sent.
-  assign o_awvalid = !aw_empty && slot_left && (!i_lockdown || aw_held_r);
-  assign o_awid = aw_head.line[ID_W-1:0];
-  assign o_awaddr = {aw_head.line, 6'd0};
+  assign head_offer = !hold_valid_r && !aw_empty && slot_left && (!i_lockdown || aw_held_r);
+  assign o_awvalid = hold_valid_r || head_offer;
+  assign aw_out = hold_valid_r ? hold_r : aw_head;
+  assign o_awid = aw_out.line[ID_W-1:0];
+  assign o_awaddr = {aw_out.line, 6'd0};
   assign aw_take = o_awvalid && i_awready;
 
   assign o_wvalid = !w_empty && aw_ahead_r != '0;
@@ -230,18 +237,36 @@ module imc_mee_dn_wr
     if (!i_rst_n) begin
       aw_held_r <= 1'b0;
     end else begin
-      aw_held_r <= o_awvalid && !i_awready;
+      aw_held_r <= head_offer && !i_awready && !i_lockdown;
     end
+  end
+
+  // Park an AW still waiting at lockdown outside the queue, so the writes behind it can be
+  // answered while it waits to be taken
+  assign park = i_lockdown && head_offer && !i_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+    end else if (park) begin
+      hold_valid_r <= 1'b1;
+    end else if (i_awready) begin
+      hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park) hold_r <= aw_head;
   end
 
   // After lockdown, answer the oldest write whose AW was never offered, one in each cycle
   // the B port is free. Its W beat stays queued behind those of the AWs that left and is
-  // dropped when it reaches the head, which is when no AW is ahead and the W queue is the
-  // longer one.
-  assign drain   = i_lockdown && !aw_empty && !aw_held_r && !dram_b_valid;
-  assign discard = i_lockdown && aw_ahead_r == '0 && w_count > aw_count;
+  // dropped when it reaches the head, which is when no AW is ahead or parked and the W queue
+  // is the longer one.
+  assign drain   = i_lockdown && !aw_empty && !head_offer && !dram_b_valid;
+  assign discard = i_lockdown && aw_ahead_r == '0 && !hold_valid_r && w_count > aw_count;
   assign w_pop   = w_take || discard;
-  assign aw_pop  = aw_take || drain;
+  assign aw_pop  = (head_offer && i_awready) || drain || park;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,8 +298,8 @@ module imc_mee_dn_wr
     .o_slot_left(slot_left),
     .i_aw_take(aw_take),
     .i_aw_id(o_awid),
-    .i_aw_src(aw_head.owner.src),
-    .i_aw_tag(aw_head.owner.tag),
+    .i_aw_src(aw_out.owner.src),
+    .i_aw_tag(aw_out.owner.tag),
     .i_bvalid(i_bvalid),
     .i_bid(i_bid),
     .i_bresp(i_bresp),
@@ -313,7 +338,7 @@ module imc_mee_dn_wr
     o_wvalid |-> aw_ahead_r != '0)
     else $error("W offered before its AW");
   a_locked_no_new_aw: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lockdown && o_awvalid |-> aw_held_r)
+    i_lockdown && o_awvalid |-> aw_held_r || hold_valid_r)
     else $error("new AW offered after lockdown");
   a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr}))
@@ -321,6 +346,9 @@ module imc_mee_dn_wr
   a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb}))
     else $error("W changed while stalled");
+  a_park_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_valid_r |-> slot_left && i_lockdown)
+    else $error("parked AW without a write slot or outside lockdown");
   a_discard_unsent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     discard |-> !w_empty && !o_wvalid)
     else $error("W beat dropped with its AW sent");

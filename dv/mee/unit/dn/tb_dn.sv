@@ -820,7 +820,7 @@ module tb_dn;
 
   // Lockdown with W beats owed and an AW stalled: the stalled AW stays valid until taken, no
   // other AW leaves, every AW that left gets its W, and the writes behind it are answered
-  // without waiting for W
+  // without waiting for either
   task automatic lockdown_stalled_phase();
     int waited;
     int aws_before;
@@ -848,9 +848,9 @@ module tb_dn;
     repeat (30) @(negedge clk);
     if (!awvalid) fail("lockdown stalled: waiting AW withdrawn");
     if (aw_count != aws_before) fail("lockdown stalled: AW taken while AWREADY was low");
+    if (drained_answers == 0) fail("lockdown stalled: no write answered while the AW waited");
     aw_ready_pct = 100;
     repeat (8) @(negedge clk);
-    if (drained_answers == 0) fail("lockdown stalled: no write answered while W was stalled");
     w_ready_pct = 100;
     repeat (200) @(negedge clk);
     quiesce("lockdown stalled");
