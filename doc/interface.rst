@@ -409,8 +409,9 @@ data is lost or stale at any point. Once it holds the lock, a page operation nev
 write fails is stored as POISON and the error is recorded.
 
 An operation locks its page through the metadata cache, which fetches the
-page's entry first if it is not cached. If that fill fails, the lock is
-refused. The operation then does nothing else: it returns its claimed chunks,
+page's entry first if it is not cached. If that fill fails, or the page's set
+has no way to give because every way keeps failing its write-back (see
+Errors), the lock is refused. The operation then does nothing else: it returns its claimed chunks,
 leaves the page and its entry as they were, and the fill error is recorded
 (ERR_STATUS bit 2). A PAGE_OP ends with CMD_ERROR. A walker visit that fails
 this way is skipped, and the WALK or REGION_COMMIT that made it goes on with
@@ -426,7 +427,10 @@ page.
 
 INIT
    Writes all-zero entries for a page range. It is refused while ENABLE is 1
-   or a base line is loaded. It drops every cached metadata entry.
+   or a base line is loaded. It drops every cached metadata entry, including
+   a dirty entry whose write-back failed, so that entry's changes are lost.
+   Before its first write it waits for the response of every metadata
+   write-back that is still outstanding.
 
 UNPACK
    Moves a page into eight fresh chunks, line L RAW at offset 4L. Every line
@@ -581,8 +585,9 @@ RING_ENTRIES, and RING_TAIL equals (RING_HEAD + FREE_CHUNKS) modulo
 RING_ENTRIES. Free chunks plus chunks referenced by pages (below each packed
 page's chunk count, and all eight of an unpacked page) equal POOL_CHUNKS, and
 no chunk is referenced twice. The chunks of a page whose metadata write-back
-fails stay referenced by its cached entry, and reach the DRAM image with the
-first write-back of the entry that succeeds.
+fails stay referenced by its cached entry. A chunk reaches the DRAM image with
+the first successful write-back of the entry that is issued after the chunk
+was taken.
 
 Registers
 ---------
@@ -827,8 +832,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - Write back every dirty metadata entry and every buffered free chunk,
        so the DRAM image alone describes every page and every free chunk.
        Issue it with no upstream traffic and no page operation running. It
-       ends with CMD_ERROR when a metadata write-back fails while it runs,
-       and the DRAM image then lacks that entry (see Errors).
+       ends with CMD_ERROR when a dirty entry is still unwritten at its end
+       because its write-back failed (see Errors).
    * - 3
      - REGION_COMMIT
      - Copy every shadow region to the active table, drop the queued policy
@@ -871,7 +876,7 @@ A command started while it is busy is refused. A refused command sets its
 CMD_ERROR bit and does nothing else. A command that completes sets its
 CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
 REGION_COMMIT of which a page operation could not lock its page (see Page
-operations), and a FLUSH during which a metadata write-back failed, end with
+operations), and a FLUSH that leaves a metadata entry unwritten, end with
 their CMD_ERROR bit instead. Every command ends with exactly one of the two
 bits.
 
@@ -1013,14 +1018,11 @@ the upstream response or the command bit that its event causes.
        write also loses the chunks written between it and the previous one.
        Bit 8.
    * - Downstream error on a metadata write-back
-     - Bit 7, one report for each failed write-back. The entry in DRAM keeps
-       its old content, and the cached entry stays resident and dirty, so
-       every line still reads as last written and every chunk of the page
-       stays referenced. Its way is not replaced until a write-back of the
-       entry succeeds. The block tries the write-back again by itself, at
-       most once in every META_ENTRIES cycles and with no limit on the number
-       of tries, and every FLUSH tries it too. A FLUSH during which any
-       metadata write-back failed ends with CMD_ERROR.
+     - Bit 7. The entry in DRAM keeps its old content, and the cached entry
+       stays resident and dirty, so every line still reads as last written
+       and every chunk of the page stays referenced. Its way is not replaced
+       until a write-back of the entry succeeds. See Failed metadata
+       write-backs below.
    * - Downstream error on an INIT entry write
      - Bit 6 with the DRAM address of the entry, one report for each failed
        request. The entry in DRAM can be left partly written, so INIT the
@@ -1030,6 +1032,40 @@ the upstream response or the command bit that its event causes.
 
 A POISON line in a packed page owns no space. It is replaced by the next full
 write of the line.
+
+Failed metadata write-backs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A miss replaces only a clean way. When its set has none, the miss asks for
+the write-back of a dirty way whose last write-back did not fail, and looks
+its page up again when that write-back ends. From the moment the write-back
+is issued, the way is reserved for misses of the set. Writes and page locks of
+the way's page wait until a miss of the set claims a way or the write-back
+fails, so the entry cannot change before it is replaced. Reads of the page go
+on.
+
+A write-back cleans its entry only if the entry did not change after the
+write-back read it. An entry that changed stays dirty and is written again.
+
+When every way of the set failed its last write-back, the miss tries one of
+those write-backs at once, and that try reports like any other. If it fails
+again, the miss ends like a failed fill without a report of its own. Every
+operation waiting on it gets SLVERR, and a page lock is refused, so a
+PAGE_OP, WALK or REGION_COMMIT that needed it ends with CMD_ERROR (see Page
+operations). The next miss to the set tries again.
+
+While ENABLE is 1 and no FLUSH or INIT runs, the block retries failed entries
+by itself, without a limit on the number of tries. It starts one retry every
+META_ENTRIES cycles for the whole block and takes the failed entries in turn.
+When nothing else holds the write-back port, a retry starts exactly
+META_ENTRIES cycles after the previous one. An automatic retry that fails
+again makes no report, so a persistent fault raises the interrupt once. A try
+made by a FLUSH or for a miss reports every failure.
+
+A FLUSH tries every failed entry once more. It still writes every other dirty
+entry and every buffered free chunk. When it ends with CMD_ERROR, only the
+entries that are still unwritten hold their content from their last
+successful write-back in DRAM. The rest of the image is complete.
 
 Reset
 -----

@@ -408,6 +408,7 @@ module imc_top
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_meta_base(cfg.meta_base),
+    .i_enable(cfg.enable),
     .i_lk_valid(lk_valid),
     .i_lk(lk),
     .o_lk_ready(lk_ready),

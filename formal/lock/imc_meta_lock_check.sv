@@ -75,6 +75,7 @@ module imc_meta_lock_check
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_meta_base(i_meta_base),
+    .i_enable(1'b1),
     .i_lk_valid(i_lk_valid),
     .i_lk(i_lk),
     .o_lk_ready(),

@@ -15,6 +15,7 @@ module imc_meta_answer
   input lookup_src_e i_l1_src,
   input logic i_l1_hit,
   input logic i_l1_locked,
+  input logic i_l1_held,
   input logic [1:0] i_l1_kind,
   input tag_t i_l1_tag,
   input page_t i_l1_page,
@@ -38,6 +39,7 @@ module imc_meta_answer
   input logic [MSHR_W-1:0] i_mshr_free_idx,
   input logic i_victim_found,
   input logic i_alloc,
+  input logic i_alloc_fail,
   input logic i_victim_valid,
   input page_t i_victim_page,
   input header_t i_victim_hdr,
@@ -54,6 +56,7 @@ module imc_meta_answer
   // Fills and write-backs
   input logic i_install,
   input logic i_inst_error,
+  input logic i_inst_fail,
   input logic [MSHR_W-1:0] i_inst_mshr,
   input addr_t i_inst_addr,
   input logic i_mshr_freed,
@@ -195,12 +198,16 @@ module imc_meta_answer
         mrsp_r.mshr   <= i_mshr_hit_idx;
       end else if (!i_mshr_free_found) begin
         mrsp_r.reason <= 3'(PARK_MSHR_FREE);
-      end else if (!i_victim_found) begin
+      end else if (!i_victim_found && !i_alloc_fail) begin
         mrsp_r.reason <= 3'(PARK_WAY_FREE);
       end else begin
         mrsp_r.reason <= 3'(PARK_MSHR_FILL);
         mrsp_r.mshr   <= i_mshr_free_idx;
       end
+    end else if (i_l1_held) begin
+      // A write to a way reserved for a miss looks up again when the write-back ends
+      mrsp_r.status <= 3'(MRSP_PARK);
+      mrsp_r.reason <= 3'(PARK_WAY_FREE);
     end else if (i_l1_locked) begin
       mrsp_r.status <= 3'(MRSP_PARK);
       mrsp_r.reason <= 3'(PARK_LOCK);
@@ -264,7 +271,12 @@ module imc_meta_answer
         kind: ERR_CODE,
         addr: '0
     };
-    err_new[1] = '{valid: i_install && i_inst_error, kind: ERR_FILL, addr: i_inst_addr};
+    // A miss that ended for its set's failed write-backs has reported those already
+    err_new[1] = '{
+        valid: i_install && i_inst_error && !i_inst_fail,
+        kind: ERR_FILL,
+        addr: i_inst_addr
+    };
     err_new[2] = '{
         valid: i_commit && i_commit_error,
         kind: ERR_FG_WRITE,

@@ -10,6 +10,7 @@ module imc_meta_cache
   input logic  i_clk,
   input logic  i_rst_n,
   input addr_t i_meta_base,
+  input logic  i_enable,
 
   // Lookups from the tracker
   input logic i_lk_valid,
@@ -113,7 +114,8 @@ module imc_meta_cache
   typedef enum logic [1:0] {
     FL_IDLE,
     FL_WALK,
-    FL_DRAIN
+    FL_DRAIN,
+    FL_CHECK
   } flush_state_e;
 
   // Lookup stage 0
@@ -154,6 +156,8 @@ module imc_meta_cache
   logic [SET_W-1:0] l1_set_r;
   header_t l1_hdr;
   logic l1_lock;
+  logic l1_reserved;
+  logic l1_held;
   logic [ACCESS_W-1:0] l1_access;
   logic l1_fix_valid_r;
   logic [2:0] l1_fix_idx_r;
@@ -206,12 +210,16 @@ module imc_meta_cache
   header_t victim_hdr;
   logic [ACCESS_W-1:0] victim_access;
   logic alloc;
+  logic alloc_fail;
+  logic set_failed;
+  logic set_tried;
 
   // Miss unit
   logic clean_found;
   logic [ROW_W-1:0] clean_row;
   logic clean_req;
   logic clean_valid;
+  logic clean_retry;
   logic [ROW_W-1:0] clean_req_row;
   logic clean_ok;
   page_t clean_page;
@@ -219,7 +227,11 @@ module imc_meta_cache
   logic retry_valid;
   logic [ROW_W-1:0] retry_row;
   logic retry_take;
+  logic retry_hold;
   logic wb_done_valid;
+  logic wb_done_error;
+  logic wb_done_miss;
+  logic dirty_any;
   logic [ROW_W-1:0] wb_done_row;
   logic fl_error_r;
   logic wb_ready;
@@ -229,6 +241,7 @@ module imc_meta_cache
   logic [ROW_W-1:0] inst_row;
   page_t inst_page;
   logic inst_error;
+  logic inst_fail;
   addr_t inst_addr;
   entry_t inst_entry;
   logic mshr_freed;
@@ -312,6 +325,7 @@ module imc_meta_cache
   logic [ROW_W-1:0] fl_row_r;
   logic fl_need;
   logic fl_need_r;
+  logic fl_busy;
   logic fl_advance;
   logic [ROW_W-1:0] fl_check_row;
   page_t fl_page;
@@ -409,7 +423,8 @@ module imc_meta_cache
     l1_ptr = ram_ptr;
     if (l1_fix_valid_r) l1_ptr[l1_fix_idx_r] = l1_fix_chunk_r;
     l1_field  = ram_bank[l1_line_r[1:0]][l1_line_r[5:2]*FIELD_BITS+:FIELD_BITS];
-    l1_locked = l1_hit && l1_lock;
+    l1_held   = l1_hit && l1_reserved && (l1_src_r != LSRC_LK);
+    l1_locked = (l1_hit && l1_lock) || l1_held;
   end
 
   // Decode the field of a read
@@ -508,7 +523,11 @@ module imc_meta_cache
 
   assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_found;
   assign clean_req = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
-                     && clean_found;
+                     && clean_found && !(set_failed && set_tried);
+
+  // A miss to a set whose every way keeps failing its write-back ends as a failed fill
+  assign alloc_fail = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
+                      && set_failed && set_tried;
 
   // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
   // unpack. The conditions leave out the field decode and the placement to keep them off the
@@ -539,6 +558,7 @@ module imc_meta_cache
     .i_l1_row(l1_row),
     .o_l1_hdr(l1_hdr),
     .o_l1_lock(l1_lock),
+    .o_l1_reserved(l1_reserved),
     .o_l1_access(l1_access),
     .i_served(l1_served),
     .i_lock_set(lock_set),
@@ -551,14 +571,19 @@ module imc_meta_cache
     .i_alloc(alloc),
     .o_clean_found(clean_found),
     .o_clean_row(clean_row),
+    .o_set_failed(set_failed),
+    .o_set_tried(set_tried),
+    .i_alloc_fail(alloc_fail),
     .i_clean_row(clean_req_row),
     .o_clean_ok(clean_ok),
     .o_clean_page(clean_page),
     .i_wb_take(whole_clean || whole_flush),
+    .i_wb_reserve(whole_clean && !clean_retry),
     .i_wb_row(whole_read_row),
     .i_wb_done(wb_done_valid),
     .i_wb_done_row(wb_done_row),
-    .i_wb_done_error(wb_err_valid),
+    .i_wb_done_error(wb_done_error),
+    .i_wb_done_miss(wb_done_miss),
     .o_retry_valid(retry_valid),
     .o_retry_row(retry_row),
     .i_retry_take(retry_take),
@@ -576,8 +601,10 @@ module imc_meta_cache
     .i_flush_check_row(fl_check_row),
     .i_flush_row(fl_row_r),
     .o_flush_need(fl_need),
+    .o_flush_busy(fl_busy),
     .o_flush_page(fl_page),
-    .i_install(install),
+    .o_dirty_any(dirty_any),
+    .i_install(install && !inst_fail),
     .i_inst_error(inst_error),
     .i_inst_row(inst_row),
     .i_inst_page(inst_page),
@@ -625,10 +652,10 @@ module imc_meta_cache
 
   always_comb begin
     whole_open = i_rst_n && !install && !pw_valid_r && !unlock_we && (!l1_valid_r || l1_fire);
-    whole_clean = whole_open && clean_valid && clean_ok;
+    whole_clean = whole_open && clean_valid && clean_ok && !inval_pend_r;
     whole_lock = whole_open && !whole_clean && lock_read_req;
     whole_flush = whole_open && !whole_clean && !whole_lock && fl_need_r
-                  && (fl_state_r == FL_WALK) && wb_ready;
+                  && (fl_state_r == FL_WALK) && wb_ready && !fl_busy;
     whole_read = whole_clean || whole_lock || whole_flush;
     if (whole_clean) whole_read_row = clean_req_row;
     else if (whole_lock) whole_read_row = ls_row[whole_lock_slot];
@@ -778,16 +805,19 @@ module imc_meta_cache
     .i_meta_base(i_meta_base),
     .o_mshr_valid(mshr_valid),
     .o_mshr_page(mshr_page),
-    .i_alloc_valid(alloc),
+    .i_alloc_valid(alloc || alloc_fail),
     .i_alloc_idx(mshr_free_idx),
     .i_alloc_page(l1_page_r),
     .i_alloc_row(victim_row),
+    .i_alloc_fail(alloc_fail),
     .i_clean_req(clean_req),
     .i_clean_req_row(clean_row),
-    .i_retry_valid(retry_valid && !inval_pend_r),
+    .i_retry_valid(retry_valid),
     .i_retry_row(retry_row),
+    .i_retry_hold(retry_hold),
     .o_retry_take(retry_take),
     .o_clean_valid(clean_valid),
+    .o_clean_retry(clean_retry),
     .o_clean_row(clean_req_row),
     .i_clean_grant(whole_clean),
     .i_clean_drop(clean_drop),
@@ -808,6 +838,7 @@ module imc_meta_cache
     .o_inst_row(inst_row),
     .o_inst_page(inst_page),
     .o_inst_error(inst_error),
+    .o_inst_fail(inst_fail),
     .o_inst_addr(inst_addr),
     .o_inst_entry(inst_entry),
     .o_mshr_freed(mshr_freed),
@@ -819,11 +850,16 @@ module imc_meta_cache
     .o_wb_err_valid(wb_err_valid),
     .o_wb_err_addr(wb_err_addr),
     .o_wb_done_valid(wb_done_valid),
+    .o_wb_done_error(wb_done_error),
+    .o_wb_done_miss(wb_done_miss),
     .o_wb_done_row(wb_done_row)
   );
 
   // Drop a write-back request whose entry was written back or replaced since
   assign clean_drop  = clean_valid && !clean_ok;
+
+  // Retry failed write-backs only while the block is enabled, with no FLUSH or INIT running
+  assign retry_hold  = !i_enable || inval_pend_r || (fl_state_r != FL_IDLE);
 
   //--------------------------------------------------------------------------
   // Lock slots
@@ -871,30 +907,26 @@ module imc_meta_cache
   //--------------------------------------------------------------------------
   // Flush and invalidate
 
-  assign fl_end = (fl_state_r == FL_DRAIN) && wb_idle && !rd_pending_r;
+  assign fl_end = (fl_state_r == FL_CHECK);
   assign fl_advance = (fl_state_r == FL_WALK) && (!fl_need_r || whole_flush);
   assign fl_check_row = (fl_state_r == FL_IDLE) ? '0 : fl_row_r + 1'b1;
 
   // Check the next row a cycle ahead, so the flag mux stays off the entry access choice. Only
-  // a miss that claims the row or another write-back of it can clean it in between.
+  // a miss that claims the row can drop it in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fl_need_r <= 1'b0;
     end else if (((fl_state_r == FL_IDLE) && i_flush_req) || fl_advance) begin
-      fl_need_r <= fl_need && !(alloc && (victim_row == fl_check_row))
-                   && !(whole_clean && (clean_req_row == fl_check_row)) && !inval_now;
-    end else if ((alloc && (victim_row == fl_row_r)) || (whole_clean && (clean_req_row == fl_row_r))
-                 || inval_now) begin
+      fl_need_r <= fl_need && !(alloc && (victim_row == fl_check_row)) && !inval_now;
+    end else if ((alloc && (victim_row == fl_row_r)) || inval_now) begin
       fl_need_r <= 1'b0;
     end
   end
 
-  // A FLUSH during which any write-back failed ends with an error, because an entry may be
-  // left dirty
+  // End with an error when an entry is still dirty once every write-back has answered
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fl_error_r <= 1'b0;
-    else if ((fl_state_r == FL_IDLE) && i_flush_req) fl_error_r <= 1'b0;
-    else if (wb_err_valid && (fl_state_r != FL_IDLE)) fl_error_r <= 1'b1;
+    else if (fl_end) fl_error_r <= dirty_any;
   end
 
   assign o_flush_error = fl_error_r;
@@ -918,8 +950,10 @@ module imc_meta_cache
             if (fl_row_r == ROW_W'(META_ENTRIES - 1)) fl_state_r <= FL_DRAIN;
           end
         end
-        FL_DRAIN: if (fl_end) fl_state_r <= FL_IDLE;
-        default:  fl_state_r <= FL_IDLE;
+        FL_DRAIN: begin
+          if (wb_idle && !rd_pending_r && !wb_done_valid) fl_state_r <= FL_CHECK;
+        end
+        default: fl_state_r <= FL_IDLE;
       endcase
       if (i_inval_req) inval_pend_r <= 1'b1;
       else if (inval_now) inval_pend_r <= 1'b0;
@@ -936,6 +970,7 @@ module imc_meta_cache
     .i_l1_src(l1_src_r),
     .i_l1_hit(l1_hit),
     .i_l1_locked(l1_locked),
+    .i_l1_held(l1_held),
     .i_l1_kind(l1_kind_r),
     .i_l1_tag(l1_tag_r),
     .i_l1_page(l1_page_r),
@@ -957,6 +992,7 @@ module imc_meta_cache
     .i_mshr_free_idx(mshr_free_idx),
     .i_victim_found(victim_found),
     .i_alloc(alloc),
+    .i_alloc_fail(alloc_fail),
     .i_victim_valid(victim_valid),
     .i_victim_page(victim_page),
     .i_victim_hdr(victim_hdr),
@@ -969,6 +1005,7 @@ module imc_meta_cache
     .i_commit_line(commit_line),
     .i_install(install),
     .i_inst_error(inst_error),
+    .i_inst_fail(inst_fail),
     .i_inst_mshr(inst_mshr),
     .i_inst_addr(inst_addr),
     .i_mshr_freed(mshr_freed),

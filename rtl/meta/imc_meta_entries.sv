@@ -25,6 +25,7 @@ module imc_meta_entries
   input logic [ROW_W-1:0] i_l1_row,
   output header_t o_l1_hdr,
   output logic o_l1_lock,
+  output logic o_l1_reserved,
   output logic [ACCESS_W-1:0] o_l1_access,
   input logic i_served,
   input logic i_lock_set,
@@ -38,19 +39,25 @@ module imc_meta_entries
   output logic [ACCESS_W-1:0] o_victim_access,
   input logic i_alloc,
 
-  // Dirty way of the set in stage 1 to write back ahead of a replacement
+  // Dirty way of the set in stage 1 to write back ahead of a replacement, and a set whose
+  // every way failed its write-back, whose miss already had its try
   output logic o_clean_found,
   output logic [ROW_W-1:0] o_clean_row,
+  output logic o_set_failed,
+  output logic o_set_tried,
+  input logic i_alloc_fail,
 
   // Write-back requests: checked before their read, taken, and finished
   input logic [ROW_W-1:0] i_clean_row,
   output logic o_clean_ok,
   output page_t o_clean_page,
   input logic i_wb_take,
+  input logic i_wb_reserve,
   input logic [ROW_W-1:0] i_wb_row,
   input logic i_wb_done,
   input logic [ROW_W-1:0] i_wb_done_row,
   input logic i_wb_done_error,
+  input logic i_wb_done_miss,
 
   // Entries whose write-back failed, visited in turn for a retry
   output logic o_retry_valid,
@@ -78,7 +85,9 @@ module imc_meta_entries
   input logic [ROW_W-1:0] i_flush_check_row,
   input logic [ROW_W-1:0] i_flush_row,
   output logic o_flush_need,
+  output logic o_flush_busy,
   output page_t o_flush_page,
+  output logic o_dirty_any,
 
   // Fill install
   input logic i_install,
@@ -116,14 +125,20 @@ module imc_meta_entries
   logic [META_ENTRIES-1:0] pinned_r;
   logic [META_ENTRIES-1:0] wb_busy_r;
   logic [META_ENTRIES-1:0] wb_failed_r;
+  logic [META_ENTRIES-1:0] reserved_r;
   logic [ROW_W-1:0] retry_row_r;
+  logic [ROW_W-1:0] retry_wait_r;
+  logic retry_stop;
+  logic dirty_any_r;
   logic [2:0] plru_r[SETS];
+  logic [SETS-1:0] set_tried_r;
 
   logic [SET_W-1:0] l1_set;
   logic [1:0] l1_way;
   logic [WAYS-1:0] victim_cand;
   logic [WAYS-1:0] way_free;
   logic [WAYS-1:0] clean_cand;
+  logic [WAYS-1:0] failed_cand;
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_dirty;
   logic [WAYS-1:0][PTAG_W-1:0] way_tag;
@@ -205,6 +220,7 @@ module imc_meta_entries
       hdr_commit_r
   );
   assign o_l1_lock = lock_r[i_l1_row];
+  assign o_l1_reserved = reserved_r[i_l1_row];
   assign o_l1_access = access_r[i_l1_row];
 
   // Choose a victim way that is neither claimed, locked nor pinned, counting the pin of the
@@ -222,6 +238,10 @@ module imc_meta_entries
                       && !wb_busy_r[{l1_set, 2'(way)}] && !wb_failed_r[{l1_set, 2'(way)}];
       victim_cand[way] = way_free[way] && !(way_valid[way] && way_dirty[way]);
       clean_cand[way] = way_free[way] && way_valid[way] && way_dirty[way];
+      failed_cand[way] = way_valid[way] && way_dirty[way] && wb_failed_r[{l1_set, 2'(way)}]
+                         && !wb_busy_r[{l1_set, 2'(way)}] && !claim_r[{l1_set, 2'(way)}]
+                         && !lock_r[{l1_set, 2'(way)}] && !pinned_r[{l1_set, 2'(way)}]
+                         && !(hdr_place_we_r && (hdr_place_row_r == {l1_set, 2'(way)}));
       way_tag[way] = tag_r[{l1_set, 2'(way)}];
       way_access[way] = access_r[{l1_set, 2'(way)}];
       way_hdr[way] = header_at(
@@ -263,12 +283,31 @@ module imc_meta_entries
     o_victim_hdr = way_hdr[victim_way];
   end
 
-  // Lowest dirty way to write back when no way is clean
+  // Lowest dirty way to write back when no way is clean. Only when every way's last write-back
+  // failed does a miss ask for one of those again, and the lowest way is tried.
   always_comb begin
-    o_clean_found = |clean_cand;
+    o_set_failed  = &failed_cand;
+    o_set_tried   = set_tried_r[l1_set];
+    o_clean_found = (|clean_cand) || o_set_failed;
     o_clean_row   = {l1_set, 2'd0};
     for (int way = WAYS - 1; way >= 0; way--) begin
       if (clean_cand[way]) o_clean_row = {l1_set, 2'(way)};
+    end
+  end
+
+  // A set is marked once a write-back tried for one of its misses fails, and the next miss
+  // there ends as a failed fill and clears the mark
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_tried_r <= '0;
+    end else begin
+      if (i_wb_done && i_wb_done_error && i_wb_done_miss) begin
+        set_tried_r[i_wb_done_row[ROW_W-1:2]] <= 1'b1;
+      end else if (i_wb_done && !i_wb_done_error) begin
+        set_tried_r[i_wb_done_row[ROW_W-1:2]] <= 1'b0;
+      end
+      if (i_alloc_fail) set_tried_r[l1_set] <= 1'b0;
+      if (i_inval) set_tried_r <= '0;
     end
   end
 
@@ -277,15 +316,24 @@ module imc_meta_entries
                       && !claim_r[i_clean_row];
   assign o_clean_page = page_t'({tag_r[i_clean_row], i_clean_row[ROW_W-1:2]});
 
-  // Step through the entries and stop at one whose write-back failed until it is taken, so an
-  // entry is tried again at most once in every META_ENTRIES cycles
-  assign o_retry_valid = valid_r[retry_row_r] && wb_failed_r[retry_row_r] && dirty_r[retry_row_r]
-                         && !wb_busy_r[retry_row_r];
+  // Step through the entries and stop at one whose write-back failed until it is taken. The
+  // pointer also waits while that entry's own write-back runs, so a lone failed entry is met
+  // again exactly when the interval below ends.
+  assign retry_stop = valid_r[retry_row_r] && wb_failed_r[retry_row_r];
+  assign o_retry_valid = retry_stop && dirty_r[retry_row_r] && !wb_busy_r[retry_row_r]
+                         && (retry_wait_r == '0);
   assign o_retry_row = retry_row_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) retry_row_r <= '0;
-    else if (!o_retry_valid || i_retry_take) retry_row_r <= retry_row_r + 1'b1;
+    else if (!retry_stop || i_retry_take) retry_row_r <= retry_row_r + 1'b1;
+  end
+
+  // Space the retries of the whole block META_ENTRIES cycles apart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retry_wait_r <= '0;
+    else if (i_retry_take) retry_wait_r <= ROW_W'(META_ENTRIES - 1);
+    else if (retry_wait_r != '0) retry_wait_r <= retry_wait_r - 1'b1;
   end
 
   // Add the slot of a failed write to the dead count
@@ -315,10 +363,19 @@ module imc_meta_entries
 
   assign o_rd_hdr = hdr_r[rd_row_r];
 
-  // Flush walk
-  assign o_flush_need = valid_r[i_flush_check_row] && dirty_r[i_flush_check_row]
-                        && !wb_busy_r[i_flush_check_row];
+  // Flush walk, which also waits for an entry whose write-back runs and writes it again
+  assign o_flush_need = valid_r[i_flush_check_row]
+                        && (dirty_r[i_flush_check_row] || wb_busy_r[i_flush_check_row]);
+  assign o_flush_busy = wb_busy_r[i_flush_row];
   assign o_flush_page = page_t'({tag_r[i_flush_row], i_flush_row[ROW_W-1:2]});
+
+  // Any entry left unwritten, a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dirty_any_r <= 1'b0;
+    else dirty_any_r <= |(valid_r & dirty_r);
+  end
+
+  assign o_dirty_any = dirty_any_r;
 
   always_comb begin
     for (int slot = 0; slot < LOCK_SLOTS; slot++) begin
@@ -339,6 +396,24 @@ module imc_meta_entries
 
   always_ff @(posedge i_clk) begin
     wb_clear_row_r <= i_wb_row;
+  end
+
+  // Reserve a way from the start of its write-back for a miss, so writes and locks of the entry
+  // wait and cannot dirty it again. The mark stays after a write-back that left the entry clean,
+  // and every mark of the set goes when a miss there claims a way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+    end else begin
+      if (i_wb_done && (i_wb_done_error || dirty_r[i_wb_done_row])) begin
+        reserved_r[i_wb_done_row] <= 1'b0;
+      end
+      if (i_wb_take && i_wb_reserve) reserved_r[i_wb_row] <= 1'b1;
+      if (i_alloc) begin
+        for (int way = 0; way < WAYS; way++) reserved_r[{l1_set, 2'(way)}] <= 1'b0;
+      end
+      if (i_inval) reserved_r <= '0;
+    end
   end
 
   // Entry flags, with the later statements taking priority
@@ -469,6 +544,13 @@ module imc_meta_entries
   a_wb_take_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> !wb_busy_r[i_wb_row])
   else $error("second write-back of an entry while one runs");
+  a_retry_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry_take |-> retry_wait_r == '0)
+  else $error("automatic retry before its interval ended");
+  a_alloc_fail_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_fail |-> o_set_failed && o_set_tried && !i_alloc)
+  else $error("miss ended as failed without a failed try of its set");
   a_wb_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> wb_busy_r[i_wb_done_row])
   else $error("write-back finished for an entry without one");

@@ -24,14 +24,17 @@ module imc_meta_miss
   input logic [MSHR_W-1:0] i_alloc_idx,
   input page_t i_alloc_page,
   input logic [ROW_W-1:0] i_alloc_row,
+  input logic i_alloc_fail,
 
   // Write-back of a dirty way that a miss wants, or of an entry whose write-back failed
   input logic i_clean_req,
   input logic [ROW_W-1:0] i_clean_req_row,
   input logic i_retry_valid,
   input logic [ROW_W-1:0] i_retry_row,
+  input logic i_retry_hold,
   output logic o_retry_take,
   output logic o_clean_valid,
+  output logic o_clean_retry,
   output logic [ROW_W-1:0] o_clean_row,
   input logic i_clean_grant,
   input logic i_clean_drop,
@@ -58,6 +61,7 @@ module imc_meta_miss
   output logic [ROW_W-1:0] o_inst_row,
   output page_t o_inst_page,
   output logic o_inst_error,
+  output logic o_inst_fail,
   output addr_t o_inst_addr,
   output entry_t o_inst_entry,
   output logic o_mshr_freed,
@@ -71,6 +75,8 @@ module imc_meta_miss
   output logic o_wb_err_valid,
   output addr_t o_wb_err_addr,
   output logic o_wb_done_valid,
+  output logic o_wb_done_error,
+  output logic o_wb_done_miss,
   output logic [ROW_W-1:0] o_wb_done_row
 );
 
@@ -96,8 +102,18 @@ module imc_meta_miss
   addr_t [WB_SLOTS-1:0] slot_addr_r;
   logic [WB_SLOTS-1:0][ROW_W-1:0] slot_row_r;
   logic clean_valid_r;
+  logic clean_retry_r;
   logic [ROW_W-1:0] clean_row_r;
+  logic clean_stop;
   logic clean_open;
+  logic [WB_SLOTS-1:0] slot_quiet_r;
+  logic [WB_SLOTS-1:0] slot_miss_r;
+  logic [MSHRS-1:0] fail_r;
+  logic [MSHRS-1:0] ready_to_fail;
+  logic fail_found;
+  logic [MSHR_W-1:0] fail_idx;
+  logic fail_go;
+  logic inst_fail_r;
   logic [ADDR_W-8:0] meta_base_r;
   logic unused_base;
   addr_t ar_addr_r;
@@ -160,7 +176,8 @@ module imc_meta_miss
   // Let a fill go only when no write-back of its page is pending
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      ready_to_issue[m] = (state_r[m] == MS_ISSUE);
+      ready_to_issue[m] = (state_r[m] == MS_ISSUE) && !fail_r[m];
+      ready_to_fail[m]  = (state_r[m] == MS_ISSUE) && fail_r[m];
       for (int s = 0; s < WB_SLOTS; s++) begin
         if (slot_busy_r[s] && (slot_page_r[s] == page_r[m])) ready_to_issue[m] = 1'b0;
       end
@@ -171,6 +188,14 @@ module imc_meta_miss
       if (ready_to_issue[m]) begin
         issue_found = 1'b1;
         issue_idx   = MSHR_W'(m);
+      end
+    end
+    fail_found = 1'b0;
+    fail_idx   = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (ready_to_fail[m]) begin
+        fail_found = 1'b1;
+        fail_idx   = MSHR_W'(m);
       end
     end
     slot_found = 1'b0;
@@ -191,10 +216,15 @@ module imc_meta_miss
   assign wb_take = buf_valid_r && i_wb_w_ready;
   assign unused_fill = ^{i_fill_r.ctx, i_fill_r.resp[0]};
 
+  // A miss whose set has no way left to give ends as a failed fill without a request, in a
+  // cycle that no fill completes in
+  assign fail_go = fail_found && !(fill_beat && i_fill_r.last);
+
   // MSHR states
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: MS_FREE};
+      fail_r <= '0;
       addr_pending_r <= 1'b0;
       ar_valid_r <= 1'b0;
       inst_valid_r <= 1'b0;
@@ -202,7 +232,10 @@ module imc_meta_miss
       inst_valid_r <= 1'b0;
 
       if (addr_pending_r) state_r[addr_idx_r] <= MS_ISSUE;
-      if (i_alloc_valid) state_r[i_alloc_idx] <= MS_ADDR;
+      if (i_alloc_valid) begin
+        state_r[i_alloc_idx] <= MS_ADDR;
+        fail_r[i_alloc_idx]  <= i_alloc_fail;
+      end
       addr_pending_r <= i_alloc_valid;
 
       // Hold the fill request until taken, then load the next
@@ -214,6 +247,10 @@ module imc_meta_miss
 
       // Second beat completes the fill
       if (fill_beat && i_fill_r.last) inst_valid_r <= 1'b1;
+      if (fail_go) begin
+        inst_valid_r <= 1'b1;
+        state_r[fail_idx] <= MS_DATA;
+      end
       if (inst_valid_r) state_r[inst_mshr_r] <= MS_RELEASE;
       for (int m = 0; m < MSHRS; m++) begin
         if (state_r[m] == MS_RELEASE) state_r[m] <= MS_FREE;
@@ -244,30 +281,42 @@ module imc_meta_miss
       end else begin
         inst_mshr_r  <= fill_idx;
         inst_error_r <= beat_error_r[fill_idx] || i_fill_r.resp[1];
+        inst_fail_r  <= 1'b0;
         inst_high_r  <= i_fill_r.data;
       end
+    end
+    if (fail_go) begin
+      inst_mshr_r  <= fail_idx;
+      inst_error_r <= 1'b1;
+      inst_fail_r  <= 1'b1;
     end
   end
 
   // One write-back request waits at a time. A miss's own request goes first, and a dropped
   // one is asked for again when the waiting operation looks its page up after the next event.
-  assign clean_open   = !clean_valid_r || i_clean_grant || i_clean_drop;
-  assign o_retry_take = clean_open && !i_clean_req && i_retry_valid;
+  // An automatic retry that is still waiting when retries stop is dropped.
+  assign clean_stop   = clean_valid_r && clean_retry_r && i_retry_hold;
+  assign clean_open   = !clean_valid_r || i_clean_grant || i_clean_drop || clean_stop;
+  assign o_retry_take = clean_open && !i_clean_req && i_retry_valid && !i_retry_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clean_valid_r <= 1'b0;
     end else if (clean_open) begin
-      clean_valid_r <= i_clean_req || i_retry_valid;
+      clean_valid_r <= i_clean_req || (i_retry_valid && !i_retry_hold);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (clean_open) clean_row_r <= i_clean_req ? i_clean_req_row : i_retry_row;
+    if (clean_open) begin
+      clean_row_r   <= i_clean_req ? i_clean_req_row : i_retry_row;
+      clean_retry_r <= !i_clean_req;
+    end
   end
 
-  assign o_clean_valid = clean_valid_r && o_wb_ready;
+  assign o_clean_valid = clean_valid_r && o_wb_ready && !clean_stop;
   assign o_clean_row   = clean_row_r;
+  assign o_clean_retry = clean_retry_r;
 
   // Write-back slots and the burst buffer
   always_ff @(posedge i_clk) begin
@@ -298,6 +347,8 @@ module imc_meta_miss
     if (i_wb_read) begin
       slot_page_r[slot_idx] <= i_wb_read_page;
       slot_row_r[slot_idx] <= i_wb_read_row;
+      slot_quiet_r[slot_idx] <= i_clean_grant && clean_retry_r;
+      slot_miss_r[slot_idx] <= i_clean_grant && !clean_retry_r;
       load_slot_r <= slot_idx;
       buf_page_high_r <= i_wb_read_page[PAGE_W-1:LOW_W];
       buf_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_wb_read_page[LOW_W-1:0]);
@@ -339,6 +390,7 @@ module imc_meta_miss
   assign o_inst_row = row_r[inst_mshr_r];
   assign o_inst_page = page_r[inst_mshr_r];
   assign o_inst_error = inst_error_r;
+  assign o_inst_fail = inst_fail_r;
   assign o_inst_addr = addr_r[inst_mshr_r];
   assign o_inst_entry = {inst_high_r, low_beat_r[inst_mshr_r]};
 
@@ -361,10 +413,13 @@ module imc_meta_miss
       };
 
   // Report a failed write-back a cycle after its response, and every write-back's end to its
-  // entry in the same cycle
-  assign o_wb_err_valid = err_valid_r;
+  // entry in the same cycle. An automatic retry only tries an entry whose failure was reported
+  // already, so it makes no report of its own.
+  assign o_wb_err_valid = err_valid_r && !slot_quiet_r[err_slot_r];
   assign o_wb_err_addr = slot_addr_r[err_slot_r];
   assign o_wb_done_valid = done_valid_r;
+  assign o_wb_done_error = err_valid_r;
+  assign o_wb_done_miss = slot_miss_r[err_slot_r];
   assign o_wb_done_row = slot_row_r[err_slot_r];
 
 `ifndef SYNTHESIS
@@ -391,6 +446,13 @@ module imc_meta_miss
   a_wb_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_read |-> o_wb_ready)
   else $error("write-back read without a free buffer");
+  a_retry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clean_grant |-> !(clean_retry_r && i_retry_hold))
+  else $error("automatic retry granted while retries are held");
+  a_fail_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_beat |-> !fail_r[fill_idx])
+  else $error("fill beat for a miss that ends without a fill");
   a_clean_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clean_grant |-> o_clean_valid)
   else $error("write-back read without a request");
