@@ -132,6 +132,7 @@ module tb_meta_body
   logic inval_req;
   logic inval_done;
   logic flush_req;
+  logic enable;
   logic flush_done;
   logic flush_error;
   err_report_t [META_ERR_REPORTS-1:0] err;
@@ -146,6 +147,7 @@ module tb_meta_body
     .i_clk(clk),
     .i_rst_n(rst_n),
     .i_meta_base(META_BASE),
+    .i_enable(enable),
     .i_lk_valid(lk_valid),
     .i_lk(lk),
     .o_lk_ready(lk_ready),
@@ -229,6 +231,7 @@ module tb_meta_body
   bit wb_pending[page_t];
   bit wb_failed[page_t];
   bit wb_fail_always[page_t];
+  bit way_miss_seen[int];
   longint model_cycle[page_t];
   longint wb_end_cycle[page_t];
   bit line_busy[int];
@@ -335,6 +338,12 @@ module tb_meta_body
   page_t unpack_jobs[$];
   bit flush_seen;
   bit flush_error_seen;
+  bit flush_active;
+  longint flush_start_cycle;
+  longint enable_off_cycle;
+  longint last_retry_cycle;
+  int retries_seen;
+  err_report_t err_optional[$];
   bit inval_seen;
   int wb_beat_index;
   data_t wb_low_beat;
@@ -798,6 +807,7 @@ module tb_meta_body
         break;
       end
     end
+    if (reason == PARK_WAY_FREE) way_miss_seen[set_of(op.page)] = 1'b1;
     case (reason)
       PARK_MSHR_FILL: check(mshr < MSHRS, "MSHR index out of range");
       PARK_MSHR_FREE:
@@ -1025,6 +1035,20 @@ module tb_meta_body
       return;
     end
 
+    // A write to a way reserved by a miss's write-back waits for the next freed way
+    if ((rsp.status == MRSP_PARK) && (rsp.reason == PARK_WAY_FREE) && ops[uid].is_write
+        && resident.exists(
+            ops[uid].page
+        ) && resident[ops[uid].page]) begin
+      check((wb_pending.exists(ops[uid].page) && wb_pending[ops[uid].page]) || wb_end_cycle.exists(
+            ops[uid].page) || way_miss_seen.exists(set_of(ops[uid].page)) || (lock_want && (set_of(
+            lock_want_page) == set_of(ops[uid].page))), $sformatf(
+            "write to page %0h held with no miss waiting for a way of its set", ops[uid].page));
+      cover_hit("write held on a way reserved for a miss");
+      park(uid, PARK_WAY_FREE, 0);
+      return;
+    end
+
     // Misses and locks
     if ((rsp.status == MRSP_PARK) && (rsp.reason inside {PARK_MSHR_FILL, PARK_MSHR_FREE,
                                                           PARK_WAY_FREE})) begin
@@ -1091,6 +1115,7 @@ module tb_meta_body
     exp_w_t w;
     entry_t entry;
     bit error;
+    bit retried;
 
     // A lookup presented in the first cycle after reset is taken
     if (check_first_accept) begin
@@ -1242,8 +1267,24 @@ module tb_meta_body
             break;
           end
         end
-        if (wb_failed.exists(page) && wb_failed[page]) cover_hit("failed write-back tried again");
+        retried = wb_failed.exists(page) && wb_failed[page];
+        if (retried) cover_hit("failed write-back tried again");
         wb_failed[page] = error;
+
+        // Outside a FLUSH only the automatic retry writes a failed entry. It runs while the
+        // block is enabled, once in META_ENTRIES cycles at most, beats delayed by a few cycles.
+        if (retried && !flush_active) begin
+          check(enable || (cycle - enable_off_cycle < 8), $sformatf(
+                "automatic retry of page %0h while the block is disabled", page));
+          check((retries_seen == 0) || (cycle - last_retry_cycle >= META_ENTRIES / 2), $sformatf(
+                "automatic retry of page %0h %0d cycles after the previous one",
+                page,
+                cycle - last_retry_cycle
+                ));
+          last_retry_cycle = cycle;
+          retries_seen++;
+          cover_hit("automatic retry");
+        end
 
         // A failed write-back leaves DRAM as it was
         if (!error) begin
@@ -1256,7 +1297,13 @@ module tb_meta_body
         b_queue.push_back('{due: cycle + wb_b_lat, id: wb_w.id,
                           resp: error ? RESP_SLVERR : RESP_OKAY});
         if (error) begin
-          err_expected.push_back('{valid: 1'b1, kind: ERR_WRITEBACK, addr: entry_addr(page)});
+          // An automatic retry that fails again makes no report, and one taken just before a
+          // FLUSH started may still be on its way
+          if (!retried || (flush_active && (cycle - flush_start_cycle > 8))) begin
+            err_expected.push_back('{valid: 1'b1, kind: ERR_WRITEBACK, addr: entry_addr(page)});
+          end else if (flush_active) begin
+            err_optional.push_back('{valid: 1'b1, kind: ERR_WRITEBACK, addr: entry_addr(page)});
+          end
           wb_error_next = 1'b0;
         end
       end
@@ -1364,8 +1411,19 @@ module tb_meta_body
           end
         end
         if (m < 0) begin
-          fail($sformatf(
-               "unexpected error report kind %0d address %0h", err[source].kind, err[source].addr));
+          foreach (err_optional[i]) begin
+            if ((m < 0) && (err_optional[i].kind == err[source].kind)
+                && (err_optional[i].addr == err[source].addr)) begin
+              m = i;
+            end
+          end
+          if (m < 0) begin
+            fail($sformatf(
+                 "unexpected error report kind %0d address %0h", err[source].kind, err[source].addr
+                 ));
+          end else begin
+            err_optional.delete(m);
+          end
         end else begin
           err_expected.delete(m);
         end
@@ -1389,10 +1447,15 @@ module tb_meta_body
     if (grow) grow_count++;
     if (flush_done) begin
       flush_seen = 1'b1;
+      flush_active = 1'b0;
       flush_error_seen = flush_error;
     end
     if (inval_done) begin
       inval_seen = 1'b1;
+      foreach (wb_pending[page]) begin
+        check(!wb_pending[page], $sformatf(
+              "invalidate ended before the write-back of page %0h answered", page));
+      end
       foreach (resident[page]) resident[page] = 1'b0;
     end
 
@@ -1885,10 +1948,62 @@ module tb_meta_body
     check(dram_entry(page) == get_model(page), "entry in DRAM once the write-back works");
   endtask
 
+  // Automatic retries run only while the block is enabled, and stop for an invalidate, which
+  // drops the failed entry and waits for every write-back response first
+  task automatic scenario_retry_gating();
+    page_t page;
+    int seen;
+    int written;
+    $display("%0d entries, cycle %0d: automatic retries, disabled and invalidated", META_ENTRIES,
+             cycle);
+    page = make_page(100, 26);
+    store_entry(page, build_packed(1'b0, '0, 30, 1'b0));
+    write_line(page, 6'd7, CODE_RAW);
+    quiesce("page whose write-back keeps failing");
+    wb_fail_always[page] = 1'b1;
+    run_flush();
+    check(flush_error_seen, "FLUSH with a failing write-back ended without its error");
+
+    // Retries while enabled
+    seen = retries_seen;
+    wait_cycles(3 * META_ENTRIES + 40);
+    check(retries_seen >= seen + 2, $sformatf(
+          "%0d automatic retries in three intervals while enabled", retries_seen - seen));
+
+    // None while disabled, and again once enabled
+    enable <= 1'b0;
+    enable_off_cycle = cycle;
+    wait_cycles(8);
+    seen = retries_seen;
+    wait_cycles(3 * META_ENTRIES);
+    check(retries_seen == seen, $sformatf(
+          "%0d automatic retries while disabled", retries_seen - seen));
+    enable <= 1'b1;
+    wait_cycles(META_ENTRIES + 40);
+    check(retries_seen > seen, "no automatic retry once enabled again");
+
+    // An invalidate right behind a retry waits for its response and drops the entry
+    seen = retries_seen;
+    while (retries_seen == seen) @(posedge clk);
+    inval_seen = 1'b0;
+    inval_req <= 1'b1;
+    @(posedge clk);
+    inval_req <= 1'b0;
+    while (!inval_seen) @(posedge clk);
+    written = wb_seen;
+    wait_cycles(3 * META_ENTRIES);
+    check(wb_seen == written, "write-back after an invalidate");
+    wb_fail_always.delete(page);
+    store_entry(page, dram_entry(page));
+    quiesce("invalidate of a failed entry");
+  endtask
+
   task automatic run_flush();
     flush_seen = 1'b0;
     @(posedge clk);
     flush_req <= 1'b1;
+    flush_active = 1'b1;
+    flush_start_cycle = cycle;
     @(posedge clk);
     flush_req <= 1'b0;
     while (!flush_seen) @(posedge clk);
@@ -2074,6 +2189,10 @@ module tb_meta_body
     resident.delete();
     model_dirty.delete();
     err_expected.delete();
+    err_optional.delete();
+    way_miss_seen.delete();
+    flush_active = 1'b0;
+    retries_seen = 0;
     read_tags.delete();
     write_tags.delete();
     for (int i = 0; i < READ_TAGS; i++) read_tags.push_back(i);
@@ -2131,6 +2250,8 @@ module tb_meta_body
     flush_seen = 1'b0;
     @(posedge clk);
     flush_req <= 1'b1;
+    flush_active = 1'b1;
+    flush_start_cycle = cycle;
     @(posedge clk);
     flush_req <= 1'b0;
     while (!flush_seen) @(posedge clk);
@@ -2182,6 +2303,10 @@ module tb_meta_body
     hot_threshold = 16'd8;
     flush_req = 1'b0;
     inval_req = 1'b0;
+    enable = 1'b1;
+    flush_active = 1'b0;
+    retries_seen = 0;
+    enable_off_cycle = 0;
     chunk_avail = 1'b1;
     chunk = new_chunk_value();
     rst_n = 1'b0;
@@ -2203,6 +2328,7 @@ module tb_meta_body
     scenario_pinned();
     scenario_victims();
     scenario_failed_writeback();
+    scenario_retry_gating();
     scenario_errors();
     scenario_locks();
     scenario_lock_refused();
