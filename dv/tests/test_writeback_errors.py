@@ -546,3 +546,37 @@ async def test_miss_under_rewrites(dut):
     await final_image(env, failures, "misses under rewrites")
     env.finish()
     check(failures)
+
+
+@cocotb.test()
+async def test_write_during_retry(dut):
+    """Chunks taken while a retry of the entry runs reach DRAM with a later write-back."""
+    rng = random.Random(SEED + 80)
+    env = await started(dut, rng)
+    failures = []
+    entries = build_parameters()["META_ENTRIES"]
+    address = entry_address(env, PAGE)
+    await env.up.write(line_address(PAGE, 0), raw_line(rng))
+    await env.up.wait_idle()
+    errors, mark = await clear_reports(env)
+    env.dram.inject_error("write", address)
+    if await flush_result(env):
+        failures.append("FLUSH with a failed write-back ended with CMD_DONE")
+    _, mark = await check_reports(env, errors, mark, failures, "after the failed FLUSH", [PAGE])
+
+    # Grow the page as soon as the automatic retry of its entry has left
+    since = env.dram.cycle
+    for _ in range(2 * entries):
+        if env.dram.requests_since(since, "write", address, address + 128):
+            break
+        await env.cycles(1)
+    else:
+        failures.append("no automatic retry to write behind")
+    for line in range(8, 16):
+        await env.up.write(line_address(PAGE, line), raw_line(rng))
+    await env.up.wait_idle()
+    env.note(f"page grown {env.dram.cycle - since} cycles after the retry started")
+
+    await final_image(env, failures, "write during a retry")
+    env.finish()
+    check(failures)
