@@ -10,6 +10,7 @@ from model.errors import ErrorRegisters
 from model.flatmem import SLVERR
 from model.image import UNPACKED, build_entry, parse_entry, slot_address
 from tb import Env, EnvConfig
+from tb.env import build_parameters
 from tb import regs as reg
 from test_errors import DownstreamWatch
 
@@ -394,8 +395,14 @@ async def test_ring_and_writeback_reports(dut):
     meta_low = env.config.meta_base
     meta_high = meta_low + 128 * PAGE_COUNT
 
-    # Write-backs: dirty entries of many pages, written back by FLUSH with their writes failing
+    # Write-backs: dirty entries of many pages, written back by FLUSH with their writes failing.
+    # The automatic retries of the previous round, one every META_ENTRIES cycles, are let to
+    # succeed first, so that none of them cleans an entry that the round has written again.
+    entries = build_parameters()["META_ENTRIES"]
+    failed = 0
     for count in ROUNDS:
+        await env.cycles((failed + 1) * entries)
+        failed = count
         pages = list(range(count))
         for page in pages:
             await env.up.write(line_address(page, 2 + count), random_line(rng))
