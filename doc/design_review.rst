@@ -336,3 +336,82 @@ never merged or dropped, counted in ERR_COUNT.
      - unclear specification
      - A write stores the written value, so a test can start near the top.
      - The register block's unit testbench
+
+Review of the write-back retry
+------------------------------
+
+Keeping a failing entry cached and retrying its write-back changed the
+metadata cache's replacement, so the change was reviewed again by a reviewer
+who had only the requirements and the changed specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Every way of a set fails its metadata write-back persistently,
+       so misses, the MSHRs and page operations on that set wait
+       forever.
+     - hang
+     - A miss tries the lowest way's write-back at once. If that fails,
+       the next miss in the set ends as a failed fill with no DRAM
+       request, with SLVERR and a refused lock.
+     - ``test_writeback_errors.test_set_of_failing_ways``
+   * - 34
+     - A miss asks for a write-back of the one failing way while other
+       dirty ways of its set could be written.
+     - hang
+     - A way whose write-back failed is chosen only when all four have
+       failed.
+     - ``test_writeback_errors.test_set_of_dirty_ways_with_one_failing`
+       `
+   * - 35
+     - Foreground writes dirty the way chosen for a miss again during
+       its write-back round trip, so the miss never gets in.
+     - hang
+     - The way is reserved from the write-back's issue. Writes to its
+       page wait and page locks are retried until a miss of the set
+       claims a way or the write-back fails.
+     - ``test_writeback_errors.test_miss_under_rewrites``
+   * - 36
+     - An automatic retry in flight lands after INIT's zero write of
+       its entry, and INIT drops a failing entry.
+     - data corruption
+     - Retries and a miss's write-backs are held during INIT, INIT
+       waits for every write-back response, and the specification says
+       INIT throws away unwritten entries.
+     - ``test_writeback_errors.test_init_behind_retry``
+   * - 37
+     - Automatic retries run while ENABLE is clear after firmware moved
+       the table, and write outside it.
+     - data corruption
+     - Automatic retries run only while ENABLE is set.
+     - ``test_writeback_errors.test_retry_needs_enable``
+   * - 38
+     - When FLUSH ends with CMD_ERROR is not clear if a failed entry is
+       written by a later try.
+     - unclear specification
+     - FLUSH ends with CMD_ERROR only if an entry is still dirty once
+       every write-back has answered, and it waits for running write-
+       backs.
+     - ``test_writeback_errors.test_flush_writes_the_rest``
+   * - 39
+     - The retry rate is not defined, and a persistent failure raises a
+       report at every try.
+     - unclear specification
+     - One block-wide retry every META_ENTRIES cycles, round robin over
+       failed entries. An automatic retry that fails again makes no
+       report.
+     - ``test_writeback_errors.test_retry_interval``
+   * - 40
+     - A write lands while a write-back of its entry is in flight, and
+       the entry is marked clean when that write-back succeeds.
+     - data loss
+     - A write-back cleans an entry only if it is unchanged since the
+       write-back's data was taken.
+     - ``test_writeback_errors.test_write_during_retry``
