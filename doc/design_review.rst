@@ -368,8 +368,7 @@ who had only the requirements and the changed specification.
      - hang
      - A way whose write-back failed is chosen only when all four have
        failed.
-     - ``test_writeback_errors.test_set_of_dirty_ways_with_one_failing`
-       `
+     - ``test_writeback_errors.test_set_of_dirty_ways_with_one_failing``
    * - 35
      - Foreground writes dirty the way chosen for a miss again during
        its write-back round trip, so the miss never gets in.
