@@ -162,6 +162,7 @@ module imc_mee_up_axi
     .i_burst(i_up_arburst),
     .i_valid(i_up_arvalid),
     .o_ready(o_up_arready),
+    .i_take_ok(!(i_up_awvalid && o_up_awready && !aw_op_last)),
     .o_op_valid(ar_op_valid),
     .o_op_id(ar_op_id),
     .o_op_line(ar_op_line),
@@ -181,6 +182,7 @@ module imc_mee_up_axi
     .i_burst(i_up_awburst),
     .i_valid(i_up_awvalid),
     .o_ready(o_up_awready),
+    .i_take_ok(!ar_busy),
     .o_op_valid(aw_op_valid),
     .o_op_id(aw_op_id),
     .o_op_line(aw_op_line),
@@ -208,7 +210,10 @@ module imc_mee_up_axi
     .o_wr_rline(wr_rline)
   );
 
-  // Create line operations; a line that gets an error takes no tracker
+  // Create line operations; a line that gets an error takes no tracker. Lines of one burst
+  // are created over several cycles, so a burst on the other channel waits until they are
+  // all created: neither channel accepts a burst while the other splits one, and an AR
+  // is not taken beside an AW of several lines, since the AW counts first.
   logic r_full;
   logic b_full;
   logic wop_full;
@@ -225,10 +230,10 @@ module imc_mee_up_axi
   assign wr_slot = first_clear(live, READ_TRACKERS, OPS);
   assign rd_slot_any = !(&live[READ_TRACKERS-1:0]);
   assign wr_slot_any = !(&live[OPS-1:READ_TRACKERS]);
-  assign ar_op_ready = rd_slot_any && !r_full;
+  assign ar_op_ready = rd_slot_any && !r_full && !aw_busy;
   assign aw_op_ready = wr_slot_any && !b_full && !wop_full;
-  assign rd_take = ar_op_valid && ar_op_ready;
-  assign wr_take = aw_op_valid && aw_op_ready;
+  assign rd_take = ar_busy ? ar_op_ready : (i_up_arvalid && o_up_arready);
+  assign wr_take = aw_busy ? aw_op_ready : (i_up_awvalid && o_up_awready);
   assign rd_new = rd_take && (rd_class <= CLASS_BYPASS);
   assign wr_new = wr_take && (wr_class <= CLASS_BYPASS);
 
@@ -408,6 +413,7 @@ module imc_mee_up_axi
     .o_need_rk(need_rk),
     .o_done(done),
     .o_fail(fail),
+    .o_error(wr_error),
     .o_zero(zero),
     .o_busy(busy),
     .o_ctr_passed(ctr_passed)
@@ -580,8 +586,6 @@ module imc_mee_up_axi
 
   // R and B in order
   logic resp_busy;
-
-  assign wr_error = fail;
 
   imc_mee_up_resp #(
     .READ_TRACKERS(READ_TRACKERS),

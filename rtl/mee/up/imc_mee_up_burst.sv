@@ -12,6 +12,7 @@ module imc_mee_up_burst
   input  logic [1:0] i_burst,
   input  logic i_valid,
   output logic o_ready,
+  input  logic i_take_ok,
   output logic o_op_valid,
   output logic [ID_W-1:0] o_op_id,
   output line_addr_t o_op_line,
@@ -36,6 +37,7 @@ module imc_mee_up_burst
   logic [2:0] size_r;
   logic stepping_r;
   logic [WRAP_LINES_W-1:0] wrap_mask_r;
+  logic wrap_r;
 
   // Current line of the burst, from the register or the channel
   line_addr_t line;
@@ -44,6 +46,7 @@ module imc_mee_up_burst
   logic [2:0] size;
   logic stepping;
   logic [WRAP_LINES_W-1:0] wrap_mask;
+  logic wrap;
   logic [OFFSET_W:0] room;
   logic [OFFSET_W-1:0] aligned;
   logic [8:0] beats_left;
@@ -71,6 +74,7 @@ module imc_mee_up_burst
   assign size = active_r ? size_r : in_size;
   assign stepping = active_r ? stepping_r : in_stepping;
   assign wrap_mask = active_r ? wrap_mask_r : in_wrap_mask;
+  assign wrap = active_r ? wrap_r : (i_burst == BURST_WRAP);
 
   // Count the beats that stay in the current line
   assign aligned = offset & ~((OFFSET_W'(1) << size) - OFFSET_W'(1));
@@ -82,8 +86,11 @@ module imc_mee_up_burst
   // Step to the next line, wrapping inside the container of a WRAP burst
   always_comb begin
     line_next = line + 1'b1;
-    line_next[WRAP_LINES_W-1:0] = (line[WRAP_LINES_W-1:0] & ~wrap_mask)
-                                  | (line_next[WRAP_LINES_W-1:0] & wrap_mask);
+    if (wrap) begin
+      line_next[LINE_ADDR_W-1:WRAP_LINES_W] = line[LINE_ADDR_W-1:WRAP_LINES_W];
+      line_next[WRAP_LINES_W-1:0] = (line[WRAP_LINES_W-1:0] & ~wrap_mask)
+                                    | (line_next[WRAP_LINES_W-1:0] & wrap_mask);
+    end
   end
 
   assign o_op_valid = active_r || i_valid;
@@ -91,9 +98,9 @@ module imc_mee_up_burst
   assign o_op_line = line;
   assign o_op_beats = beats;
   assign o_op_last = last;
-  assign o_ready = i_rst_n && !active_r && i_op_ready;
+  assign o_ready = i_rst_n && !active_r && i_op_ready && i_take_ok;
   assign o_busy = active_r;
-  assign take = o_op_valid && i_op_ready;
+  assign take = (active_r && i_op_ready) || (i_valid && o_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,6 +120,7 @@ module imc_mee_up_burst
         size_r <= in_size;
         stepping_r <= in_stepping;
         wrap_mask_r <= in_wrap_mask;
+        wrap_r <= (i_burst == BURST_WRAP);
       end
     end
   end

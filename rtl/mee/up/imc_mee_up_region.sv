@@ -85,7 +85,7 @@ module imc_mee_up_region
 
 `ifndef SYNTHESIS
   a_data_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cfg.enable && $stable(i_cfg) |=> data_end_r == {1'b0, i_cfg.data_base}
+    $past(i_rst_n) && i_cfg.enable && $stable(i_cfg) |=> data_end_r == {1'b0, i_cfg.data_base}
                                         + (PAGE_ADDR_W + 1)'(i_cfg.data_pages))
     else $error("region end out of step with the configuration");
 `endif

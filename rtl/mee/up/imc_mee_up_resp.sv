@@ -74,7 +74,7 @@ module imc_mee_up_resp
   localparam int unsigned B_W = ID_W + 1 + WR_W + 1 + 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned EVT_W = 2;
+  localparam int unsigned EVT_W = 8;
 
   // Read records
   logic r_empty;

@@ -106,6 +106,7 @@ module imc_mee_up_track
   output logic [OPS-1:0] o_need_rk,
   output logic [OPS-1:0] o_done,
   output logic [OPS-1:0] o_fail,
+  output logic [OPS-1:0] o_error,
   output logic [OPS-1:0] o_zero,
   output logic [OPS-1:0] o_busy,
   output logic [OPS-1:0] o_ctr_passed
@@ -283,8 +284,10 @@ module imc_mee_up_track
         || (start_now && !held && !bypass_r)
         || (phase_r == PH_INC && settled_r && !inc_done_r && !overflow_r && pred_ctr));
     assign o_ctr_inc[j] = IS_WRITE && (phase_r == PH_INC);
+    // The tag read follows the counter lookup, so that both see the same side of a
+    // re-encryption of the page
     assign o_need_tag[j] = live_r && !i_lockdown && !bypass_r && !tag_done_r
-                           && ((phase_r == PH_READ) || start_now);
+                           && (phase_r == PH_READ) && lookup_done_r;
     assign o_need_dnr[j] = live_r && !i_lockdown && (phase_r == PH_READ) && !dnr_done_r
                            && (bypass_r || ctr_miss_r || (ctr_known_r && !ctr_zero_r));
     assign o_need_aes[j] = live_r && !i_lockdown && !bypass_r && !aes_done_r
@@ -298,7 +301,8 @@ module imc_mee_up_track
     assign o_move_kind[j] = (phase_r == PH_FWD) ? MOVE_FWD
                             : ((ctr_known_r && ctr_zero_r) ? MOVE_ZERO : MOVE_LATE);
     assign o_need_dnw[j] = IS_WRITE && live_r && !i_lockdown && (phase_r == PH_ENC)
-                           && !dnw_pick_r && (bypass_r || aes_have_r) && pred_issue && pred_data;
+                           && !dnw_pick_r && (bypass_r || aes_have_r) && !out_tag_r && !out_dnr_r
+                           && pred_issue && pred_data;
     assign o_need_rk[j] = IS_WRITE && live_r && !i_lockdown && overflow_r && !rk_sent_r;
 
     // Mode of a downstream answer, decided where its RAM reads start
@@ -319,20 +323,24 @@ module imc_mee_up_track
     assign o_src[j] = src_r;
     assign o_done[j] = live_r && (phase_r == PH_END);
     assign o_zero[j] = zero_r;
+    assign o_error[j] = live_r && (fail_r || b_error_r);
     assign live[j] = live_r;
     assign fail[j] = live_r && fail_r;
     assign settled[j] = settled_r;
     assign pred_valid[j] = pred_valid_r;
     assign pred[j] = pred_r;
+    // Forward only from a write whose increment is done, so that a write refused by
+    // re-encryption is never seen
     assign merged[j] = IS_WRITE && live_r && !bypass_r && !fail_r
-                       && ((phase_r == PH_INC) || (phase_r == PH_ENC) || (phase_r == PH_END));
+                       && ((phase_r == PH_ENC) || (phase_r == PH_END));
 
     // Own steps for the chains
     assign own_ctr[j] = (phase_r == PH_END)
                         || (IS_WRITE ? (phase_r == PH_ENC)
                                      : ((phase_r == PH_READ) && (lookup_done_r || bypass_r)));
-    assign own_data[j] = (phase_r == PH_END)
-                         || (IS_WRITE && ((phase_r == PH_INC) || (phase_r == PH_ENC)));
+    assign own_data[j] = !out_dnr_r && !out_tag_r
+                         && ((phase_r == PH_END)
+                             || (IS_WRITE && ((phase_r == PH_INC) || (phase_r == PH_ENC))));
     assign own_issue[j] = !IS_WRITE || (phase_r == PH_END) || ((phase_r == PH_ENC) && dnw_pick_r);
     assign own_end[j] = !IS_WRITE || (phase_r == PH_END);
 
