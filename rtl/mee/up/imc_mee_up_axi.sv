@@ -89,7 +89,6 @@ module imc_mee_up_axi
   localparam int unsigned RD_W = $clog2(READ_TRACKERS);
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS);
   localparam int unsigned TW_COUNT_W = 5;
-  localparam logic [1:0] CLASS_PROT = 2'd0;
   localparam logic [1:0] CLASS_BYPASS = 2'd1;
   localparam logic [1:0] CLASS_SLVERR = 2'd2;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -127,7 +126,7 @@ module imc_mee_up_axi
   logic [OPS-1:0] need_move;
   logic [1:0] move_kind [OPS];
   logic [1:0] early_mode [OPS];
-  logic [OPS-1:0] need_dnw;
+  logic [WRITE_TRACKERS-1:0] need_dnw;
   logic [OPS-1:0] need_rk;
   logic [OPS-1:0] done;
   logic [OPS-1:0] fail;
@@ -232,8 +231,8 @@ module imc_mee_up_axi
   assign wr_slot_any = !(&live[OPS-1:READ_TRACKERS]);
   assign ar_op_ready = rd_slot_any && !r_full && !aw_busy;
   assign aw_op_ready = wr_slot_any && !b_full && !wop_full;
-  assign rd_take = ar_busy ? ar_op_ready : (i_up_arvalid && o_up_arready);
-  assign wr_take = aw_busy ? aw_op_ready : (i_up_awvalid && o_up_awready);
+  assign rd_take = ar_op_valid && (ar_busy ? ar_op_ready : o_up_arready);
+  assign wr_take = aw_op_valid && (aw_busy ? aw_op_ready : o_up_awready);
   assign rd_new = rd_take && (rd_class <= CLASS_BYPASS);
   assign wr_new = wr_take && (wr_class <= CLASS_BYPASS);
 
@@ -452,7 +451,8 @@ module imc_mee_up_axi
     .o_tw_count(tw_count),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
-    .i_ctr_rsp(i_ctr_rsp),
+    .i_ctr_rsp_status(i_ctr_rsp.status),
+    .i_ctr_rsp_ctr(i_ctr_rsp.ctr),
     .i_sig_valid(sig_valid),
     .i_sig_slot(op_slot(op_t'(i_dn_sig.tag))),
     .i_sig_mac(i_dn_sig.mac),
@@ -653,14 +653,25 @@ module imc_mee_up_axi
     .o_drained(o_rekey_drained)
   );
 
-  // Write errors from DRAM
+  // Write errors from DRAM, with the line taken from a table padded for the slot index
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  line_addr_t line_pad [SLOTS];
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_line_pad
+    if (i < OPS) begin : g_used
+      assign line_pad[i] = line[i];
+    end else begin : g_spare
+      assign line_pad[i] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_wr <= '0;
     end else begin
       o_err_wr.valid <= b_valid && i_dn_b.error;
       o_err_wr.kind <= ERR_WRITE;
-      o_err_wr.addr <= {line[op_slot(op_t'(i_dn_b.tag))], 6'b0};
+      o_err_wr.addr <= {line_pad[op_slot(op_t'(i_dn_b.tag))], 6'b0};
     end
   end
 
@@ -676,7 +687,7 @@ module imc_mee_up_axi
     i_up_arvalid && !o_up_arready |=> i_up_arvalid)
     else $error("AR withdrawn while stalled");
   a_rsp_src: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_valid |-> $past(early_valid, RD_EARLY))
+    rsp_valid |-> $past(early_valid, RD_EARLY) && (i_dn_rsp.tag == $past(i_dn_early.tag, RD_EARLY)))
     else $error("DRAM answer without its early notice");
   a_ctr_rsp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctr_rsp_valid |-> live[op_slot(i_ctr_rsp.op)])

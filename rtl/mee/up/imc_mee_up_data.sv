@@ -22,7 +22,7 @@ module imc_mee_up_data
   input  logic [OPS-1:0] i_need_move,
   input  logic [1:0] i_move_kind [OPS],
   input  logic [1:0] i_early_mode [OPS],
-  input  logic [OPS-1:0] i_need_dnw,
+  input  logic [WRITE_TRACKERS-1:0] i_need_dnw,
   output logic o_move_take,
   output logic [SLOT_W-1:0] o_move_slot,
   output logic o_dnw_take,
@@ -112,6 +112,30 @@ module imc_mee_up_data
     write_index = WR_W'(slot - SLOT_W'(READ_TRACKERS));
   endfunction
 
+  // Tracker state padded to a power of two for indexing by slot
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  line_addr_t line_pad [SLOTS];
+  logic [SLOT_W-1:0] src_pad [SLOTS];
+  logic [1:0] move_kind_pad [SLOTS];
+  logic [1:0] early_mode_pad [SLOTS];
+  logic [SLOTS-1:0] bypass_pad;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_pad
+    if (i < OPS) begin : g_used
+      assign line_pad[i] = i_line[i];
+      assign src_pad[i] = i_src[i];
+      assign move_kind_pad[i] = i_move_kind[i];
+      assign early_mode_pad[i] = i_early_mode[i];
+    end else begin : g_spare
+      assign line_pad[i] = '0;
+      assign src_pad[i] = '0;
+      assign move_kind_pad[i] = '0;
+      assign early_mode_pad[i] = '0;
+    end
+  end
+
+  assign bypass_pad = SLOTS'(i_bypass);
+
   // RAMs
   logic ks_re;
   logic [SLOT_W-1:0] ks_raddr;
@@ -192,7 +216,7 @@ module imc_mee_up_data
   logic move_blocked;
   logic c0_move;
 
-  assign move_blocked = (i_move_kind[move_slot] == MOVE_LATE)
+  assign move_blocked = (move_kind_pad[move_slot] == MOVE_LATE)
                         && (move_slot < SLOT_W'(READ_TRACKERS)) && (i_r_read || i_r_hold);
   assign c0_move = move_valid && !early_r && !move_blocked;
   assign o_move_take = c0_move;
@@ -203,15 +227,15 @@ module imc_mee_up_data
 
   always_comb begin
     if (early_r) begin
-      unique case (i_early_mode[early_slot_r])
+      unique case (early_mode_pad[early_slot_r])
         2'd0: c0_act = ACT_DROP;
         2'd1: c0_act = ACT_PLAIN;
         2'd2: c0_act = ACT_CHECK;
         default: c0_act = ACT_STORE;
       endcase
-    end else if (i_move_kind[move_slot] == MOVE_LATE) begin
+    end else if (move_kind_pad[move_slot] == MOVE_LATE) begin
       c0_act = ACT_LATE;
-    end else if (i_move_kind[move_slot] == MOVE_ZERO) begin
+    end else if (move_kind_pad[move_slot] == MOVE_ZERO) begin
       c0_act = ACT_ZERO;
     end else begin
       c0_act = ACT_FWD;
@@ -231,7 +255,7 @@ module imc_mee_up_data
   assign plain_re = (c0_valid && (((c0_act == ACT_LATE) && c0_write) || (c0_act == ACT_FWD)))
                     || e0_take;
   assign plain_raddr = !c0_valid ? write_index(e0_slot)
-                     : ((c0_act == ACT_FWD) ? write_index(i_src[c0_slot]) : write_index(c0_slot));
+                     : ((c0_act == ACT_FWD) ? write_index(src_pad[c0_slot]) : write_index(c0_slot));
   assign in_re = (c0_valid && c0_write && (c0_act != ACT_DROP)) || e0_take;
   assign in_raddr = c0_valid ? write_index(c0_slot) : write_index(e0_slot);
 
@@ -411,7 +435,7 @@ module imc_mee_up_data
 
   always_comb begin
     o_err_rd = '0;
-    o_err_rd.addr = {i_line[c2_slot_r], 6'b0};
+    o_err_rd.addr = {line_pad[c2_slot_r], 6'b0};
     if (c2_valid_r && (c2_event_r == EV_BAD)) begin
       o_err_rd.valid = 1'b1;
       o_err_rd.kind = ERR_DATA_TAG;
@@ -441,7 +465,7 @@ module imc_mee_up_data
   logic out_room;
   logic tag_room;
 
-  assign dnw_req = i_need_dnw[OPS-1:READ_TRACKERS];
+  assign dnw_req = i_need_dnw;
 
   imc_mee_up_pick #(
     .WIDTH(WRITE_TRACKERS)
@@ -474,8 +498,8 @@ module imc_mee_up_data
   always_ff @(posedge i_clk) begin
     if (e0_take) begin
       e1_slot_r <= e0_slot;
-      e1_bypass_r <= i_bypass[e0_slot];
-      e1_line_r <= i_line[e0_slot];
+      e1_bypass_r <= bypass_pad[e0_slot];
+      e1_line_r <= line_pad[e0_slot];
     end
   end
 
@@ -533,7 +557,7 @@ module imc_mee_up_data
     i_sig_valid |-> sig_owed_r != '0)
     else $error("data tag with no line write owed");
   a_fwd_write_src: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c0_valid && !early_r && (c0_act == ACT_FWD) |-> i_src[c0_slot] >= SLOT_W'(READ_TRACKERS))
+    c0_valid && !early_r && (c0_act == ACT_FWD) |-> src_pad[c0_slot] >= SLOT_W'(READ_TRACKERS))
     else $error("forwarding from a tracker that is not a write");
   a_rdata_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_r_read && c0_valid && (c0_act == ACT_LATE) && !c0_write))

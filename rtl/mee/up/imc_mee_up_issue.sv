@@ -42,7 +42,8 @@ module imc_mee_up_issue
   // Counter answers, kept for the keystream request
   input  logic i_ctr_rsp_valid,
   input  logic [SLOT_W-1:0] i_ctr_rsp_slot,
-  input  ctr_rsp_t i_ctr_rsp,
+  input  ctr_status_e i_ctr_rsp_status,
+  input  line_ctr_t i_ctr_rsp_ctr,
 
   // Data tags to store
   input  logic i_sig_valid,
@@ -79,6 +80,26 @@ module imc_mee_up_issue
     slot_op.index = slot_op.write ? OP_IDX_W'(slot - SLOT_W'(READ_TRACKERS)) : OP_IDX_W'(slot);
   endfunction
 
+  // Tracker state padded to a power of two for indexing by slot
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  line_addr_t line_pad [SLOTS];
+  rline_t rline_pad [SLOTS];
+  logic [SLOTS-1:0] bypass_pad;
+  logic [SLOTS-1:0] ctr_inc_pad;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_pad
+    if (i < OPS) begin : g_used
+      assign line_pad[i] = i_line[i];
+      assign rline_pad[i] = i_rline[i];
+    end else begin : g_spare
+      assign line_pad[i] = '0;
+      assign rline_pad[i] = '0;
+    end
+  end
+
+  assign bypass_pad = SLOTS'(i_bypass);
+  assign ctr_inc_pad = SLOTS'(i_ctr_inc);
+
   // Counter requests
   logic ctr_valid;
   logic [SLOT_W-1:0] ctr_slot;
@@ -96,9 +117,9 @@ module imc_mee_up_issue
 
   assign o_ctr_req_valid = ctr_valid;
   assign o_ctr_req.op = slot_op(ctr_slot);
-  assign o_ctr_req.kind = i_ctr_inc[ctr_slot] ? CTR_INC : CTR_LOOKUP;
-  assign o_ctr_req.page = i_rline[ctr_slot][RLINE_W-1:LINE_W];
-  assign o_ctr_req.line = i_rline[ctr_slot][LINE_W-1:0];
+  assign o_ctr_req.kind = ctr_inc_pad[ctr_slot] ? CTR_INC : CTR_LOOKUP;
+  assign o_ctr_req.page = rline_pad[ctr_slot][RLINE_W-1:LINE_W];
+  assign o_ctr_req.line = rline_pad[ctr_slot][LINE_W-1:0];
   assign o_ctr_take = ctr_valid && i_ctr_req_ready;
   assign o_ctr_slot = ctr_slot;
 
@@ -122,7 +143,7 @@ module imc_mee_up_issue
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_push(i_sig_valid),
-    .i_data({i_sig_slot, i_rline[i_sig_slot], i_sig_mac}),
+    .i_data({i_sig_slot, rline_pad[i_sig_slot], i_sig_mac}),
     .o_full(tw_full),
     .i_pop(o_tw_take),
     .o_data(tw_head),
@@ -148,7 +169,7 @@ module imc_mee_up_issue
   assign o_tag_req_valid = send_write || tag_valid;
   assign o_tag_req.tag = send_write ? req_tag_t'(slot_op(tw_head_slot)) : req_tag_t'(slot_op(tag_slot));
   assign o_tag_req.kind = send_write ? TAG_WRITE : TAG_READ;
-  assign o_tag_req.line = send_write ? tw_head_rline : i_rline[tag_slot];
+  assign o_tag_req.line = send_write ? tw_head_rline : rline_pad[tag_slot];
   assign o_tag_req.mac = send_write ? tw_head_mac : '0;
   assign o_tw_take = send_write && i_tag_req_ready;
   assign o_tw_slot = tw_head_slot;
@@ -178,8 +199,8 @@ module imc_mee_up_issue
 
   assign o_dn_rd_valid = dnr_valid;
   assign o_dn_rd.tag = req_tag_t'(slot_op(dnr_slot));
-  assign o_dn_rd.kind = i_bypass[dnr_slot] ? DN_PLAIN : DN_DATA;
-  assign o_dn_rd.addr = {i_line[dnr_slot], 6'b0};
+  assign o_dn_rd.kind = bypass_pad[dnr_slot] ? DN_PLAIN : DN_DATA;
+  assign o_dn_rd.addr = {line_pad[dnr_slot], 6'b0};
   assign o_dnr_take = dnr_valid && i_dn_rd_ready;
   assign o_dnr_slot = dnr_slot;
 
@@ -204,9 +225,9 @@ module imc_mee_up_issue
     .i_re(o_aes_take),
     .i_raddr(aes_slot),
     .o_rdata(ctr_rdata),
-    .i_we(i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_OK)),
+    .i_we(i_ctr_rsp_valid && (i_ctr_rsp_status == CTR_OK)),
     .i_waddr(i_ctr_rsp_slot),
-    .i_wdata(i_ctr_rsp.ctr)
+    .i_wdata(i_ctr_rsp_ctr)
   );
 
   imc_mee_up_pick #(
@@ -232,7 +253,7 @@ module imc_mee_up_issue
   always_ff @(posedge i_clk) begin
     if (o_aes_take) begin
       aes_read_slot_r <= aes_slot;
-      aes_read_line_r <= i_line[aes_slot];
+      aes_read_line_r <= line_pad[aes_slot];
     end
   end
 
@@ -276,7 +297,7 @@ module imc_mee_up_issue
 
   assign o_rekey_req_valid = rk_valid;
   assign o_rekey_req.op = slot_op(rk_slot);
-  assign o_rekey_req.page = i_rline[rk_slot][RLINE_W-1:LINE_W];
+  assign o_rekey_req.page = rline_pad[rk_slot][RLINE_W-1:LINE_W];
   assign o_rk_take = rk_valid && i_rekey_req_ready;
   assign o_rk_slot = rk_slot;
 

@@ -20,6 +20,7 @@ module imc_mee_up_pick #(
   logic held_r;
   logic [INDEX_W-1:0] held_index_r;
   logic held_live;
+  logic [(1 << INDEX_W)-1:0] req_padded;
 
   // Find the first set bit from the bottom
   function automatic logic [INDEX_W-1:0] first_set(logic [WIDTH-1:0] bits);
@@ -41,7 +42,8 @@ module imc_mee_up_pick #(
   assign lower_index = first_set(i_req);
 
   // Keep offering a stalled choice while it still requests, so the channel holds steady
-  assign held_live = held_r && i_req[held_index_r];
+  assign req_padded = (1 << INDEX_W)'(i_req);
+  assign held_live = held_r && req_padded[held_index_r];
   assign o_valid = |i_req;
   assign o_index = held_live ? held_index_r : (upper_any ? upper_index : lower_index);
 
@@ -62,7 +64,7 @@ module imc_mee_up_pick #(
 `ifndef SYNTHESIS
   a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
     else $error("pick taken with no request");
-  a_pick_requests: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_req[o_index])
+  a_pick_requests: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> req_padded[o_index])
     else $error("picked index does not request");
 `endif
 

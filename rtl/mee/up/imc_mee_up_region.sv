@@ -30,9 +30,10 @@ module imc_mee_up_region
 
   always_comb begin
     tree_end = {1'b0, i_cfg.tree_base};
-    if (i_cfg.tree_levels != '0) begin
-      tree_end = {1'b0, i_cfg.level_base[i_cfg.tree_levels]}
-                 + (LINE_ADDR_W + 1)'(i_cfg.level_nodes[i_cfg.tree_levels]);
+    for (int k = 1; k <= MAX_LEVELS; k++) begin
+      if (32'(i_cfg.tree_levels) == k) begin
+        tree_end = {1'b0, i_cfg.level_base[k]} + (LINE_ADDR_W + 1)'(i_cfg.level_nodes[k]);
+      end
     end
   end
 
@@ -52,8 +53,10 @@ module imc_mee_up_region
   end
 
   // Classify one line
-  function automatic logic [1:0] classify(mee_cfg_t cfg, line_addr_t line,
-                                          logic [PAGE_ADDR_W:0] data_end,
+  function automatic logic [1:0] classify(logic enable, logic bypass_en, logic lockdown,
+                                          logic [PAGE_ADDR_W-1:0] data_base, line_addr_t ctr_base,
+                                          line_addr_t tag_base, line_addr_t tree_base,
+                                          line_addr_t line, logic [PAGE_ADDR_W:0] data_end,
                                           logic [LINE_ADDR_W:0] ctr_end,
                                           logic [LINE_ADDR_W:0] tag_end,
                                           logic [LINE_ADDR_W:0] tree_end_line);
@@ -61,27 +64,29 @@ module imc_mee_up_region
     logic in_data;
     logic in_meta;
     page = line[LINE_ADDR_W-1:PAGE_SHIFT];
-    in_data = (page >= cfg.data_base) && ({1'b0, page} < data_end);
-    in_meta = ((line >= cfg.ctr_base) && ({1'b0, line} < ctr_end))
-              || ((line >= cfg.tag_base) && ({1'b0, line} < tag_end))
-              || ((line >= cfg.tree_base) && ({1'b0, line} < tree_end_line));
-    if (!cfg.enable || cfg.lockdown || in_meta) classify = CLASS_SLVERR;
+    in_data = (page >= data_base) && ({1'b0, page} < data_end);
+    in_meta = ((line >= ctr_base) && ({1'b0, line} < ctr_end))
+              || ((line >= tag_base) && ({1'b0, line} < tag_end))
+              || ((line >= tree_base) && ({1'b0, line} < tree_end_line));
+    if (!enable || lockdown || in_meta) classify = CLASS_SLVERR;
     else if (in_data) classify = CLASS_PROT;
-    else if (cfg.bypass_en) classify = CLASS_BYPASS;
+    else if (bypass_en) classify = CLASS_BYPASS;
     else classify = CLASS_DECERR;
   endfunction
 
   // Page and line inside the data region
-  function automatic rline_t region_line(mee_cfg_t cfg, line_addr_t line);
-    logic [PAGE_ADDR_W-1:0] page;
-    page = line[LINE_ADDR_W-1:PAGE_SHIFT] - cfg.data_base;
-    region_line = {page[PAGE_W-1:0], line[PAGE_SHIFT-1:0]};
+  function automatic rline_t region_line(logic [PAGE_ADDR_W-1:0] data_base, line_addr_t line);
+    return {page_t'(line[LINE_ADDR_W-1:PAGE_SHIFT] - data_base), line[PAGE_SHIFT-1:0]};
   endfunction
 
-  assign o_rd_class = classify(i_cfg, i_rd_line, data_end_r, ctr_end_r, tag_end_r, tree_end_r);
-  assign o_wr_class = classify(i_cfg, i_wr_line, data_end_r, ctr_end_r, tag_end_r, tree_end_r);
-  assign o_rd_rline = region_line(i_cfg, i_rd_line);
-  assign o_wr_rline = region_line(i_cfg, i_wr_line);
+  assign o_rd_class = classify(i_cfg.enable, i_cfg.bypass_en, i_cfg.lockdown, i_cfg.data_base,
+                               i_cfg.ctr_base, i_cfg.tag_base, i_cfg.tree_base, i_rd_line,
+                               data_end_r, ctr_end_r, tag_end_r, tree_end_r);
+  assign o_wr_class = classify(i_cfg.enable, i_cfg.bypass_en, i_cfg.lockdown, i_cfg.data_base,
+                               i_cfg.ctr_base, i_cfg.tag_base, i_cfg.tree_base, i_wr_line,
+                               data_end_r, ctr_end_r, tag_end_r, tree_end_r);
+  assign o_rd_rline = region_line(i_cfg.data_base, i_rd_line);
+  assign o_wr_rline = region_line(i_cfg.data_base, i_wr_line);
 
 `ifndef SYNTHESIS
   a_data_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -76,6 +76,20 @@ module imc_mee_up_resp
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned EVT_W = 8;
 
+  // Tracker results padded to a power of two for indexing by slot
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  logic [SLOTS-1:0] done_pad;
+  logic [SLOTS-1:0] fail_pad;
+  logic [SLOTS-1:0] zero_pad;
+  logic [SLOTS-1:0] bypass_pad;
+  logic [SLOTS-1:0] wr_error_pad;
+
+  assign done_pad = SLOTS'(i_done);
+  assign fail_pad = SLOTS'(i_fail);
+  assign zero_pad = SLOTS'(i_zero);
+  assign bypass_pad = SLOTS'(i_bypass);
+  assign wr_error_pad = SLOTS'(i_wr_error);
+
   // Read records
   logic r_empty;
   logic [R_W-1:0] r_rec;
@@ -138,15 +152,15 @@ module imc_mee_up_resp
 
   assign head_slot = SLOT_W'(h_index);
   assign out_free = !out_valid_r || (i_rready && (out_beats_r == '0));
-  assign head_ready = !r_empty && (!h_has || i_done[head_slot]);
+  assign head_ready = !r_empty && (!h_has || done_pad[head_slot]);
   assign head_fast = !r_empty && h_has && i_fast_valid && (i_fast_index == h_index)
                      && !i_lockdown;
   assign load_staged = out_free && st_valid_r;
   assign load_fast = out_free && !st_valid_r && head_fast;
   assign stage = head_ready && !load_fast && (!st_valid_r || load_staged);
   assign r_pop = stage || load_fast;
-  assign head_fail = !h_has || i_fail[head_slot] || i_lockdown;
-  assign head_zero = head_fail || i_zero[head_slot];
+  assign head_fail = !h_has || fail_pad[head_slot] || i_lockdown;
+  assign head_zero = head_fail || zero_pad[head_slot];
   assign head_resp = !h_has ? h_resp : (head_fail ? RESP_SLVERR : RESP_OKAY);
 
   // Read the line a cycle ahead of its load
@@ -252,9 +266,9 @@ module imc_mee_up_resp
   assign {bh_id, bh_has, bh_index, bh_last, bh_resp} = b_rec;
   assign bh_slot = SLOT_W'(bh_index) + SLOT_W'(READ_TRACKERS);
   assign bh_line_resp = !bh_has ? bh_resp
-                        : ((i_wr_error[bh_slot] || i_lockdown) ? RESP_SLVERR : RESP_OKAY);
+                        : ((wr_error_pad[bh_slot] || i_lockdown) ? RESP_SLVERR : RESP_OKAY);
   assign worst = (bh_line_resp > worst_r) ? bh_line_resp : worst_r;
-  assign b_pop = !b_empty && (!bh_has || i_done[bh_slot])
+  assign b_pop = !b_empty && (!bh_has || done_pad[bh_slot])
                  && (!bh_last || !bout_valid_r || i_bready);
 
   always_ff @(posedge i_clk) begin
@@ -289,10 +303,10 @@ module imc_mee_up_resp
 
   assign read_done = o_rd_answer;
   assign write_done = o_wr_answer;
-  assign o_evt_read = read_done && !i_bypass[o_rd_answer_slot];
-  assign o_evt_write = write_done && !i_bypass[bh_slot];
-  assign bypass_now = EVT_W'(read_done && i_bypass[o_rd_answer_slot])
-                      + EVT_W'(write_done && i_bypass[bh_slot]);
+  assign o_evt_read = read_done && !bypass_pad[o_rd_answer_slot];
+  assign o_evt_write = write_done && !bypass_pad[bh_slot];
+  assign bypass_now = EVT_W'(read_done && bypass_pad[o_rd_answer_slot])
+                      + EVT_W'(write_done && bypass_pad[bh_slot]);
   assign o_evt_bypass = (bypass_owed_r != '0) || (bypass_now != '0);
 
   always_ff @(posedge i_clk) begin

@@ -102,7 +102,7 @@ module imc_mee_up_track
   output logic [OPS-1:0] o_need_move,
   output logic [1:0] o_move_kind [OPS],
   output logic [1:0] o_early_mode [OPS],
-  output logic [OPS-1:0] o_need_dnw,
+  output logic [WRITE_TRACKERS-1:0] o_need_dnw,
   output logic [OPS-1:0] o_need_rk,
   output logic [OPS-1:0] o_done,
   output logic [OPS-1:0] o_fail,
@@ -126,7 +126,6 @@ module imc_mee_up_track
   localparam logic [2:0] EV_BAD = 3'd1;
   localparam logic [2:0] EV_ERROR = 3'd2;
   localparam logic [2:0] EV_STORED = 3'd3;
-  localparam logic [2:0] EV_DROP = 3'd4;
 
   // Moves and early modes
   localparam logic [1:0] MOVE_LATE = 2'd0;
@@ -153,6 +152,28 @@ module imc_mee_up_track
   logic [OPS-1:0] live;
   logic [OPS-1:0] fail;
   logic [OPS-1:0] free;
+
+  // Vectors padded to a power of two for indexing by slot
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  logic [SLOTS-1:0] chain_ctr_pad;
+  logic [SLOTS-1:0] chain_data_pad;
+  logic [SLOTS-1:0] chain_issue_pad;
+  logic [SLOTS-1:0] chain_end_pad;
+  logic [SLOTS-1:0] free_pad;
+  logic [SLOTS-1:0] fail_pad;
+  logic [SLOTS-1:0] merged_pad;
+
+  assign chain_ctr_pad = SLOTS'(chain_ctr_r);
+  assign chain_data_pad = SLOTS'(chain_data_r);
+  assign chain_issue_pad = SLOTS'(chain_issue_r);
+  assign chain_end_pad = SLOTS'(chain_end_r);
+  assign free_pad = SLOTS'(free);
+  assign fail_pad = SLOTS'(fail);
+  assign merged_pad = SLOTS'(merged);
+
+  // The done names its page; the slot that sent it does not matter here
+  logic unused_done_slot;
+  assign unused_done_slot = i_rekey_done.slot;
 
   assign o_live = live;
   assign o_free = free;
@@ -248,11 +269,11 @@ module imc_mee_up_track
     end
 
     // Order inputs from the predecessor and the forwarding source
-    assign pred_ctr = !pred_valid_r || chain_ctr_r[pred_r];
-    assign pred_data = !pred_valid_r || chain_data_r[pred_r];
-    assign pred_issue = !pred_valid_r || chain_issue_r[pred_r];
-    assign pred_end = !pred_valid_r || chain_end_r[pred_r];
-    assign src_lost = src_valid_r && (free[src_r] || fail[src_r]);
+    assign pred_ctr = !pred_valid_r || chain_ctr_pad[pred_r];
+    assign pred_data = !pred_valid_r || chain_data_pad[pred_r];
+    assign pred_issue = !pred_valid_r || chain_issue_pad[pred_r];
+    assign pred_end = !pred_valid_r || chain_end_pad[pred_r];
+    assign src_lost = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
 
     // Hold a page under re-encryption before its counter access
     always_comb begin
@@ -297,12 +318,14 @@ module imc_mee_up_track
         ((phase_r == PH_READ) && stored_r && aes_have_r && tag_have_r && ctr_known_r
          && !ctr_zero_r)
         || ((phase_r == PH_READ) && IS_WRITE && ctr_known_r && ctr_zero_r)
-        || ((phase_r == PH_FWD) && src_valid_r && !src_lost && merged[src_r]));
+        || ((phase_r == PH_FWD) && src_valid_r && !src_lost && merged_pad[src_r]));
     assign o_move_kind[j] = (phase_r == PH_FWD) ? MOVE_FWD
                             : ((ctr_known_r && ctr_zero_r) ? MOVE_ZERO : MOVE_LATE);
-    assign o_need_dnw[j] = IS_WRITE && live_r && !i_lockdown && (phase_r == PH_ENC)
-                           && !dnw_pick_r && (bypass_r || aes_have_r) && !out_tag_r && !out_dnr_r
-                           && pred_issue && pred_data;
+    if (IS_WRITE) begin : g_need_dnw
+      assign o_need_dnw[j-READ_TRACKERS] = live_r && !i_lockdown && (phase_r == PH_ENC)
+                                           && !dnw_pick_r && (bypass_r || aes_have_r) && !out_tag_r
+                                           && !out_dnr_r && pred_issue && pred_data;
+    end
     assign o_need_rk[j] = IS_WRITE && live_r && !i_lockdown && overflow_r && !rk_sent_r;
 
     // Mode of a downstream answer, decided where its RAM reads start
@@ -423,7 +446,7 @@ module imc_mee_up_track
           src_r <= settle_src;
           if (start_now) phase_r <= PH_READ;
         end
-        if (pred_valid_r && free[pred_r]) pred_valid_r <= 1'b0;
+        if (pred_valid_r && free_pad[pred_r]) pred_valid_r <= 1'b0;
         if (src_lost && !move_out_r) src_valid_r <= 1'b0;
 
         // Write data in place
@@ -588,10 +611,10 @@ module imc_mee_up_track
       for (int j = 0; j < OPS; j++) begin
         logic link;
         link = live[j] && settled[j];
-        chain_ctr_r[j] <= link && own_ctr[j] && (!pred_valid[j] || chain_ctr_r[pred[j]]);
-        chain_data_r[j] <= link && own_data[j] && (!pred_valid[j] || chain_data_r[pred[j]]);
-        chain_issue_r[j] <= link && own_issue[j] && (!pred_valid[j] || chain_issue_r[pred[j]]);
-        chain_end_r[j] <= link && own_end[j] && (!pred_valid[j] || chain_end_r[pred[j]]);
+        chain_ctr_r[j] <= link && own_ctr[j] && (!pred_valid[j] || chain_ctr_pad[pred[j]]);
+        chain_data_r[j] <= link && own_data[j] && (!pred_valid[j] || chain_data_pad[pred[j]]);
+        chain_issue_r[j] <= link && own_issue[j] && (!pred_valid[j] || chain_issue_pad[pred[j]]);
+        chain_end_r[j] <= link && own_end[j] && (!pred_valid[j] || chain_end_pad[pred[j]]);
       end
     end
   end
