@@ -3,79 +3,79 @@
 module imc_mee_up_axi
   import imc_mee_pkg::*;
 #(
-  parameter int unsigned READ_TRACKERS = 96,
+  parameter int unsigned READ_TRACKERS  = 96,
   parameter int unsigned WRITE_TRACKERS = 96
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  mee_cfg_t i_cfg,
+  input logic i_clk,
+  input logic i_rst_n,
+  input mee_cfg_t i_cfg,
 
-  input  logic [ID_W-1:0] i_up_awid,
-  input  logic [ADDR_W-1:0] i_up_awaddr,
-  input  logic [7:0] i_up_awlen,
-  input  logic [2:0] i_up_awsize,
-  input  logic [1:0] i_up_awburst,
-  input  logic i_up_awvalid,
+  input logic [ID_W-1:0] i_up_awid,
+  input logic [ADDR_W-1:0] i_up_awaddr,
+  input logic [7:0] i_up_awlen,
+  input logic [2:0] i_up_awsize,
+  input logic [1:0] i_up_awburst,
+  input logic i_up_awvalid,
   output logic o_up_awready,
-  input  logic [DATA_W-1:0] i_up_wdata,
-  input  logic [STRB_W-1:0] i_up_wstrb,
-  input  logic i_up_wlast,
-  input  logic i_up_wvalid,
+  input logic [DATA_W-1:0] i_up_wdata,
+  input logic [STRB_W-1:0] i_up_wstrb,
+  input logic i_up_wlast,
+  input logic i_up_wvalid,
   output logic o_up_wready,
   output logic [ID_W-1:0] o_up_bid,
   output logic [1:0] o_up_bresp,
   output logic o_up_bvalid,
-  input  logic i_up_bready,
-  input  logic [ID_W-1:0] i_up_arid,
-  input  logic [ADDR_W-1:0] i_up_araddr,
-  input  logic [7:0] i_up_arlen,
-  input  logic [2:0] i_up_arsize,
-  input  logic [1:0] i_up_arburst,
-  input  logic i_up_arvalid,
+  input logic i_up_bready,
+  input logic [ID_W-1:0] i_up_arid,
+  input logic [ADDR_W-1:0] i_up_araddr,
+  input logic [7:0] i_up_arlen,
+  input logic [2:0] i_up_arsize,
+  input logic [1:0] i_up_arburst,
+  input logic i_up_arvalid,
   output logic o_up_arready,
   output logic [ID_W-1:0] o_up_rid,
   output logic [DATA_W-1:0] o_up_rdata,
   output logic [1:0] o_up_rresp,
   output logic o_up_rlast,
   output logic o_up_rvalid,
-  input  logic i_up_rready,
+  input logic i_up_rready,
 
   output logic o_ctr_req_valid,
   output ctr_req_t o_ctr_req,
-  input  logic i_ctr_req_ready,
-  input  logic i_ctr_rsp_valid,
-  input  ctr_rsp_t i_ctr_rsp,
+  input logic i_ctr_req_ready,
+  input logic i_ctr_rsp_valid,
+  input ctr_rsp_t i_ctr_rsp,
   output logic o_tag_req_valid,
   output tag_req_t o_tag_req,
-  input  logic i_tag_req_ready,
-  input  logic i_tag_rsp_valid,
-  input  tag_rsp_t i_tag_rsp,
+  input logic i_tag_req_ready,
+  input logic i_tag_rsp_valid,
+  input tag_rsp_t i_tag_rsp,
   output logic o_aes_req_valid,
   output aes_req_t o_aes_req,
-  input  logic i_aes_req_ready,
-  input  logic i_aes_rsp_valid,
-  input  aes_rsp_t i_aes_rsp,
+  input logic i_aes_req_ready,
+  input logic i_aes_rsp_valid,
+  input aes_rsp_t i_aes_rsp,
   output logic o_dn_rd_valid,
   output dn_rd_req_t o_dn_rd,
-  input  logic i_dn_rd_ready,
-  input  logic i_dn_early_valid,
-  input  dn_early_t i_dn_early,
-  input  logic i_dn_rsp_valid,
-  input  dn_rd_rsp_t i_dn_rsp,
+  input logic i_dn_rd_ready,
+  input logic i_dn_early_valid,
+  input dn_early_t i_dn_early,
+  input logic i_dn_rsp_valid,
+  input dn_rd_rsp_t i_dn_rsp,
   output logic o_dn_wr_valid,
   output dn_wr_req_t o_dn_wr,
-  input  logic i_dn_wr_ready,
-  input  logic i_dn_sig_valid,
-  input  dn_sig_t i_dn_sig,
-  input  logic i_dn_b_valid,
-  input  dn_b_t i_dn_b,
+  input logic i_dn_wr_ready,
+  input logic i_dn_sig_valid,
+  input dn_sig_t i_dn_sig,
+  input logic i_dn_b_valid,
+  input dn_b_t i_dn_b,
   output logic o_rekey_req_valid,
   output rekey_req_t o_rekey_req,
-  input  logic i_rekey_req_ready,
-  input  rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
+  input logic i_rekey_req_ready,
+  input rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
   output logic [REKEY_SLOTS-1:0] o_rekey_drained,
-  input  logic i_rekey_done_valid,
-  input  rekey_done_t i_rekey_done,
+  input logic i_rekey_done_valid,
+  input rekey_done_t i_rekey_done,
   output err_rpt_t o_err_rd,
   output err_rpt_t o_err_wr,
   output logic o_evt_read,
@@ -115,17 +115,17 @@ module imc_mee_up_axi
   logic [OPS-1:0] live;
   logic [OPS-1:0] free;
   logic [OPS-1:0] bypass;
-  rline_t rline [OPS];
-  line_addr_t line [OPS];
-  logic [SLOT_W-1:0] src [OPS];
+  rline_t rline[OPS];
+  line_addr_t line[OPS];
+  logic [SLOT_W-1:0] src[OPS];
   logic [OPS-1:0] need_ctr;
   logic [OPS-1:0] ctr_inc;
   logic [OPS-1:0] need_tag;
   logic [OPS-1:0] need_dnr;
   logic [OPS-1:0] need_aes;
   logic [OPS-1:0] need_move;
-  logic [1:0] move_kind [OPS];
-  logic [1:0] early_mode [OPS];
+  logic [1:0] move_kind[OPS];
+  logic [1:0] early_mode[OPS];
   logic [WRITE_TRACKERS-1:0] need_dnw;
   logic [OPS-1:0] need_rk;
   logic [OPS-1:0] done;
@@ -251,7 +251,7 @@ module imc_mee_up_axi
   logic [SLOT_W-1:0] wr_src;
 
   imc_mee_up_hazard #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_hazard (
     .i_clk(i_clk),
@@ -323,7 +323,7 @@ module imc_mee_up_axi
   assign b_valid = i_dn_b_valid && (i_dn_b.src == DN_SRC_UP);
 
   imc_mee_up_track #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_track (
     .i_clk(i_clk),
@@ -422,7 +422,7 @@ module imc_mee_up_axi
   logic issue_busy;
 
   imc_mee_up_issue #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_issue (
     .i_clk(i_clk),
@@ -485,7 +485,7 @@ module imc_mee_up_axi
   logic wpath_busy;
 
   imc_mee_up_wpath #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_wpath (
     .i_clk(i_clk),
@@ -525,7 +525,7 @@ module imc_mee_up_axi
   logic data_busy;
 
   imc_mee_up_data #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_data (
     .i_clk(i_clk),
@@ -588,7 +588,7 @@ module imc_mee_up_axi
   logic resp_busy;
 
   imc_mee_up_resp #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_resp (
     .i_clk(i_clk),
@@ -655,7 +655,7 @@ module imc_mee_up_axi
 
   // Write errors from DRAM, with the line taken from a table padded for the slot index
   localparam int unsigned SLOTS = 1 << SLOT_W;
-  line_addr_t line_pad [SLOTS];
+  line_addr_t line_pad[SLOTS];
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_line_pad
     if (i < OPS) begin : g_used
@@ -670,8 +670,8 @@ module imc_mee_up_axi
       o_err_wr <= '0;
     end else begin
       o_err_wr.valid <= b_valid && i_dn_b.error;
-      o_err_wr.kind <= ERR_WRITE;
-      o_err_wr.addr <= {line_pad[op_slot(op_t'(i_dn_b.tag))], 6'b0};
+      o_err_wr.kind  <= ERR_WRITE;
+      o_err_wr.addr  <= {line_pad[op_slot(op_t'(i_dn_b.tag))], 6'b0};
     end
   end
 
@@ -683,18 +683,26 @@ module imc_mee_up_axi
   assign unused_inputs = ^{i_up_wlast, ctr_passed};
 
 `ifndef SYNTHESIS
-  a_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_up_arvalid && !o_up_arready |=> i_up_arvalid)
-    else $error("AR withdrawn while stalled");
-  a_rsp_src: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_valid |-> $past(early_valid, RD_EARLY) && (i_dn_rsp.tag == $past(i_dn_early.tag, RD_EARLY)))
-    else $error("DRAM answer without its early notice");
-  a_ctr_rsp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctr_rsp_valid |-> live[op_slot(i_ctr_rsp.op)])
-    else $error("counter answer for a free tracker");
-  a_b_err_report: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("AR withdrawn while stalled");
+  a_rsp_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> $past(
+      early_valid, RD_EARLY
+  ) && (i_dn_rsp.tag == $past(
+      i_dn_early.tag, RD_EARLY
+  )))
+  else $error("DRAM answer without its early notice");
+  a_ctr_rsp_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctr_rsp_valid |-> live[op_slot(
+      i_ctr_rsp.op
+  )])
+  else $error("counter answer for a free tracker");
+  a_b_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_valid && i_dn_b.error |=> o_err_wr.valid)
-    else $error("write error not reported");
+  else $error("write error not reported");
 `endif
 
 endmodule

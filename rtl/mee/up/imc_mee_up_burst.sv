@@ -3,22 +3,22 @@
 module imc_mee_up_burst
   import imc_mee_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [ID_W-1:0] i_id,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [7:0] i_len,
-  input  logic [2:0] i_size,
-  input  logic [1:0] i_burst,
-  input  logic i_valid,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [ID_W-1:0] i_id,
+  input logic [ADDR_W-1:0] i_addr,
+  input logic [7:0] i_len,
+  input logic [2:0] i_size,
+  input logic [1:0] i_burst,
+  input logic i_valid,
   output logic o_ready,
-  input  logic i_take_ok,
+  input logic i_take_ok,
   output logic o_op_valid,
   output logic [ID_W-1:0] o_op_id,
   output line_addr_t o_op_line,
   output logic [7:0] o_op_beats,
   output logic o_op_last,
-  input  logic i_op_ready,
+  input logic i_op_ready,
   output logic o_busy
 );
 
@@ -112,7 +112,7 @@ module imc_mee_up_burst
 
   always_ff @(posedge i_clk) begin
     if (take && !last) begin
-      line_r <= line_next;
+      line_r   <= line_next;
       offset_r <= '0;
       remain_r <= remain - beats - 8'd1;
       if (!active_r) begin
@@ -126,15 +126,20 @@ module imc_mee_up_burst
   end
 
 `ifndef SYNTHESIS
-  a_addr_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(i_addr) && $stable(i_len))
-    else $error("address channel changed while stalled");
-  a_size_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_size <= SIZE_MAX)
-    else $error("beat wider than the data bus");
-  a_beats_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid |-> beats <= remain)
-    else $error("line takes more beats than the burst has left");
+  a_addr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !o_ready |=> i_valid && $stable(
+      i_addr
+  ) && $stable(
+      i_len
+  ))
+  else $error("address channel changed while stalled");
+  a_size_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_size <= SIZE_MAX)
+  else $error("beat wider than the data bus");
+  a_beats_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> beats <= remain)
+  else $error("line takes more beats than the burst has left");
 `endif
 
 endmodule

@@ -11,18 +11,18 @@ module imc_mee_up_data
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS),
   localparam int unsigned TW_COUNT_W = 5
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_lockdown,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_lockdown,
 
   // Tracker state
-  input  line_addr_t i_line [OPS],
-  input  logic [OPS-1:0] i_bypass,
-  input  logic [SLOT_W-1:0] i_src [OPS],
-  input  logic [OPS-1:0] i_need_move,
-  input  logic [1:0] i_move_kind [OPS],
-  input  logic [1:0] i_early_mode [OPS],
-  input  logic [WRITE_TRACKERS-1:0] i_need_dnw,
+  input line_addr_t i_line[OPS],
+  input logic [OPS-1:0] i_bypass,
+  input logic [SLOT_W-1:0] i_src[OPS],
+  input logic [OPS-1:0] i_need_move,
+  input logic [1:0] i_move_kind[OPS],
+  input logic [1:0] i_early_mode[OPS],
+  input logic [WRITE_TRACKERS-1:0] i_need_dnw,
   output logic o_move_take,
   output logic [SLOT_W-1:0] o_move_slot,
   output logic o_dnw_take,
@@ -33,44 +33,44 @@ module imc_mee_up_data
   output logic o_event_move,
 
   // Keystreams, tags and DRAM answers
-  input  logic i_aes_valid,
-  input  logic [SLOT_W-1:0] i_aes_slot,
-  input  data_t i_aes_keystream,
-  input  mac_t i_aes_mask,
-  input  logic i_tag_valid,
-  input  logic [SLOT_W-1:0] i_tag_slot,
-  input  mac_t i_tag_mac,
-  input  logic i_early_valid,
-  input  logic [SLOT_W-1:0] i_early_slot,
-  input  logic i_rsp_valid,
-  input  data_t i_rsp_data,
-  input  mac_t i_rsp_hash,
-  input  logic i_rsp_error,
+  input logic i_aes_valid,
+  input logic [SLOT_W-1:0] i_aes_slot,
+  input data_t i_aes_keystream,
+  input mac_t i_aes_mask,
+  input logic i_tag_valid,
+  input logic [SLOT_W-1:0] i_tag_slot,
+  input mac_t i_tag_mac,
+  input logic i_early_valid,
+  input logic [SLOT_W-1:0] i_early_slot,
+  input logic i_rsp_valid,
+  input data_t i_rsp_data,
+  input mac_t i_rsp_hash,
+  input logic i_rsp_error,
 
   // Write lines from the W channel
-  input  logic i_wline_valid,
-  input  logic [WR_W-1:0] i_wline_index,
-  input  logic i_wline_full,
-  input  logic i_wline_bypass,
-  input  data_t i_wline_data,
-  input  strb_t i_wline_strb,
+  input logic i_wline_valid,
+  input logic [WR_W-1:0] i_wline_index,
+  input logic i_wline_full,
+  input logic i_wline_bypass,
+  input data_t i_wline_data,
+  input strb_t i_wline_strb,
   output logic o_wline_ready,
 
   // Read data for R
-  input  logic i_r_read,
-  input  logic [RD_W-1:0] i_r_index,
-  input  logic i_r_hold,
+  input logic i_r_read,
+  input logic [RD_W-1:0] i_r_index,
+  input logic i_r_hold,
   output data_t o_r_data,
   output logic o_fast_valid,
   output logic [RD_W-1:0] o_fast_index,
   output data_t o_fast_data,
 
   // Downstream writes
-  input  logic [TW_COUNT_W-1:0] i_tw_count,
-  input  logic i_sig_valid,
+  input logic [TW_COUNT_W-1:0] i_tw_count,
+  input logic i_sig_valid,
   output logic o_dn_wr_valid,
   output dn_wr_req_t o_dn_wr,
-  input  logic i_dn_wr_ready,
+  input logic i_dn_wr_ready,
   output logic o_dnw_acc,
   output logic [SLOT_W-1:0] o_dnw_acc_slot,
 
@@ -114,10 +114,10 @@ module imc_mee_up_data
 
   // Tracker state padded to a power of two for indexing by slot
   localparam int unsigned SLOTS = 1 << SLOT_W;
-  line_addr_t line_pad [SLOTS];
-  logic [SLOT_W-1:0] src_pad [SLOTS];
-  logic [1:0] move_kind_pad [SLOTS];
-  logic [1:0] early_mode_pad [SLOTS];
+  line_addr_t line_pad[SLOTS];
+  logic [SLOT_W-1:0] src_pad[SLOTS];
+  logic [1:0] move_kind_pad[SLOTS];
+  logic [1:0] early_mode_pad[SLOTS];
   logic [SLOTS-1:0] bypass_pad;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_pad
@@ -204,10 +204,10 @@ module imc_mee_up_data
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_move_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_move),
-    .i_take(o_move_take),
+    .i_req  (i_need_move),
+    .i_take (o_move_take),
     .o_valid(move_valid),
     .o_index(move_slot)
   );
@@ -254,8 +254,13 @@ module imc_mee_up_data
   assign rdata_raddr = i_r_read ? i_r_index : RD_W'(c0_slot);
   assign plain_re = (c0_valid && (((c0_act == ACT_LATE) && c0_write) || (c0_act == ACT_FWD)))
                     || e0_take;
-  assign plain_raddr = !c0_valid ? write_index(e0_slot)
-                     : ((c0_act == ACT_FWD) ? write_index(src_pad[c0_slot]) : write_index(c0_slot));
+  assign plain_raddr = !c0_valid ? write_index(
+      e0_slot
+  ) : ((c0_act == ACT_FWD) ? write_index(
+      src_pad[c0_slot]
+  ) : write_index(
+      c0_slot
+  ));
   assign in_re = (c0_valid && c0_write && (c0_act != ACT_DROP)) || e0_take;
   assign in_raddr = c0_valid ? write_index(c0_slot) : write_index(e0_slot);
 
@@ -349,8 +354,8 @@ module imc_mee_up_data
   end
 
   always_ff @(posedge i_clk) begin
-    c1_slot_r <= c0_slot;
-    c1_act_r <= c0_act;
+    c1_slot_r  <= c0_slot;
+    c1_act_r   <= c0_act;
     c1_write_r <= c0_write;
   end
 
@@ -385,19 +390,19 @@ module imc_mee_up_data
 
   always_comb begin
     unique case (c1_act_r)
-      ACT_DROP: c1_event = EV_DROP;
+      ACT_DROP:  c1_event = EV_DROP;
       ACT_PLAIN: c1_event = i_rsp_error ? EV_ERROR : EV_OK;
       ACT_CHECK: c1_event = i_rsp_error ? EV_ERROR : (c1_ok ? EV_OK : EV_BAD);
       ACT_STORE: c1_event = i_rsp_error ? EV_ERROR : EV_STORED;
-      ACT_LATE: c1_event = c1_ok ? EV_OK : EV_BAD;
-      default: c1_event = EV_OK;
+      ACT_LATE:  c1_event = c1_ok ? EV_OK : EV_BAD;
+      default:   c1_event = EV_OK;
     endcase
   end
 
   // Offer a read's result to R in the cycle it arrives
   assign o_fast_valid = c1_valid_r && !c1_write_r && (c1_event == EV_OK);
   assign o_fast_index = RD_W'(c1_slot_r);
-  assign o_fast_data = c1_plain;
+  assign o_fast_data  = c1_plain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,12 +413,12 @@ module imc_mee_up_data
   end
 
   always_ff @(posedge i_clk) begin
-    c2_slot_r <= c1_slot_r;
-    c2_event_r <= c1_event;
-    c2_move_r <= (c1_act_r == ACT_LATE) || (c1_act_r == ACT_ZERO) || (c1_act_r == ACT_FWD);
-    c2_write_r <= c1_write_r;
+    c2_slot_r   <= c1_slot_r;
+    c2_event_r  <= c1_event;
+    c2_move_r   <= (c1_act_r == ACT_LATE) || (c1_act_r == ACT_ZERO) || (c1_act_r == ACT_FWD);
+    c2_write_r  <= c1_write_r;
     c2_result_r <= (c1_act_r == ACT_STORE) ? c1_data : c1_result;
-    c2_hash_r <= c1_hash;
+    c2_hash_r   <= c1_hash;
   end
 
   // Third stage: store the line and report
@@ -438,10 +443,10 @@ module imc_mee_up_data
     o_err_rd.addr = {line_pad[c2_slot_r], 6'b0};
     if (c2_valid_r && (c2_event_r == EV_BAD)) begin
       o_err_rd.valid = 1'b1;
-      o_err_rd.kind = ERR_DATA_TAG;
+      o_err_rd.kind  = ERR_DATA_TAG;
     end else if (c2_valid_r && (c2_event_r == EV_ERROR)) begin
       o_err_rd.valid = 1'b1;
-      o_err_rd.kind = ERR_READ;
+      o_err_rd.kind  = ERR_READ;
     end else begin
       o_err_rd.kind = ERR_READ;
     end
@@ -470,10 +475,10 @@ module imc_mee_up_data
   imc_mee_up_pick #(
     .WIDTH(WRITE_TRACKERS)
   ) u_dnw_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(dnw_req),
-    .i_take(e0_take),
+    .i_req  (dnw_req),
+    .i_take (e0_take),
     .o_valid(dnw_valid),
     .o_index(dnw_index)
   );
@@ -497,13 +502,13 @@ module imc_mee_up_data
 
   always_ff @(posedge i_clk) begin
     if (e0_take) begin
-      e1_slot_r <= e0_slot;
+      e1_slot_r   <= e0_slot;
       e1_bypass_r <= bypass_pad[e0_slot];
-      e1_line_r <= line_pad[e0_slot];
+      e1_line_r   <= line_pad[e0_slot];
     end
   end
 
-  assign e1_req.tag = req_tag_t'(slot_op(e1_slot_r));
+  assign e1_req.tag  = req_tag_t'(slot_op(e1_slot_r));
   assign e1_req.kind = e1_bypass_r ? DN_PLAIN : DN_DATA;
   assign e1_req.addr = {e1_line_r, 6'b0};
   assign e1_req.data = e1_bypass_r ? in_q[DATA_W-1:0] : (plain_q ^ ks_q[DATA_W-1:0]);
@@ -514,13 +519,13 @@ module imc_mee_up_data
     .WIDTH($bits(dn_wr_req_t)),
     .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(e1_valid_r),
-    .i_data(e1_req),
-    .o_full(out_full),
-    .i_pop(out_pop),
-    .o_data(out_head),
+    .i_push (e1_valid_r),
+    .i_data (e1_req),
+    .o_full (out_full),
+    .i_pop  (out_pop),
+    .o_data (out_head),
     .o_empty(out_empty),
     .o_count(out_count)
   );
@@ -545,25 +550,33 @@ module imc_mee_up_data
   assign o_busy = c1_valid_r || c2_valid_r || e1_valid_r || !out_empty || early_r;
 
 `ifndef SYNTHESIS
-  a_rsp_on_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c1_valid_r && (c1_act_r inside {ACT_DROP, ACT_PLAIN, ACT_CHECK, ACT_STORE}) |-> i_rsp_valid)
-    else $error("DRAM answer missing RD_EARLY cycles after its notice");
-  a_out_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_valid_r |-> !out_full || out_pop)
-    else $error("line write queue overflow");
-  a_out_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready && !i_lockdown |=> $stable(o_dn_wr) || i_lockdown)
-    else $error("line write changed while stalled");
-  a_sig_owed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sig_valid |-> sig_owed_r != '0)
-    else $error("data tag with no line write owed");
-  a_fwd_write_src: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("DRAM answer missing RD_EARLY cycles after its notice");
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_valid_r |-> !out_full || out_pop)
+  else $error("line write queue overflow");
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dn_wr_valid && !i_dn_wr_ready && !i_lockdown |=> $stable(
+      o_dn_wr
+  ) || i_lockdown)
+  else $error("line write changed while stalled");
+  a_sig_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> sig_owed_r != '0)
+  else $error("data tag with no line write owed");
+  a_fwd_write_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c0_valid && !early_r && (c0_act == ACT_FWD) |-> src_pad[c0_slot] >= SLOT_W'(READ_TRACKERS))
-    else $error("forwarding from a tracker that is not a write");
-  a_rdata_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("forwarding from a tracker that is not a write");
+  a_rdata_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_r_read && c0_valid && (c0_act == ACT_LATE) && !c0_write))
-    else $error("R and a late check share the read data RAM");
-  a_one_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n) !(e0_take && c0_valid))
-    else $error("write path and check pipeline share a RAM read");
+  else $error("R and a late check share the read data RAM");
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(e0_take && c0_valid))
+  else $error("write path and check pipeline share a RAM read");
 `endif
 
 endmodule

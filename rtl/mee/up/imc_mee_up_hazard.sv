@@ -8,17 +8,17 @@ module imc_mee_up_hazard
   localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
   localparam int unsigned SLOT_W = $clog2(OPS)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_rd_new,
-  input  logic [SLOT_W-1:0] i_rd_slot,
-  input  line_addr_t i_rd_line,
-  input  logic i_wr_new,
-  input  logic [SLOT_W-1:0] i_wr_slot,
-  input  line_addr_t i_wr_line,
-  input  logic [OPS-1:0] i_live,
-  input  logic [OPS-1:0] i_free,
-  output line_addr_t o_line [OPS],
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_rd_new,
+  input logic [SLOT_W-1:0] i_rd_slot,
+  input line_addr_t i_rd_line,
+  input logic i_wr_new,
+  input logic [SLOT_W-1:0] i_wr_slot,
+  input line_addr_t i_wr_line,
+  input logic [OPS-1:0] i_live,
+  input logic [OPS-1:0] i_free,
+  output line_addr_t o_line[OPS],
   output logic o_rd_settle,
   output logic [SLOT_W-1:0] o_rd_slot,
   output logic o_rd_pred_valid,
@@ -34,7 +34,7 @@ module imc_mee_up_hazard
 );
 
   // Line table and the youngest operation, and youngest write, of each line
-  line_addr_t line_r [OPS];
+  line_addr_t line_r[OPS];
   logic [OPS-1:0] tail_r;
   logic [OPS-1:0] write_tail_r;
   logic [OPS-1:0] is_write;
@@ -156,21 +156,31 @@ module imc_mee_up_hazard
   end
 
 `ifndef SYNTHESIS
-  a_one_pred_rd: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_new_r |-> $onehot0(rd_pred_vec) && $onehot0(rd_src_vec))
-    else $error("read settles behind more than one tail");
-  a_one_pred_wr: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_new_r |-> $onehot0(wr_pred_vec) && $onehot0(wr_src_vec))
-    else $error("write settles behind more than one tail");
-  a_tail_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tail_r & ~i_live) == '0)
-    else $error("tail flag on a free tracker");
-  a_new_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_pred_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_new_r |-> $onehot0(
+      rd_pred_vec
+  ) && $onehot0(
+      rd_src_vec
+  ))
+  else $error("read settles behind more than one tail");
+  a_one_pred_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_new_r |-> $onehot0(
+      wr_pred_vec
+  ) && $onehot0(
+      wr_src_vec
+  ))
+  else $error("write settles behind more than one tail");
+  a_tail_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & ~i_live) == '0)
+  else $error("tail flag on a free tracker");
+  a_new_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rd_new |-> !i_live[i_rd_slot]) and (i_wr_new |-> !i_live[i_wr_slot]))
-    else $error("operation created in a live tracker");
-  a_new_kinds: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("operation created in a live tracker");
+  a_new_kinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rd_new |-> !is_write[i_rd_slot]) and (i_wr_new |-> is_write[i_wr_slot]))
-    else $error("operation created in a tracker of the other kind");
+  else $error("operation created in a tracker of the other kind");
 `endif
 
 endmodule

@@ -10,19 +10,19 @@ module imc_mee_up_issue
   localparam int unsigned TW_DEPTH = 16,
   localparam int unsigned TW_COUNT_W = $clog2(TW_DEPTH + 1)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Tracker state
-  input  line_addr_t i_line [OPS],
-  input  rline_t i_rline [OPS],
-  input  logic [OPS-1:0] i_bypass,
-  input  logic [OPS-1:0] i_need_ctr,
-  input  logic [OPS-1:0] i_ctr_inc,
-  input  logic [OPS-1:0] i_need_tag,
-  input  logic [OPS-1:0] i_need_dnr,
-  input  logic [OPS-1:0] i_need_aes,
-  input  logic [OPS-1:0] i_need_rk,
+  input line_addr_t i_line[OPS],
+  input rline_t i_rline[OPS],
+  input logic [OPS-1:0] i_bypass,
+  input logic [OPS-1:0] i_need_ctr,
+  input logic [OPS-1:0] i_ctr_inc,
+  input logic [OPS-1:0] i_need_tag,
+  input logic [OPS-1:0] i_need_dnr,
+  input logic [OPS-1:0] i_need_aes,
+  input logic [OPS-1:0] i_need_rk,
 
   // Grants
   output logic o_ctr_take,
@@ -40,32 +40,32 @@ module imc_mee_up_issue
   output logic [TW_COUNT_W-1:0] o_tw_count,
 
   // Counter answers, kept for the keystream request
-  input  logic i_ctr_rsp_valid,
-  input  logic [SLOT_W-1:0] i_ctr_rsp_slot,
-  input  ctr_status_e i_ctr_rsp_status,
-  input  line_ctr_t i_ctr_rsp_ctr,
+  input logic i_ctr_rsp_valid,
+  input logic [SLOT_W-1:0] i_ctr_rsp_slot,
+  input ctr_status_e i_ctr_rsp_status,
+  input line_ctr_t i_ctr_rsp_ctr,
 
   // Data tags to store
-  input  logic i_sig_valid,
-  input  logic [SLOT_W-1:0] i_sig_slot,
-  input  mac_t i_sig_mac,
+  input logic i_sig_valid,
+  input logic [SLOT_W-1:0] i_sig_slot,
+  input mac_t i_sig_mac,
 
   // Channels
   output logic o_ctr_req_valid,
   output ctr_req_t o_ctr_req,
-  input  logic i_ctr_req_ready,
+  input logic i_ctr_req_ready,
   output logic o_tag_req_valid,
   output tag_req_t o_tag_req,
-  input  logic i_tag_req_ready,
+  input logic i_tag_req_ready,
   output logic o_aes_req_valid,
   output aes_req_t o_aes_req,
-  input  logic i_aes_req_ready,
+  input logic i_aes_req_ready,
   output logic o_dn_rd_valid,
   output dn_rd_req_t o_dn_rd,
-  input  logic i_dn_rd_ready,
+  input logic i_dn_rd_ready,
   output logic o_rekey_req_valid,
   output rekey_req_t o_rekey_req,
-  input  logic i_rekey_req_ready,
+  input logic i_rekey_req_ready,
   output logic o_busy
 );
 
@@ -82,22 +82,22 @@ module imc_mee_up_issue
 
   // Tracker state padded to a power of two for indexing by slot
   localparam int unsigned SLOTS = 1 << SLOT_W;
-  line_addr_t line_pad [SLOTS];
-  rline_t rline_pad [SLOTS];
+  line_addr_t line_pad[SLOTS];
+  rline_t rline_pad[SLOTS];
   logic [SLOTS-1:0] bypass_pad;
   logic [SLOTS-1:0] ctr_inc_pad;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_pad
     if (i < OPS) begin : g_used
-      assign line_pad[i] = i_line[i];
+      assign line_pad[i]  = i_line[i];
       assign rline_pad[i] = i_rline[i];
     end else begin : g_spare
-      assign line_pad[i] = '0;
+      assign line_pad[i]  = '0;
       assign rline_pad[i] = '0;
     end
   end
 
-  assign bypass_pad = SLOTS'(i_bypass);
+  assign bypass_pad  = SLOTS'(i_bypass);
   assign ctr_inc_pad = SLOTS'(i_ctr_inc);
 
   // Counter requests
@@ -107,10 +107,10 @@ module imc_mee_up_issue
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_ctr_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_ctr),
-    .i_take(o_ctr_take),
+    .i_req  (i_need_ctr),
+    .i_take (o_ctr_take),
     .o_valid(ctr_valid),
     .o_index(ctr_slot)
   );
@@ -140,13 +140,13 @@ module imc_mee_up_issue
     .WIDTH(TW_W),
     .DEPTH(TW_DEPTH)
   ) u_tw_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_sig_valid),
-    .i_data({i_sig_slot, rline_pad[i_sig_slot], i_sig_mac}),
-    .o_full(tw_full),
-    .i_pop(o_tw_take),
-    .o_data(tw_head),
+    .i_push (i_sig_valid),
+    .i_data ({i_sig_slot, rline_pad[i_sig_slot], i_sig_mac}),
+    .o_full (tw_full),
+    .i_pop  (o_tw_take),
+    .o_data (tw_head),
     .o_empty(tw_empty),
     .o_count(o_tw_count)
   );
@@ -156,10 +156,10 @@ module imc_mee_up_issue
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_tag_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_tag),
-    .i_take(tag_read_take),
+    .i_req  (i_need_tag),
+    .i_take (tag_read_take),
     .o_valid(tag_valid),
     .o_index(tag_slot)
   );
@@ -167,7 +167,11 @@ module imc_mee_up_issue
   // Keep a stalled tag read on the channel until it is taken
   assign send_write = !tw_empty && !read_stalled_r;
   assign o_tag_req_valid = send_write || tag_valid;
-  assign o_tag_req.tag = send_write ? req_tag_t'(slot_op(tw_head_slot)) : req_tag_t'(slot_op(tag_slot));
+  assign o_tag_req.tag = send_write ? req_tag_t'(slot_op(
+      tw_head_slot
+  )) : req_tag_t'(slot_op(
+      tag_slot
+  ));
   assign o_tag_req.kind = send_write ? TAG_WRITE : TAG_READ;
   assign o_tag_req.line = send_write ? tw_head_rline : rline_pad[tag_slot];
   assign o_tag_req.mac = send_write ? tw_head_mac : '0;
@@ -189,10 +193,10 @@ module imc_mee_up_issue
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_dnr_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_dnr),
-    .i_take(o_dnr_take),
+    .i_req  (i_need_dnr),
+    .i_take (o_dnr_take),
     .o_valid(dnr_valid),
     .o_index(dnr_slot)
   );
@@ -233,15 +237,15 @@ module imc_mee_up_issue
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_aes_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_aes),
-    .i_take(o_aes_take),
+    .i_req  (i_need_aes),
+    .i_take (o_aes_take),
     .o_valid(aes_valid),
     .o_index(aes_slot)
   );
 
-  assign aes_room = (32'(aes_fifo_count) + 32'(aes_read_r)) < AES_DEPTH;
+  assign aes_room   = (32'(aes_fifo_count) + 32'(aes_read_r)) < AES_DEPTH;
   assign o_aes_take = aes_valid && aes_room;
   assign o_aes_slot = aes_slot;
 
@@ -257,8 +261,8 @@ module imc_mee_up_issue
     end
   end
 
-  assign aes_new.tag = req_tag_t'(slot_op(aes_read_slot_r));
-  assign aes_new.kind = AES_DATA;
+  assign aes_new.tag   = req_tag_t'(slot_op(aes_read_slot_r));
+  assign aes_new.kind  = AES_DATA;
   assign aes_new.level = '0;
   assign aes_new.where = aes_read_line_r;
   assign aes_new.nonce = {2'b0, ctr_rdata};
@@ -267,13 +271,13 @@ module imc_mee_up_issue
     .WIDTH($bits(aes_req_t)),
     .DEPTH(AES_DEPTH)
   ) u_aes_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(aes_read_r),
-    .i_data(aes_new),
-    .o_full(aes_fifo_full),
-    .i_pop(o_aes_req_valid && i_aes_req_ready),
-    .o_data(o_aes_req),
+    .i_push (aes_read_r),
+    .i_data (aes_new),
+    .o_full (aes_fifo_full),
+    .i_pop  (o_aes_req_valid && i_aes_req_ready),
+    .o_data (o_aes_req),
     .o_empty(aes_fifo_empty),
     .o_count(aes_fifo_count)
   );
@@ -287,10 +291,10 @@ module imc_mee_up_issue
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_rk_pick (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(i_need_rk),
-    .i_take(o_rk_take),
+    .i_req  (i_need_rk),
+    .i_take (o_rk_take),
     .o_valid(rk_valid),
     .o_index(rk_slot)
   );
@@ -304,16 +308,22 @@ module imc_mee_up_issue
   assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r;
 
 `ifndef SYNTHESIS
-  a_tw_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> !tw_full)
-    else $error("tag write queue overflow");
-  a_aes_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) aes_read_r |-> !aes_fifo_full)
-    else $error("keystream request queue overflow");
-  a_aes_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
-    else $error("keystream request changed while stalled");
-  a_dnr_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tw_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> !tw_full)
+  else $error("tag write queue overflow");
+  a_aes_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aes_read_r |-> !aes_fifo_full)
+  else $error("keystream request queue overflow");
+  a_aes_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(
+      o_aes_req
+  ))
+  else $error("keystream request changed while stalled");
+  a_dnr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)
-    else $error("downstream read withdrawn while stalled");
+  else $error("downstream read withdrawn while stalled");
 `endif
 
 endmodule

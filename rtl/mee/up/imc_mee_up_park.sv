@@ -5,11 +5,11 @@ module imc_mee_up_park
 #(
   parameter int unsigned OPS = 192
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  rekey_lock_t [REKEY_SLOTS-1:0] i_lock,
-  input  logic [OPS-1:0] i_busy,
-  input  rline_t i_rline [OPS],
+  input logic i_clk,
+  input logic i_rst_n,
+  input rekey_lock_t [REKEY_SLOTS-1:0] i_lock,
+  input logic [OPS-1:0] i_busy,
+  input rline_t i_rline[OPS],
   output logic [REKEY_SLOTS-1:0] o_drained
 );
 
@@ -40,9 +40,11 @@ module imc_mee_up_park
     end
 
 `ifndef SYNTHESIS
-    a_drained_locked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drained[s] |-> $past(i_lock[s].valid))
-      else $error("drained raised without a lock");
+    a_drained_locked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drained[s] |-> $past(
+        i_lock[s].valid
+    ))
+    else $error("drained raised without a lock");
 `endif
   end
 

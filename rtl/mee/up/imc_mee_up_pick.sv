@@ -1,13 +1,13 @@
 // Round-robin request picker
 
 module imc_mee_up_pick #(
-  parameter int unsigned WIDTH = 8,
+  parameter  int unsigned WIDTH   = 8,
   localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [WIDTH-1:0] i_req,
-  input  logic i_take,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [WIDTH-1:0] i_req,
+  input logic i_take,
   output logic o_valid,
   output logic [INDEX_W-1:0] o_index
 );
@@ -62,10 +62,12 @@ module imc_mee_up_pick #(
   end
 
 `ifndef SYNTHESIS
-  a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
-    else $error("pick taken with no request");
-  a_pick_requests: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> req_padded[o_index])
-    else $error("picked index does not request");
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
+  else $error("pick taken with no request");
+  a_pick_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> req_padded[o_index])
+  else $error("picked index does not request");
 `endif
 
 endmodule

@@ -3,13 +3,13 @@
 module imc_mee_up_region
   import imc_mee_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  mee_cfg_t i_cfg,
-  input  line_addr_t i_rd_line,
+  input logic i_clk,
+  input logic i_rst_n,
+  input mee_cfg_t i_cfg,
+  input line_addr_t i_rd_line,
   output logic [1:0] o_rd_class,
   output rline_t o_rd_rline,
-  input  line_addr_t i_wr_line,
+  input line_addr_t i_wr_line,
   output logic [1:0] o_wr_class,
   output rline_t o_wr_rline
 );
@@ -40,26 +40,23 @@ module imc_mee_up_region
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_end_r <= '0;
-      ctr_end_r <= '0;
-      tag_end_r <= '0;
+      ctr_end_r  <= '0;
+      tag_end_r  <= '0;
       tree_end_r <= '0;
     end else begin
       data_end_r <= {1'b0, i_cfg.data_base} + (PAGE_ADDR_W + 1)'(i_cfg.data_pages);
-      ctr_end_r <= {1'b0, i_cfg.ctr_base} + (LINE_ADDR_W + 1)'(i_cfg.data_pages);
-      tag_end_r <= {1'b0, i_cfg.tag_base}
-                   + ((LINE_ADDR_W + 1)'(i_cfg.data_pages) << TAG_SHIFT);
+      ctr_end_r  <= {1'b0, i_cfg.ctr_base} + (LINE_ADDR_W + 1)'(i_cfg.data_pages);
+      tag_end_r  <= {1'b0, i_cfg.tag_base} + ((LINE_ADDR_W + 1)'(i_cfg.data_pages) << TAG_SHIFT);
       tree_end_r <= tree_end;
     end
   end
 
   // Classify one line
-  function automatic logic [1:0] classify(logic enable, logic bypass_en, logic lockdown,
-                                          logic [PAGE_ADDR_W-1:0] data_base, line_addr_t ctr_base,
-                                          line_addr_t tag_base, line_addr_t tree_base,
-                                          line_addr_t line, logic [PAGE_ADDR_W:0] data_end,
-                                          logic [LINE_ADDR_W:0] ctr_end,
-                                          logic [LINE_ADDR_W:0] tag_end,
-                                          logic [LINE_ADDR_W:0] tree_end_line);
+  function automatic logic [1:0] classify(
+      logic enable, logic bypass_en, logic lockdown, logic [PAGE_ADDR_W-1:0] data_base,
+      line_addr_t ctr_base, line_addr_t tag_base, line_addr_t tree_base, line_addr_t line,
+      logic [PAGE_ADDR_W:0] data_end, logic [LINE_ADDR_W:0] ctr_end, logic [LINE_ADDR_W:0] tag_end,
+      logic [LINE_ADDR_W:0] tree_end_line);
     logic [PAGE_ADDR_W-1:0] page;
     logic in_data;
     logic in_meta;
@@ -79,20 +76,45 @@ module imc_mee_up_region
     return {page_t'(line[LINE_ADDR_W-1:PAGE_SHIFT] - data_base), line[PAGE_SHIFT-1:0]};
   endfunction
 
-  assign o_rd_class = classify(i_cfg.enable, i_cfg.bypass_en, i_cfg.lockdown, i_cfg.data_base,
-                               i_cfg.ctr_base, i_cfg.tag_base, i_cfg.tree_base, i_rd_line,
-                               data_end_r, ctr_end_r, tag_end_r, tree_end_r);
-  assign o_wr_class = classify(i_cfg.enable, i_cfg.bypass_en, i_cfg.lockdown, i_cfg.data_base,
-                               i_cfg.ctr_base, i_cfg.tag_base, i_cfg.tree_base, i_wr_line,
-                               data_end_r, ctr_end_r, tag_end_r, tree_end_r);
+  assign o_rd_class = classify(
+      i_cfg.enable,
+      i_cfg.bypass_en,
+      i_cfg.lockdown,
+      i_cfg.data_base,
+      i_cfg.ctr_base,
+      i_cfg.tag_base,
+      i_cfg.tree_base,
+      i_rd_line,
+      data_end_r,
+      ctr_end_r,
+      tag_end_r,
+      tree_end_r
+  );
+  assign o_wr_class = classify(
+      i_cfg.enable,
+      i_cfg.bypass_en,
+      i_cfg.lockdown,
+      i_cfg.data_base,
+      i_cfg.ctr_base,
+      i_cfg.tag_base,
+      i_cfg.tree_base,
+      i_wr_line,
+      data_end_r,
+      ctr_end_r,
+      tag_end_r,
+      tree_end_r
+  );
   assign o_rd_rline = region_line(i_cfg.data_base, i_rd_line);
   assign o_wr_rline = region_line(i_cfg.data_base, i_wr_line);
 
 `ifndef SYNTHESIS
-  a_data_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && i_cfg.enable && $stable(i_cfg) |=> data_end_r == {1'b0, i_cfg.data_base}
-                                        + (PAGE_ADDR_W + 1)'(i_cfg.data_pages))
-    else $error("region end out of step with the configuration");
+  a_data_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_cfg.enable && $stable(
+      i_cfg
+  ) |=> data_end_r == {1'b0, i_cfg.data_base} + (PAGE_ADDR_W + 1)'(i_cfg.data_pages))
+  else $error("region end out of step with the configuration");
 `endif
 
 endmodule

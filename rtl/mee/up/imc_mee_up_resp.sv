@@ -10,33 +10,33 @@ module imc_mee_up_resp
   localparam int unsigned RD_W = $clog2(READ_TRACKERS),
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_lockdown,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_lockdown,
 
   // Records in acceptance order
-  input  logic i_r_push,
-  input  logic [ID_W-1:0] i_r_id,
-  input  logic i_r_has,
-  input  logic [RD_W-1:0] i_r_index,
-  input  logic [7:0] i_r_beats,
-  input  logic i_r_last,
-  input  logic [1:0] i_r_resp,
+  input logic i_r_push,
+  input logic [ID_W-1:0] i_r_id,
+  input logic i_r_has,
+  input logic [RD_W-1:0] i_r_index,
+  input logic [7:0] i_r_beats,
+  input logic i_r_last,
+  input logic [1:0] i_r_resp,
   output logic o_r_full,
-  input  logic i_b_push,
-  input  logic [ID_W-1:0] i_b_id,
-  input  logic i_b_has,
-  input  logic [WR_W-1:0] i_b_index,
-  input  logic i_b_last,
-  input  logic [1:0] i_b_resp,
+  input logic i_b_push,
+  input logic [ID_W-1:0] i_b_id,
+  input logic i_b_has,
+  input logic [WR_W-1:0] i_b_index,
+  input logic i_b_last,
+  input logic [1:0] i_b_resp,
   output logic o_b_full,
 
   // Tracker results
-  input  logic [OPS-1:0] i_done,
-  input  logic [OPS-1:0] i_fail,
-  input  logic [OPS-1:0] i_zero,
-  input  logic [OPS-1:0] i_bypass,
-  input  logic [OPS-1:0] i_wr_error,
+  input logic [OPS-1:0] i_done,
+  input logic [OPS-1:0] i_fail,
+  input logic [OPS-1:0] i_zero,
+  input logic [OPS-1:0] i_bypass,
+  input logic [OPS-1:0] i_wr_error,
   output logic o_rd_answer,
   output logic [SLOT_W-1:0] o_rd_answer_slot,
   output logic o_wr_answer,
@@ -46,21 +46,21 @@ module imc_mee_up_resp
   output logic o_ram_read,
   output logic [RD_W-1:0] o_ram_index,
   output logic o_ram_hold,
-  input  data_t i_ram_data,
-  input  logic i_fast_valid,
-  input  logic [RD_W-1:0] i_fast_index,
-  input  data_t i_fast_data,
+  input data_t i_ram_data,
+  input logic i_fast_valid,
+  input logic [RD_W-1:0] i_fast_index,
+  input data_t i_fast_data,
 
   output logic [ID_W-1:0] o_rid,
   output data_t o_rdata,
   output logic [1:0] o_rresp,
   output logic o_rlast,
   output logic o_rvalid,
-  input  logic i_rready,
+  input logic i_rready,
   output logic [ID_W-1:0] o_bid,
   output logic [1:0] o_bresp,
   output logic o_bvalid,
-  input  logic i_bready,
+  input logic i_bready,
 
   output logic o_evt_read,
   output logic o_evt_write,
@@ -106,13 +106,13 @@ module imc_mee_up_resp
     .WIDTH(R_W),
     .DEPTH(DEPTH)
   ) u_r_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_r_push),
-    .i_data({i_r_id, i_r_has, i_r_index, i_r_beats, i_r_last, i_r_resp}),
-    .o_full(o_r_full),
-    .i_pop(r_pop),
-    .o_data(r_rec),
+    .i_push (i_r_push),
+    .i_data ({i_r_id, i_r_has, i_r_index, i_r_beats, i_r_last, i_r_resp}),
+    .o_full (o_r_full),
+    .i_pop  (r_pop),
+    .o_data (r_rec),
     .o_empty(r_empty),
     .o_count(r_count)
   );
@@ -153,8 +153,7 @@ module imc_mee_up_resp
   assign head_slot = SLOT_W'(h_index);
   assign out_free = !out_valid_r || (i_rready && (out_beats_r == '0));
   assign head_ready = !r_empty && (!h_has || done_pad[head_slot]);
-  assign head_fast = !r_empty && h_has && i_fast_valid && (i_fast_index == h_index)
-                     && !i_lockdown;
+  assign head_fast = !r_empty && h_has && i_fast_valid && (i_fast_index == h_index) && !i_lockdown;
   assign load_staged = out_free && st_valid_r;
   assign load_fast = out_free && !st_valid_r && head_fast;
   assign stage = head_ready && !load_fast && (!st_valid_r || load_staged);
@@ -252,13 +251,13 @@ module imc_mee_up_resp
     .WIDTH(B_W),
     .DEPTH(DEPTH)
   ) u_b_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_b_push),
-    .i_data({i_b_id, i_b_has, i_b_index, i_b_last, i_b_resp}),
-    .o_full(o_b_full),
-    .i_pop(b_pop),
-    .o_data(b_rec),
+    .i_push (i_b_push),
+    .i_data ({i_b_id, i_b_has, i_b_index, i_b_last, i_b_resp}),
+    .o_full (o_b_full),
+    .i_pop  (b_pop),
+    .o_data (b_rec),
     .o_empty(b_empty),
     .o_count(b_count)
   );
@@ -284,7 +283,7 @@ module imc_mee_up_resp
 
   always_ff @(posedge i_clk) begin
     if (b_pop && bh_last) begin
-      bout_id_r <= bh_id;
+      bout_id_r   <= bh_id;
       bout_resp_r <= worst;
     end
   end
@@ -321,19 +320,34 @@ module imc_mee_up_resp
                   || (bypass_owed_r != '0);
 
 `ifndef SYNTHESIS
-  a_r_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rvalid && !i_rready |=> o_rvalid && $stable(o_rdata) && $stable(o_rid) && $stable(o_rresp))
-    else $error("R beat changed while stalled");
-  a_b_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid && !i_bready |=> o_bvalid && $stable(o_bid) && $stable(o_bresp))
-    else $error("B changed while stalled");
-  a_r_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_push |-> !o_r_full)
-    else $error("read record queue overflow");
-  a_b_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_push |-> !o_b_full)
-    else $error("write record queue overflow");
-  a_counts: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid && !i_rready |=> o_rvalid && $stable(
+      o_rdata
+  ) && $stable(
+      o_rid
+  ) && $stable(
+      o_rresp
+  ))
+  else $error("R beat changed while stalled");
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bvalid && !i_bready |=> o_bvalid && $stable(
+      o_bid
+  ) && $stable(
+      o_bresp
+  ))
+  else $error("B changed while stalled");
+  a_r_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_push |-> !o_r_full)
+  else $error("read record queue overflow");
+  a_b_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_push |-> !o_b_full)
+  else $error("write record queue overflow");
+  a_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(r_count) <= DEPTH && 32'(b_count) <= DEPTH)
-    else $error("record count out of range");
+  else $error("record count out of range");
 `endif
 
 endmodule

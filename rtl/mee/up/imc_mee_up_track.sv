@@ -8,100 +8,100 @@ module imc_mee_up_track
   localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
   localparam int unsigned SLOT_W = $clog2(OPS)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_lockdown,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_lockdown,
 
   // Creation and settle
-  input  logic i_rd_new,
-  input  logic [SLOT_W-1:0] i_rd_slot,
-  input  logic i_rd_bypass,
-  input  rline_t i_rd_rline,
-  input  logic i_wr_new,
-  input  logic [SLOT_W-1:0] i_wr_slot,
-  input  logic i_wr_bypass,
-  input  rline_t i_wr_rline,
-  input  logic i_rd_settle,
-  input  logic [SLOT_W-1:0] i_rd_settle_slot,
-  input  logic i_rd_pred_valid,
-  input  logic [SLOT_W-1:0] i_rd_pred,
-  input  logic i_rd_src_valid,
-  input  logic [SLOT_W-1:0] i_rd_src,
-  input  logic i_wr_settle,
-  input  logic [SLOT_W-1:0] i_wr_settle_slot,
-  input  logic i_wr_pred_valid,
-  input  logic [SLOT_W-1:0] i_wr_pred,
-  input  logic i_wr_src_valid,
-  input  logic [SLOT_W-1:0] i_wr_src,
+  input logic i_rd_new,
+  input logic [SLOT_W-1:0] i_rd_slot,
+  input logic i_rd_bypass,
+  input rline_t i_rd_rline,
+  input logic i_wr_new,
+  input logic [SLOT_W-1:0] i_wr_slot,
+  input logic i_wr_bypass,
+  input rline_t i_wr_rline,
+  input logic i_rd_settle,
+  input logic [SLOT_W-1:0] i_rd_settle_slot,
+  input logic i_rd_pred_valid,
+  input logic [SLOT_W-1:0] i_rd_pred,
+  input logic i_rd_src_valid,
+  input logic [SLOT_W-1:0] i_rd_src,
+  input logic i_wr_settle,
+  input logic [SLOT_W-1:0] i_wr_settle_slot,
+  input logic i_wr_pred_valid,
+  input logic [SLOT_W-1:0] i_wr_pred,
+  input logic i_wr_src_valid,
+  input logic [SLOT_W-1:0] i_wr_src,
 
   // Write data in place
-  input  logic i_wdata_valid,
-  input  logic [SLOT_W-1:0] i_wdata_slot,
-  input  logic i_wdata_full,
+  input logic i_wdata_valid,
+  input logic [SLOT_W-1:0] i_wdata_slot,
+  input logic i_wdata_full,
 
   // Grants
-  input  logic i_ctr_take,
-  input  logic [SLOT_W-1:0] i_ctr_slot,
-  input  logic i_tag_take,
-  input  logic [SLOT_W-1:0] i_tag_slot,
-  input  logic i_dnr_take,
-  input  logic [SLOT_W-1:0] i_dnr_slot,
-  input  logic i_aes_take,
-  input  logic [SLOT_W-1:0] i_aes_slot,
-  input  logic i_move_take,
-  input  logic [SLOT_W-1:0] i_move_slot,
-  input  logic i_dnw_take,
-  input  logic [SLOT_W-1:0] i_dnw_slot,
-  input  logic i_rk_take,
-  input  logic [SLOT_W-1:0] i_rk_slot,
+  input logic i_ctr_take,
+  input logic [SLOT_W-1:0] i_ctr_slot,
+  input logic i_tag_take,
+  input logic [SLOT_W-1:0] i_tag_slot,
+  input logic i_dnr_take,
+  input logic [SLOT_W-1:0] i_dnr_slot,
+  input logic i_aes_take,
+  input logic [SLOT_W-1:0] i_aes_slot,
+  input logic i_move_take,
+  input logic [SLOT_W-1:0] i_move_slot,
+  input logic i_dnw_take,
+  input logic [SLOT_W-1:0] i_dnw_slot,
+  input logic i_rk_take,
+  input logic [SLOT_W-1:0] i_rk_slot,
 
   // Answers
-  input  logic i_ctr_rsp_valid,
-  input  logic [SLOT_W-1:0] i_ctr_rsp_slot,
-  input  ctr_status_e i_ctr_rsp_status,
-  input  logic i_ctr_rsp_zero,
-  input  logic i_tag_rsp_valid,
-  input  logic [SLOT_W-1:0] i_tag_rsp_slot,
-  input  logic i_tag_rsp_fail,
-  input  logic i_aes_rsp_valid,
-  input  logic [SLOT_W-1:0] i_aes_rsp_slot,
-  input  logic i_event_valid,
-  input  logic [SLOT_W-1:0] i_event_slot,
-  input  logic [2:0] i_event,
-  input  logic i_event_move,
-  input  logic i_dnw_acc,
-  input  logic [SLOT_W-1:0] i_dnw_acc_slot,
-  input  logic i_sig_valid,
-  input  logic [SLOT_W-1:0] i_sig_slot,
-  input  logic i_tw_take,
-  input  logic [SLOT_W-1:0] i_tw_slot,
-  input  logic i_b_valid,
-  input  logic [SLOT_W-1:0] i_b_slot,
-  input  logic i_b_error,
-  input  logic i_rd_answer,
-  input  logic [SLOT_W-1:0] i_rd_answer_slot,
-  input  logic i_wr_answer,
-  input  logic [SLOT_W-1:0] i_wr_answer_slot,
+  input logic i_ctr_rsp_valid,
+  input logic [SLOT_W-1:0] i_ctr_rsp_slot,
+  input ctr_status_e i_ctr_rsp_status,
+  input logic i_ctr_rsp_zero,
+  input logic i_tag_rsp_valid,
+  input logic [SLOT_W-1:0] i_tag_rsp_slot,
+  input logic i_tag_rsp_fail,
+  input logic i_aes_rsp_valid,
+  input logic [SLOT_W-1:0] i_aes_rsp_slot,
+  input logic i_event_valid,
+  input logic [SLOT_W-1:0] i_event_slot,
+  input logic [2:0] i_event,
+  input logic i_event_move,
+  input logic i_dnw_acc,
+  input logic [SLOT_W-1:0] i_dnw_acc_slot,
+  input logic i_sig_valid,
+  input logic [SLOT_W-1:0] i_sig_slot,
+  input logic i_tw_take,
+  input logic [SLOT_W-1:0] i_tw_slot,
+  input logic i_b_valid,
+  input logic [SLOT_W-1:0] i_b_slot,
+  input logic i_b_error,
+  input logic i_rd_answer,
+  input logic [SLOT_W-1:0] i_rd_answer_slot,
+  input logic i_wr_answer,
+  input logic [SLOT_W-1:0] i_wr_answer_slot,
 
   // Re-encryption
-  input  rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
-  input  logic i_rekey_done_valid,
-  input  rekey_done_t i_rekey_done,
+  input rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
+  input logic i_rekey_done_valid,
+  input rekey_done_t i_rekey_done,
 
   // State for the pickers and the data path
   output logic [OPS-1:0] o_live,
   output logic [OPS-1:0] o_free,
   output logic [OPS-1:0] o_bypass,
-  output rline_t o_rline [OPS],
-  output logic [SLOT_W-1:0] o_src [OPS],
+  output rline_t o_rline[OPS],
+  output logic [SLOT_W-1:0] o_src[OPS],
   output logic [OPS-1:0] o_need_ctr,
   output logic [OPS-1:0] o_ctr_inc,
   output logic [OPS-1:0] o_need_tag,
   output logic [OPS-1:0] o_need_dnr,
   output logic [OPS-1:0] o_need_aes,
   output logic [OPS-1:0] o_need_move,
-  output logic [1:0] o_move_kind [OPS],
-  output logic [1:0] o_early_mode [OPS],
+  output logic [1:0] o_move_kind[OPS],
+  output logic [1:0] o_early_mode[OPS],
   output logic [WRITE_TRACKERS-1:0] o_need_dnw,
   output logic [OPS-1:0] o_need_rk,
   output logic [OPS-1:0] o_done,
@@ -147,7 +147,7 @@ module imc_mee_up_track
   logic [OPS-1:0] own_end;
   logic [OPS-1:0] settled;
   logic [OPS-1:0] pred_valid;
-  logic [SLOT_W-1:0] pred [OPS];
+  logic [SLOT_W-1:0] pred[OPS];
   logic [OPS-1:0] merged;
   logic [OPS-1:0] live;
   logic [OPS-1:0] fail;
@@ -269,11 +269,11 @@ module imc_mee_up_track
     end
 
     // Order inputs from the predecessor and the forwarding source
-    assign pred_ctr = !pred_valid_r || chain_ctr_pad[pred_r];
-    assign pred_data = !pred_valid_r || chain_data_pad[pred_r];
+    assign pred_ctr   = !pred_valid_r || chain_ctr_pad[pred_r];
+    assign pred_data  = !pred_valid_r || chain_data_pad[pred_r];
     assign pred_issue = !pred_valid_r || chain_issue_pad[pred_r];
-    assign pred_end = !pred_valid_r || chain_end_pad[pred_r];
-    assign src_lost = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
+    assign pred_end   = !pred_valid_r || chain_end_pad[pred_r];
+    assign src_lost   = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
 
     // Hold a page under re-encryption before its counter access
     always_comb begin
@@ -475,7 +475,7 @@ module imc_mee_up_track
           if (start_now) phase_r <= PH_READ;
         end
         if (take_tag) begin
-          out_tag_r <= 1'b1;
+          out_tag_r  <= 1'b1;
           tag_done_r <= 1'b1;
         end
         if (ctr_rsp) begin
@@ -493,29 +493,29 @@ module imc_mee_up_track
               aes_have_r <= 1'b0;
             end else if (i_ctr_rsp_status == CTR_OVERFLOW) begin
               overflow_r <= 1'b1;
-              rk_sent_r <= 1'b0;
+              rk_sent_r  <= 1'b0;
             end
           end else if (i_ctr_rsp_status == CTR_OK) begin
             ctr_known_r <= 1'b1;
-            ctr_zero_r <= i_ctr_rsp_zero;
+            ctr_zero_r  <= i_ctr_rsp_zero;
           end
         end
         if (i_tag_rsp_valid && (i_tag_rsp_slot == SLOT_W'(j))) begin
-          out_tag_r <= 1'b0;
+          out_tag_r  <= 1'b0;
           tag_have_r <= 1'b1;
         end
 
         // Downstream read and keystream
         if (take_dnr) begin
           dnr_done_r <= 1'b1;
-          out_dnr_r <= 1'b1;
+          out_dnr_r  <= 1'b1;
         end
         if (take_aes) begin
           aes_done_r <= 1'b1;
-          out_aes_r <= 1'b1;
+          out_aes_r  <= 1'b1;
         end
         if (i_aes_rsp_valid && (i_aes_rsp_slot == SLOT_W'(j))) begin
-          out_aes_r <= 1'b0;
+          out_aes_r  <= 1'b0;
           aes_have_r <= 1'b1;
         end
         if (take_move) move_out_r <= 1'b1;
@@ -533,7 +533,7 @@ module imc_mee_up_track
         // A read of a never-written line answers zeros
         if (!IS_WRITE && (phase_r == PH_READ) && ctr_known_r && ctr_zero_r) begin
           phase_r <= PH_END;
-          zero_r <= 1'b1;
+          zero_r  <= 1'b1;
         end
 
         // Re-encryption on overflow
@@ -549,7 +549,7 @@ module imc_mee_up_track
         if (i_sig_valid && (i_sig_slot == SLOT_W'(j))) sig_r <= 1'b1;
         if (i_tw_take && (i_tw_slot == SLOT_W'(j))) tag_written_r <= 1'b1;
         if (i_b_valid && (i_b_slot == SLOT_W'(j))) begin
-          b_have_r <= 1'b1;
+          b_have_r  <= 1'b1;
           b_error_r <= i_b_error;
         end
         if ((phase_r == PH_ENC) && b_have_r && (bypass_r || b_error_r || tag_written_r)) begin
@@ -564,7 +564,7 @@ module imc_mee_up_track
             || (i_rekey_done_valid && overflow_r && !i_rekey_done.ok
                 && (i_rekey_done.page == rline_r[RLINE_W-1:LINE_W]))
             || (i_lockdown && !answered_r)) begin
-          fail_r <= 1'b1;
+          fail_r  <= 1'b1;
           phase_r <= PH_END;
         end
 
@@ -582,39 +582,43 @@ module imc_mee_up_track
     end
 
 `ifndef SYNTHESIS
-    a_ctr_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_ctr_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_ctr |-> (start_now || (settled_r && pred_ctr) || (phase_r == PH_READ && pred_ctr)))
-      else $error("counter access ahead of an older operation of the line");
-    a_dnw_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("counter access ahead of an older operation of the line");
+    a_dnw_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_dnw |-> settled_r && pred_issue && pred_data)
-      else $error("line write ahead of an older operation of the line");
-    a_free_answered: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free[j] |-> answered_r && !outstanding)
-      else $error("tracker freed with an answer owed");
-    a_event_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("line write ahead of an older operation of the line");
+    a_free_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free[j] |-> answered_r && !outstanding)
+    else $error("tracker freed with an answer owed");
+    a_event_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ctr_rsp || event_hit || (i_b_valid && i_b_slot == SLOT_W'(j))) |-> live_r)
-      else $error("answer for a free tracker");
-    a_one_b: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("answer for a free tracker");
+    a_one_b :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_b_valid && i_b_slot == SLOT_W'(j)) |-> dnw_acc_r && !b_have_r)
-      else $error("downstream B without an outstanding write");
+    else $error("downstream B without an outstanding write");
 `endif
   end
 
   // Chains advance one link a cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chain_ctr_r <= '0;
-      chain_data_r <= '0;
+      chain_ctr_r   <= '0;
+      chain_data_r  <= '0;
       chain_issue_r <= '0;
-      chain_end_r <= '0;
+      chain_end_r   <= '0;
     end else begin
       for (int j = 0; j < OPS; j++) begin
         logic link;
         link = live[j] && settled[j];
-        chain_ctr_r[j] <= link && own_ctr[j] && (!pred_valid[j] || chain_ctr_pad[pred[j]]);
-        chain_data_r[j] <= link && own_data[j] && (!pred_valid[j] || chain_data_pad[pred[j]]);
+        chain_ctr_r[j]   <= link && own_ctr[j] && (!pred_valid[j] || chain_ctr_pad[pred[j]]);
+        chain_data_r[j]  <= link && own_data[j] && (!pred_valid[j] || chain_data_pad[pred[j]]);
         chain_issue_r[j] <= link && own_issue[j] && (!pred_valid[j] || chain_issue_pad[pred[j]]);
-        chain_end_r[j] <= link && own_end[j] && (!pred_valid[j] || chain_end_pad[pred[j]]);
+        chain_end_r[j]   <= link && own_end[j] && (!pred_valid[j] || chain_end_pad[pred[j]]);
       end
     end
   end
@@ -623,13 +627,15 @@ module imc_mee_up_track
   // Same-line order: an operation past its counter access has every older one of its
   // line past it too, so counter accesses of one line follow creation order
   for (genvar j = 0; j < OPS; j++) begin : g_order_check
-    a_line_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_line_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live[j] && pred_valid[j] && o_ctr_passed[j]
       |-> o_ctr_passed[pred[j]] || o_done[pred[j]])
-      else $error("operation past its counter access ahead of an older one of its line");
-    a_pred_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("operation past its counter access ahead of an older one of its line");
+    a_pred_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live[j] && pred_valid[j] |-> live[pred[j]])
-      else $error("predecessor freed ahead of its successor");
+    else $error("predecessor freed ahead of its successor");
   end
 `endif
 

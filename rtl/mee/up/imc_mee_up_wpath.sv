@@ -9,21 +9,21 @@ module imc_mee_up_wpath
   localparam int unsigned SLOT_W = $clog2(OPS),
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS)
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Line operations of accepted AWs, in order
-  input  logic i_op_push,
-  input  logic i_op_has,
-  input  logic [WR_W-1:0] i_op_index,
-  input  logic [7:0] i_op_beats,
-  input  logic i_op_bypass,
+  input logic i_op_push,
+  input logic i_op_has,
+  input logic [WR_W-1:0] i_op_index,
+  input logic [7:0] i_op_beats,
+  input logic i_op_bypass,
   output logic o_op_full,
 
   input  data_t i_wdata,
   input  strb_t i_wstrb,
-  input  logic i_wvalid,
-  output logic o_wready,
+  input  logic  i_wvalid,
+  output logic  o_wready,
 
   // Completed lines to the data path
   output logic o_line_valid,
@@ -32,7 +32,7 @@ module imc_mee_up_wpath
   output logic o_line_bypass,
   output data_t o_line_data,
   output strb_t o_line_strb,
-  input  logic i_line_ready,
+  input logic i_line_ready,
   output logic o_wdata_valid,
   output logic [SLOT_W-1:0] o_wdata_slot,
   output logic o_busy
@@ -64,13 +64,13 @@ module imc_mee_up_wpath
     .WIDTH(REC_W),
     .DEPTH(OP_DEPTH)
   ) u_op_fifo (
-    .i_clk(i_clk),
+    .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push(i_op_push),
-    .i_data({i_op_has, i_op_index, i_op_beats, i_op_bypass}),
-    .o_full(o_op_full),
-    .i_pop(rec_pop),
-    .o_data(rec),
+    .i_push (i_op_push),
+    .i_data ({i_op_has, i_op_index, i_op_beats, i_op_bypass}),
+    .o_full (o_op_full),
+    .i_pop  (rec_pop),
+    .o_data (rec),
     .o_empty(rec_empty),
     .o_count(rec_count)
   );
@@ -109,7 +109,7 @@ module imc_mee_up_wpath
       acc_strb_r <= merged_strb;
     end
     if (beat_take && line_end) begin
-      o_line_index <= rec_index;
+      o_line_index  <= rec_index;
       o_line_bypass <= rec_bypass;
     end
   end
@@ -123,14 +123,15 @@ module imc_mee_up_wpath
   assign o_busy = !rec_empty || line_valid_r;
 
 `ifndef SYNTHESIS
-  a_rec_room: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_push |-> !o_op_full)
-    else $error("write line record queue overflow");
-  a_beats_in_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rec_empty |-> beat_r <= rec_beats)
-    else $error("beat count past its line");
-  a_rec_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(rec_count) <= OP_DEPTH)
-    else $error("record count out of range");
+  a_rec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_push |-> !o_op_full)
+  else $error("write line record queue overflow");
+  a_beats_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rec_empty |-> beat_r <= rec_beats)
+  else $error("beat count past its line");
+  a_rec_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rec_count) <= OP_DEPTH)
+  else $error("record count out of range");
 `endif
 
 endmodule

@@ -4,14 +4,14 @@ module tb_up;
 
   logic done_small;
   logic done_large;
-  int errors_small;
-  int errors_large;
+  int   errors_small;
+  int   errors_large;
 
   tb_up_env #(
     .READ_TRACKERS(32),
     .NAME("small")
   ) u_small (
-    .o_done(done_small),
+    .o_done  (done_small),
     .o_errors(errors_small)
   );
 
@@ -19,7 +19,7 @@ module tb_up;
     .READ_TRACKERS(96),
     .NAME("large")
   ) u_large (
-    .o_done(done_large),
+    .o_done  (done_large),
     .o_errors(errors_large)
   );
 

@@ -7,7 +7,7 @@ module tb_up_env
   parameter string NAME = "env"
 ) (
   output logic o_done,
-  output int o_errors
+  output int   o_errors
 );
 
   localparam int unsigned WRITE_TRACKERS = 96;
@@ -123,7 +123,7 @@ module tb_up_env
   logic idle;
 
   imc_mee_up_axi #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_dut (
     .i_clk(clk),
@@ -319,7 +319,7 @@ module tb_up_env
   } bexp_t;
 
   rbeat_t rexp[IDS][$];
-  bexp_t bexp[IDS][$];
+  bexp_t  bexp[IDS][$];
 
   // Expected line writes downstream, in order per line
   typedef struct {
@@ -381,7 +381,7 @@ module tb_up_env
     int hi;
     lo = int'(a & 63);
     hi = int'(((a >> size) << size) & 63) + (1 << size) - 1;
-    s = '0;
+    s  = '0;
     for (int b = lo; b <= hi && b < 64; b++) s[b] = 1'b1;
     return s;
   endfunction
@@ -397,8 +397,8 @@ module tb_up_env
     longint prev_line;
     prev_line = -1;
     if ($test$plusargs("debug")) begin
-      $display("[%s] %0d AR id %0d addr %0h len %0d size %0d burst %0d", NAME, cyc, b.id, b.addr, b.len,
-               b.size, b.burst);
+      $display("[%s] %0d AR id %0d addr %0h len %0d size %0d burst %0d", NAME, cyc, b.id, b.addr,
+               b.len, b.size, b.burst);
     end
     for (int i = 0; i <= b.len; i++) begin
       longint line;
@@ -432,8 +432,8 @@ module tb_up_env
     int i;
     bexp_t e;
     if ($test$plusargs("debug")) begin
-      $display("[%s] %0d AW id %0d addr %0h len %0d size %0d burst %0d", NAME, cyc, b.id, b.addr, b.len,
-               b.size, b.burst);
+      $display("[%s] %0d AW id %0d addr %0h len %0d size %0d burst %0d", NAME, cyc, b.id, b.addr,
+               b.len, b.size, b.burst);
     end
     worst = 2'b00;
     i = 0;
@@ -446,11 +446,13 @@ module tb_up_env
       c = region(line);
       merged = (c == CLASS_PROT) ? model_line(line) : '0;
       strb_union = '0;
-      while (i <= b.len && (beat_addr(b.addr, b.len, b.size, b.burst, i) >> 6) == line) begin
+      while (i <= b.len && (beat_addr(
+          b.addr, b.len, b.size, b.burst, i
+      ) >> 6) == line) begin
         data_t d;
         strb_t s;
-        d = wd_store[(b.serial << 8) | i];
-        s = ws_store[(b.serial << 8) | i];
+        d = wd_store[(b.serial<<8)|i];
+        s = ws_store[(b.serial<<8)|i];
         for (int k = 0; k < 64; k++) begin
           if (s[k]) merged[8*k+:8] = d[8*k+:8];
         end
@@ -500,7 +502,7 @@ module tb_up_env
       for (int i = 0; i <= len; i++) begin
         wbeat_t w;
         longint a;
-        strb_t l;
+        strb_t  l;
         a = beat_addr(addr, len, size, burst, i);
         l = lanes(a, size);
         for (int k = 0; k < 16; k++) w.data[32*k+:32] = $urandom;
@@ -511,8 +513,8 @@ module tb_up_env
           w.strb = l & keep;
         end
         w.last = (i == len);
-        wd_store[(b.serial << 8) | i] = w.data;
-        ws_store[(b.serial << 8) | i] = w.strb;
+        wd_store[(b.serial<<8)|i] = w.data;
+        ws_store[(b.serial<<8)|i] = w.strb;
         w_q.push_back(w);
       end
       aw_q.push_back(b);
@@ -605,9 +607,19 @@ module tb_up_env
 
   always @(posedge clk) begin
     if (rst_n && trace_line >= 0) begin
-      if (ctr_req_valid && ctr_req_ready && line_of_rline({ctr_req.page, ctr_req.line}) == trace_line)
+      if (ctr_req_valid && ctr_req_ready && line_of_rline(
+              {ctr_req.page, ctr_req.line}
+          ) == trace_line)
         $display("[%s] %0d ctr req op %0h kind %0d", NAME, cyc, ctr_req.op, ctr_req.kind);
-      if (ctr_rsp_valid) $display("[%s] %0d ctr rsp op %0h st %0d ctr %0h", NAME, cyc, ctr_rsp.op, ctr_rsp.status, ctr_rsp.ctr);
+      if (ctr_rsp_valid)
+        $display(
+            "[%s] %0d ctr rsp op %0h st %0d ctr %0h",
+            NAME,
+            cyc,
+            ctr_rsp.op,
+            ctr_rsp.status,
+            ctr_rsp.ctr
+        );
       if (tag_req_valid && tag_req_ready && line_of_rline(tag_req.line) == trace_line)
         $display("[%s] %0d tag req %0h kind %0d", NAME, cyc, tag_req.tag, tag_req.kind);
       if (tag_rsp_valid) $display("[%s] %0d tag rsp %0h", NAME, cyc, tag_rsp.tag);
@@ -619,10 +631,13 @@ module tb_up_env
       if (dn_b_valid) $display("[%s] %0d dn b %0h", NAME, cyc, dn_b.tag);
       if (aes_req_valid && aes_req_ready && longint'(aes_req.where) == trace_line)
         $display("[%s] %0d aes %0h nonce %0h", NAME, cyc, aes_req.tag, aes_req.nonce);
-      if (rvalid && rready) $display("[%s] %0d R id %0d resp %0d last %0d", NAME, cyc, rid, rresp, rlast);
+      if (rvalid && rready)
+        $display("[%s] %0d R id %0d resp %0d last %0d", NAME, cyc, rid, rresp, rlast);
       if (bvalid && bready) $display("[%s] %0d B id %0d resp %0d", NAME, cyc, bid, bresp);
-      if (rekey_req_valid && rekey_req_ready) $display("[%s] %0d rekey req %0h page %0h", NAME, cyc, rekey_req.op, rekey_req.page);
-      if (rekey_done_valid) $display("[%s] %0d rekey done ok %0d page %0h", NAME, cyc, rekey_done.ok, rekey_done.page);
+      if (rekey_req_valid && rekey_req_ready)
+        $display("[%s] %0d rekey req %0h page %0h", NAME, cyc, rekey_req.op, rekey_req.page);
+      if (rekey_done_valid)
+        $display("[%s] %0d rekey done ok %0d page %0h", NAME, cyc, rekey_done.ok, rekey_done.page);
     end
   end
 
@@ -652,12 +667,20 @@ module tb_up_env
           fail($sformatf("R beat for ID %0d with none expected", rid));
         end else begin
           e = rexp[rid].pop_front();
-          if (rlast !== e.last) fail($sformatf("RLAST %0b, expected %0b, ID %0d", rlast, e.last, rid));
+          if (rlast !== e.last)
+            fail($sformatf("RLAST %0b, expected %0b, ID %0d", rlast, e.last, rid));
           if ((e.lenient || lockdown_cycle >= 0) && rresp == 2'b10 && rdata == '0) begin
           end else if (rresp !== e.resp || rdata !== e.data) begin
-            fail($sformatf("R ID %0d line %0h resp %0d expected %0d, data %s (%0h, expected %0h)",
-                           rid, e.line, rresp, e.resp, (rdata === e.data) ? "matches" : "differs",
-                           rdata[63:0], e.data[63:0]));
+            fail($sformatf(
+                 "R ID %0d line %0h resp %0d expected %0d, data %s (%0h, expected %0h)",
+                 rid,
+                 e.line,
+                 rresp,
+                 e.resp,
+                 (rdata === e.data) ? "matches" : "differs",
+                 rdata[63:0],
+                 e.data[63:0]
+                 ));
           end
           if (rresp == 2'b10 && rdata != '0) fail("SLVERR beat with nonzero data");
           if (rlast) lines_done++;
@@ -694,9 +717,9 @@ module tb_up_env
 
       // Counter cache: requests of one leaf take effect in acceptance order
       if (ctr_req_valid && ctr_req_ready) begin
-        longint line;
+        longint   line;
         ctr_rsp_t r;
-        longint due;
+        longint   due;
         line = line_of_rline({ctr_req.page, ctr_req.line});
         if (rk_state != 0 && longint'(ctr_req.page) == rk_page && cyc > rk_lock_cycle) begin
           fail($sformatf("counter access to page %0d under re-encryption", rk_page));
@@ -722,7 +745,7 @@ module tb_up_env
           m = r;
           m.status = CTR_MISS;
           ctr_at[due] = m;
-          ctr_at[free_slot_ctr(due + $urandom_range(60, 5))] = r;
+          ctr_at[free_slot_ctr(due+$urandom_range(60, 5))] = r;
         end else begin
           ctr_at[due] = r;
         end
@@ -761,7 +784,7 @@ module tb_up_env
         r.tag = aes_req.tag;
         r.keystream = keystream(longint'(aes_req.where), aes_req.nonce);
         r.mask = mask_of(longint'(aes_req.where), aes_req.nonce);
-        aes_at[cyc + AES_LAT] = r;
+        aes_at[cyc+AES_LAT] = r;
       end
 
       // DRAM reads
@@ -771,10 +794,11 @@ module tb_up_env
         dn_rd_rsp_t r;
         line = longint'(dn_rd.addr) >> 6;
         if (dn_rd.addr[5:0] != '0) fail("unaligned DRAM read");
-        if (count_of(dn_wr_open, line) != 0) fail($sformatf("DRAM read of line %0h passes a write", line));
+        if (count_of(dn_wr_open, line) != 0)
+          fail($sformatf("DRAM read of line %0h passes a write", line));
         if (lat_armed && lat_dnr < 0) lat_dnr = cyc;
-        r.src = DN_SRC_UP;
-        r.tag = dn_rd.tag;
+        r.src   = DN_SRC_UP;
+        r.tag   = dn_rd.tag;
         r.error = rd_error_line.exists(line);
         if (dn_rd.kind == DN_PLAIN) begin
           r.data = dram_bypass_m.exists(line) ? dram_bypass_m[line] : '0;
@@ -797,13 +821,14 @@ module tb_up_env
         longint line;
         longint sig_due;
         longint b_due;
-        dn_b_t b;
+        dn_b_t  b;
         line = longint'(dn_wr.addr) >> 6;
         dn_writes_total++;
         dn_writes_line[line] = count_of(dn_writes_line, line) + 1;
         if (lockdown_cycle >= 0) fail("line write leaves after lockdown");
         if (dn_wr.addr[5:0] != '0) fail("unaligned DRAM write");
-        if (count_of(dn_rd_open, line) != 0) fail($sformatf("DRAM write of line %0h passes a read", line));
+        if (count_of(dn_rd_open, line) != 0)
+          fail($sformatf("DRAM write of line %0h passes a read", line));
         if (dn_wr.tag[7] != 1'b1) fail("line write without a write tag");
         // The sign unit answers in write order
         sig_due = free_slot_sig(cyc + 2 + $urandom_range(4));
@@ -842,11 +867,21 @@ module tb_up_env
           s.mac = hash_of(dn_wr.data) ^ dn_wr.mask;
           sig_at[sig_due] = s;
           if (strict_writes) begin
-            if (!wexp.exists(line) || !inc_q.exists(line) || wexp[line].size() == 0
-                || inc_q[line].size() == 0) begin
-              fail($sformatf("line write of %0h not expected (%0d model writes, %0d increments)", line,
-                             wexp.exists(line) ? wexp[line].size() : 0,
-                             inc_q.exists(line) ? inc_q[line].size() : 0));
+            if (!wexp.exists(
+                    line
+                ) || !inc_q.exists(
+                    line
+                ) || wexp[line].size() == 0 || inc_q[line].size() == 0) begin
+              fail($sformatf(
+                   "line write of %0h not expected (%0d model writes, %0d increments)",
+                   line,
+                   wexp.exists(
+                       line
+                   ) ? wexp[line].size() : 0,
+                   inc_q.exists(
+                       line
+                   ) ? inc_q[line].size() : 0
+                   ));
             end else begin
               wexp_t w;
               line_ctr_t c;
@@ -907,7 +942,7 @@ module tb_up_env
       bit w_free;
       aw_free = !awvalid || awready;
       ar_free = !arvalid || arready;
-      w_free = !wvalid || wready;
+      w_free  = !wvalid || wready;
       if (aw_free) begin
         awvalid <= 1'b0;
         if (aw_q.size() > 0 && $urandom_range(99) >= up_gap_pct) begin
@@ -934,9 +969,9 @@ module tb_up_env
         wvalid <= 1'b0;
         if (w_q.size() > 0 && $urandom_range(99) >= up_gap_pct) begin
           wvalid <= 1'b1;
-          wdata <= w_q[0].data;
-          wstrb <= w_q[0].strb;
-          wlast <= w_q[0].last;
+          wdata  <= w_q[0].data;
+          wstrb  <= w_q[0].strb;
+          wlast  <= w_q[0].last;
         end
       end
       rready <= ($urandom_range(99) < r_ready_pct);
@@ -960,7 +995,7 @@ module tb_up_env
       tag_rsp_valid <= 1'b0;
       if (tag_at.exists(nxt)) begin
         tag_rsp_t r;
-        longint line;
+        longint   line;
         r = tag_at[nxt];
         line = tag_line_at[nxt];
         if (!tag_hit_at[nxt]) r.mac = tag_m.exists(line) ? tag_m[line] : '0;
@@ -982,8 +1017,8 @@ module tb_up_env
       dn_early_valid <= 1'b0;
       if (rsp_at.exists(nxt + RD_EARLY)) begin
         dn_early_valid <= 1'b1;
-        dn_early.src <= DN_SRC_UP;
-        dn_early.tag <= rsp_at[nxt + RD_EARLY].tag;
+        dn_early.src   <= DN_SRC_UP;
+        dn_early.tag   <= rsp_at[nxt+RD_EARLY].tag;
       end
       dn_rsp_valid <= 1'b0;
       if (rsp_at.exists(nxt)) begin
@@ -1013,7 +1048,7 @@ module tb_up_env
           if (rk_pending.size() > 0) begin
             rk_page = rk_pending.pop_front();
             rekey_lock[0].valid <= 1'b1;
-            rekey_lock[0].page <= page_t'(rk_page);
+            rekey_lock[0].page  <= page_t'(rk_page);
             rk_lock_cycle = nxt;
             rk_state = (rk_ok != 0) ? 1 : 3;
           end
@@ -1027,7 +1062,7 @@ module tb_up_env
                 fail($sformatf("drained with DRAM access of line %0h open", line));
               end
             end
-            rk_wait = nxt + $urandom_range(20, 4);
+            rk_wait  = nxt + $urandom_range(20, 4);
             rk_state = 2;
           end
         end
@@ -1038,11 +1073,11 @@ module tb_up_env
             line_ctr_t fresh;
             for (int m = 0; m < 64; m++) begin
               longint line;
-              data_t plain;
+              data_t  plain;
               line = DATA_LINE0 + rk_page * 64 + m;
               old = ctr_line(line);
-              plain = (old == '0) ? '0
-                      : ((dram_m.exists(line) ? dram_m[line] : '0) ^ keystream(line, nonce_of(old)));
+              plain = (old == '0) ?
+                  '0 : ((dram_m.exists(line) ? dram_m[line] : '0) ^ keystream(line, nonce_of(old)));
               fresh.major = old.major + 1;
               fresh.minor = '0;
               ctr_m[line] = fresh;
@@ -1094,8 +1129,10 @@ module tb_up_env
       end
     end
     for (int id = 0; id < IDS; id++) begin
-      if (rexp[id].size() != 0) fail($sformatf("%s: %0d R beats missing for ID %0d", what, rexp[id].size(), id));
-      if (bexp[id].size() != 0) fail($sformatf("%s: %0d B missing for ID %0d", what, bexp[id].size(), id));
+      if (rexp[id].size() != 0)
+        fail($sformatf("%s: %0d R beats missing for ID %0d", what, rexp[id].size(), id));
+      if (bexp[id].size() != 0)
+        fail($sformatf("%s: %0d B missing for ID %0d", what, bexp[id].size(), id));
     end
     foreach (wexp[line]) begin
       if (wexp[line].size() != 0 && lockdown_cycle < 0) begin
@@ -1114,7 +1151,9 @@ module tb_up_env
       return DATA_LINE0 + $urandom_range(hot_pages - 1) * 64 + $urandom_range(hot_lines - 1);
     end
     if (roll < prot_pct + meta_pct) begin
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: return CTR_LINE0 + $urandom_range(PAGES - 1);
         1: return TAG_LINE0 + $urandom_range(8 * PAGES - 1);
         default: return TREE_LINE0 + $urandom_range(TREE_LINES - 1);
@@ -1124,8 +1163,8 @@ module tb_up_env
   endfunction
 
   // Random bursts of every kind
-  task automatic random_bursts(int count, int write_pct, int partial_pct, int prot_pct, int meta_pct,
-                               int hot_pages, int hot_lines);
+  task automatic random_bursts(int count, int write_pct, int partial_pct, int prot_pct,
+                               int meta_pct, int hot_pages, int hot_lines);
     for (int n = 0; n < count; n++) begin
       longint line;
       longint addr;
@@ -1138,18 +1177,18 @@ module tb_up_env
       size = ($urandom_range(99) < 70) ? 6 : $urandom_range(5);
       if (roll < 60) begin
         burst = 1;
-        len = (size == 6) ? (($urandom_range(9) == 0) ? $urandom_range(15) : $urandom_range(3))
-                          : $urandom_range(15);
+        len = (size == 6) ? (($urandom_range(9) == 0) ? $urandom_range(15) : $urandom_range(3)) :
+            $urandom_range(15);
         addr = line * 64 + (($urandom_range(99) < 30) ? $urandom_range(63) : 0);
         if ($urandom_range(9) == 0) addr = (line | 63) * 64 - 64 * $urandom_range(1);
       end else if (roll < 80) begin
         burst = 2;
-        len = (1 << $urandom_range(1, 4)) - 1;
-        addr = ((line * 64 + $urandom_range(63)) >> size) << size;
+        len   = (1 << $urandom_range(1, 4)) - 1;
+        addr  = ((line * 64 + $urandom_range(63)) >> size) << size;
       end else begin
         burst = 0;
-        len = $urandom_range(3);
-        addr = ((line * 64 + $urandom_range(63)) >> size) << size;
+        len   = $urandom_range(3);
+        addr  = ((line * 64 + $urandom_range(63)) >> size) << size;
       end
       queue_burst($urandom_range(99) < write_pct, $urandom_range(IDS - 1), addr, len, size, burst,
                   partial_pct, 1'b0);
@@ -1197,8 +1236,16 @@ module tb_up_env
   // Check the event pulses against the line operations accepted
   task automatic check_events(string what);
     if (evt_reads != ops_read || evt_writes != ops_write || evt_bypasses != ops_bypass) begin
-      fail($sformatf("%s: events read %0d write %0d bypass %0d, expected %0d %0d %0d", what,
-                     evt_reads, evt_writes, evt_bypasses, ops_read, ops_write, ops_bypass));
+      fail($sformatf(
+           "%s: events read %0d write %0d bypass %0d, expected %0d %0d %0d",
+           what,
+           evt_reads,
+           evt_writes,
+           evt_bypasses,
+           ops_read,
+           ops_write,
+           ops_bypass
+           ));
     end
     evt_reads = 0;
     evt_writes = 0;
@@ -1211,8 +1258,7 @@ module tb_up_env
   // Sustained line rate over a window in the middle of a run, on lines written before
   localparam int unsigned RATE_LINES = 1024;
 
-  task automatic measure_rate(string what, int count, int write_pct, int partial_pct,
-                              real target);
+  task automatic measure_rate(string what, int count, int write_pct, int partial_pct, real target);
     longint start_cycle;
     longint start_lines;
     real rate;
@@ -1235,7 +1281,8 @@ module tb_up_env
       $display("[%s] %s: %0.3f lines per cycle (no target for %0d read trackers)", NAME, what,
                rate, READ_TRACKERS);
     end
-    if (ar_q.size() == 0 && aw_q.size() == 0) fail($sformatf("%s: traffic ran out before the window closed", what));
+    if (ar_q.size() == 0 && aw_q.size() == 0)
+      fail($sformatf("%s: traffic ran out before the window closed", what));
     wait_idle(what);
   endtask
 
@@ -1341,7 +1388,8 @@ module tb_up_env
     reports = tag_reports;
     line_burst(1'b0, hot, 1'b0, 1'b1);
     wait_idle("tampered read");
-    if (tag_reports != reports + 1 || last_report_addr != hot * 64) fail("tampered read not reported");
+    if (tag_reports != reports + 1 || last_report_addr != hot * 64)
+      fail("tampered read not reported");
     ctr_start = ctr_line(hot);
     dn_writes_line.delete();
     strict_writes = 1'b0;
@@ -1365,7 +1413,8 @@ module tb_up_env
     line_burst(1'b0, hot, 1'b0, 1'b1);
     wait_idle("DRAM read error");
     rd_error_line.delete();
-    if (read_reports != reports + 1 || last_report_addr != hot * 64) fail("DRAM read error not reported");
+    if (read_reports != reports + 1 || last_report_addr != hot * 64)
+      fail("DRAM read error not reported");
     reports = tag_reports + read_reports + write_reports;
     ctr_fail_line[hot] = 1'b1;
     line_burst(1'b0, hot, 1'b0, 1'b1);
@@ -1375,14 +1424,16 @@ module tb_up_env
     line_burst(1'b0, hot, 1'b0, 1'b1);
     wait_idle("tag failure");
     tag_fail_line.delete();
-    if (tag_reports + read_reports + write_reports != reports) fail("cache failure reported by the unit");
+    if (tag_reports + read_reports + write_reports != reports)
+      fail("cache failure reported by the unit");
     strict_writes = 1'b0;
     b_error_line[hot] = 1'b1;
     reports = write_reports;
     line_burst(1'b1, hot, 1'b0, 1'b1);
     wait_idle("DRAM write error");
     b_error_line.delete();
-    if (write_reports != reports + 1 || last_report_addr != hot * 64) fail("DRAM write error not reported");
+    if (write_reports != reports + 1 || last_report_addr != hot * 64)
+      fail("DRAM write error not reported");
     line_burst(1'b0, hot, 1'b0, 1'b1);
     wait_idle("read after a write error");
     strict_writes = 1'b1;
@@ -1408,9 +1459,10 @@ module tb_up_env
     end
     wait_idle("re-encryption");
     if (rk_count != reports + 1) fail("overflow did not re-encrypt once");
-    if (ctr_line(hot).major != ctr_start.major + 1 || ctr_line(hot).minor != 6'd2) fail("counter after re-encryption");
+    if (ctr_line(hot).major != ctr_start.major + 1 || ctr_line(hot).minor != 6'd2)
+      fail("counter after re-encryption");
     rk_ok = 0;
-    hot = DATA_LINE0 + 64 * 31 + 2;
+    hot   = DATA_LINE0 + 64 * 31 + 2;
     line_burst(1'b1, hot, 1'b0, 1'b0);
     wait_idle("refused re-encryption setup");
     ctr_start = ctr_line(hot);
@@ -1452,7 +1504,7 @@ module tb_up_env
     set_stress();
     random_bursts(300, 40, 30, 80, 5, 4, 16);
     repeat (50) @(posedge clk);
-    cfg.lockdown = 1'b1;
+    cfg.lockdown   = 1'b1;
     lockdown_cycle = cyc;
     random_bursts(40, 40, 30, 80, 5, 4, 16);
     wait_idle("lockdown");
