@@ -320,10 +320,24 @@ module imc_mee_up_issue
       o_aes_req
   ))
   else $error("keystream request changed while stalled");
+  // A stalled request leaves the channel only when its operation drops it, after a
+  // lockdown or a failure
   a_dnr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)
+    o_dn_rd_valid && !i_dn_rd_ready |=> (o_dn_rd_valid && $stable(
+      o_dn_rd
+  )) || !i_need_dnr[$past(
+      dnr_slot
+  )])
   else $error("downstream read withdrawn while stalled");
+  a_ctr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctr_req_valid && !i_ctr_req_ready |=> (o_ctr_req_valid && $stable(
+      o_ctr_req
+  )) || !i_need_ctr[$past(
+      ctr_slot
+  )])
+  else $error("counter request withdrawn while stalled");
 `endif
 
 endmodule

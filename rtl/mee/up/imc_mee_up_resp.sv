@@ -202,8 +202,8 @@ module imc_mee_up_resp
   always_ff @(posedge i_clk) begin
     if (load_staged) begin
       out_id_r <= st_id_r;
-      out_data_r <= st_ram_r ? i_ram_data : '0;
-      out_resp_r <= st_resp_r;
+      out_data_r <= (st_ram_r && !i_lockdown) ? i_ram_data : '0;
+      out_resp_r <= (st_has_r && i_lockdown) ? RESP_SLVERR : st_resp_r;
       out_has_r <= st_has_r;
       out_index_r <= st_index_r;
       out_beats_r <= st_beats_r;

@@ -311,6 +311,7 @@ module tb_up_env
     bit last;
     bit lenient;
     longint line;
+    bit first;
   } rbeat_t;
 
   typedef struct {
@@ -417,6 +418,7 @@ module tb_up_env
       e.last = (i == b.len);
       e.lenient = (lockdown_cycle >= 0);
       e.line = line;
+      e.first = (line != prev_line);
       rexp[b.id].push_back(e);
       if (line != prev_line) begin
         if (c == CLASS_PROT) ops_read++;
@@ -641,6 +643,22 @@ module tb_up_env
     end
   end
 
+  // Cycle in which the R beat and the B on the channel were first offered
+  longint r_offered = -1;
+  longint b_offered = -1;
+
+  always @(posedge clk) begin
+    if (!rvalid || rready) r_offered <= -1;
+    else if (r_offered < 0) r_offered <= cyc;
+    if (!bvalid || bready) b_offered <= -1;
+    else if (b_offered < 0) b_offered <= cyc;
+  end
+
+  // An answer first offered two cycles after lockdown must be an error
+  function automatic bit after_lockdown(longint offered);
+    return lockdown_cycle >= 0 && ((offered < 0 ? cyc : offered) >= lockdown_cycle + 2);
+  endfunction
+
   // One clock of every stand-in unit; handshakes of this cycle, then the next cycle's drive
   always @(posedge clk) begin
     longint nxt;
@@ -683,6 +701,9 @@ module tb_up_env
                  ));
           end
           if (rresp == 2'b10 && rdata != '0) fail("SLVERR beat with nonzero data");
+          if (e.first && after_lockdown(r_offered) && (rresp < 2'b10 || rdata != '0)) begin
+            fail($sformatf("line %0h answered with OKAY after lockdown", e.line));
+          end
           if (rlast) lines_done++;
         end
       end
@@ -695,6 +716,8 @@ module tb_up_env
           if (!((e.lenient || lockdown_cycle >= 0) && bresp == 2'b10) && bresp !== e.resp) begin
             fail($sformatf("B ID %0d resp %0d expected %0d", bid, bresp, e.resp));
           end
+          if (after_lockdown(b_offered) && bresp < 2'b10)
+            fail("B answered with OKAY after lockdown");
           lines_done++;
         end
       end
