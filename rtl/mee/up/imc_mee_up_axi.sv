@@ -99,15 +99,6 @@ module imc_mee_up_axi
     op_slot = op.write ? (SLOT_W'(op.index) + SLOT_W'(READ_TRACKERS)) : SLOT_W'(op.index);
   endfunction
 
-  // Find the first clear bit
-  function automatic logic [SLOT_W-1:0] first_clear(logic [OPS-1:0] bits, int unsigned low,
-                                                    int unsigned high);
-    first_clear = '0;
-    for (int i = OPS - 1; i >= 0; i--) begin
-      if ((i >= low) && (i < high) && !bits[i]) first_clear = SLOT_W'(i);
-    end
-  endfunction
-
   logic lockdown;
   assign lockdown = i_cfg.lockdown;
 
@@ -225,10 +216,27 @@ module imc_mee_up_axi
   logic rd_take;
   logic wr_take;
 
-  assign rd_slot = first_clear(live, 0, READ_TRACKERS);
-  assign wr_slot = first_clear(live, READ_TRACKERS, OPS);
-  assign rd_slot_any = !(&live[READ_TRACKERS-1:0]);
-  assign wr_slot_any = !(&live[OPS-1:READ_TRACKERS]);
+  logic [RD_W-1:0] rd_free_index;
+  logic [WR_W-1:0] wr_free_index;
+
+  imc_mee_up_first #(
+    .WIDTH(READ_TRACKERS)
+  ) u_rd_free (
+    .i_bits (~live[READ_TRACKERS-1:0]),
+    .o_any  (rd_slot_any),
+    .o_index(rd_free_index)
+  );
+
+  imc_mee_up_first #(
+    .WIDTH(WRITE_TRACKERS)
+  ) u_wr_free (
+    .i_bits (~live[OPS-1:READ_TRACKERS]),
+    .o_any  (wr_slot_any),
+    .o_index(wr_free_index)
+  );
+
+  assign rd_slot = SLOT_W'(rd_free_index);
+  assign wr_slot = SLOT_W'(wr_free_index) + SLOT_W'(READ_TRACKERS);
   assign ar_op_ready = rd_slot_any && !r_full && !aw_busy;
   assign aw_op_ready = wr_slot_any && !b_full && !wop_full;
   assign rd_take = ar_op_valid && (ar_busy ? ar_op_ready : o_up_arready);

@@ -17,18 +17,11 @@ module imc_mee_up_pick #(
   logic upper_any;
   logic [INDEX_W-1:0] upper_index;
   logic [INDEX_W-1:0] lower_index;
+  logic lower_any;
   logic held_r;
   logic [INDEX_W-1:0] held_index_r;
   logic held_live;
   logic [(1 << INDEX_W)-1:0] req_padded;
-
-  // Find the first set bit from the bottom
-  function automatic logic [INDEX_W-1:0] first_set(logic [WIDTH-1:0] bits);
-    first_set = '0;
-    for (int i = WIDTH - 1; i >= 0; i--) begin
-      if (bits[i]) first_set = INDEX_W'(i);
-    end
-  endfunction
 
   // Prefer requests at or above the pointer
   always_comb begin
@@ -37,14 +30,26 @@ module imc_mee_up_pick #(
     end
   end
 
-  assign upper_any = |upper;
-  assign upper_index = first_set(upper);
-  assign lower_index = first_set(i_req);
+  imc_mee_up_first #(
+    .WIDTH(WIDTH)
+  ) u_upper (
+    .i_bits (upper),
+    .o_any  (upper_any),
+    .o_index(upper_index)
+  );
+
+  imc_mee_up_first #(
+    .WIDTH(WIDTH)
+  ) u_lower (
+    .i_bits (i_req),
+    .o_any  (lower_any),
+    .o_index(lower_index)
+  );
 
   // Keep offering a stalled choice while it still requests, so the channel holds steady
   assign req_padded = (1 << INDEX_W)'(i_req);
   assign held_live = held_r && req_padded[held_index_r];
-  assign o_valid = |i_req;
+  assign o_valid = lower_any;
   assign o_index = held_live ? held_index_r : (upper_any ? upper_index : lower_index);
 
   always_ff @(posedge i_clk) begin

@@ -1,3 +1,4 @@
+rtl/mee/up/imc_mee_up_first.sv
 rtl/mee/up/imc_mee_up_pick.sv
 rtl/mee/up/imc_mee_up_burst.sv
 rtl/mee/up/imc_mee_up_region.sv
