@@ -89,10 +89,6 @@ module imc_mee_up_axi
   localparam int unsigned RD_W = $clog2(READ_TRACKERS);
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS);
   localparam int unsigned TW_COUNT_W = 5;
-  localparam logic [1:0] CLASS_BYPASS = 2'd1;
-  localparam logic [1:0] CLASS_SLVERR = 2'd2;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // Operation identifier to tracker slot
   function automatic logic [SLOT_W-1:0] op_slot(op_t op);
@@ -106,6 +102,8 @@ module imc_mee_up_axi
   logic [OPS-1:0] live;
   logic [OPS-1:0] free;
   logic [OPS-1:0] bypass;
+  logic [OPS-1:0] slverr;
+  logic [OPS-1:0] decerr;
   rline_t rline[OPS];
   line_addr_t line[OPS];
   logic [SLOT_W-1:0] src[OPS];
@@ -241,8 +239,17 @@ module imc_mee_up_axi
   assign aw_op_ready = wr_slot_any && !b_full && !wop_full;
   assign rd_take = ar_op_valid && (ar_busy ? ar_op_ready : o_up_arready);
   assign wr_take = aw_op_valid && (aw_busy ? aw_op_ready : o_up_awready);
-  assign rd_new = rd_take && (rd_class <= CLASS_BYPASS);
-  assign wr_new = wr_take && (wr_class <= CLASS_BYPASS);
+  assign rd_new = rd_take;
+  assign wr_new = wr_take;
+
+  // Keep the region class for the settle cycle, off the path that creates the operation
+  logic [1:0] rd_class_r;
+  logic [1:0] wr_class_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_class_r <= rd_class;
+    wr_class_r <= wr_class;
+  end
 
   // Same-line compare
   logic rd_settle;
@@ -339,20 +346,20 @@ module imc_mee_up_axi
     .i_lockdown(lockdown),
     .i_rd_new(rd_new),
     .i_rd_slot(rd_slot),
-    .i_rd_bypass(rd_class == CLASS_BYPASS),
     .i_rd_rline(rd_rline),
     .i_wr_new(wr_new),
     .i_wr_slot(wr_slot),
-    .i_wr_bypass(wr_class == CLASS_BYPASS),
     .i_wr_rline(wr_rline),
     .i_rd_settle(rd_settle),
     .i_rd_settle_slot(rd_settle_slot),
+    .i_rd_settle_class(rd_class_r),
     .i_rd_pred_valid(rd_pred_valid),
     .i_rd_pred(rd_pred),
     .i_rd_src_valid(rd_src_valid),
     .i_rd_src(rd_src),
     .i_wr_settle(wr_settle),
     .i_wr_settle_slot(wr_settle_slot),
+    .i_wr_settle_class(wr_class_r),
     .i_wr_pred_valid(wr_pred_valid),
     .i_wr_pred(wr_pred),
     .i_wr_src_valid(wr_src_valid),
@@ -406,6 +413,8 @@ module imc_mee_up_axi
     .o_live(live),
     .o_free(free),
     .o_bypass(bypass),
+    .o_slverr(slverr),
+    .o_decerr(decerr),
     .o_rline(rline),
     .o_src(src),
     .o_need_ctr(need_ctr),
@@ -499,10 +508,8 @@ module imc_mee_up_axi
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_op_push(wr_take),
-    .i_op_has(wr_new),
     .i_op_index(WR_W'(wr_slot - SLOT_W'(READ_TRACKERS))),
     .i_op_beats(aw_op_beats),
-    .i_op_bypass(wr_class == CLASS_BYPASS),
     .o_op_full(wop_full),
     .i_wdata(i_up_wdata),
     .i_wstrb(i_up_wstrb),
@@ -511,7 +518,6 @@ module imc_mee_up_axi
     .o_line_valid(wline_valid),
     .o_line_index(wline_index),
     .o_line_full(wline_full),
-    .o_line_bypass(wline_bypass),
     .o_line_data(wline_data),
     .o_line_strb(wline_strb),
     .i_line_ready(wline_ready),
@@ -521,6 +527,12 @@ module imc_mee_up_axi
   );
 
   assign wdata_full = wline_full;
+
+  // Bypass flag of the finished line's write tracker
+  logic [(1 << WR_W)-1:0] wr_bypass;
+
+  assign wr_bypass = (1 << WR_W)'(bypass[OPS-1:READ_TRACKERS]);
+  assign wline_bypass = wr_bypass[wline_index];
 
   // Line data path
   logic r_ram_read;
@@ -604,23 +616,21 @@ module imc_mee_up_axi
     .i_lockdown(lockdown),
     .i_r_push(rd_take),
     .i_r_id(ar_op_id),
-    .i_r_has(rd_new),
     .i_r_index(RD_W'(rd_slot)),
     .i_r_beats(ar_op_beats),
     .i_r_last(ar_op_last),
-    .i_r_resp((rd_class == CLASS_SLVERR) ? RESP_SLVERR : RESP_DECERR),
     .o_r_full(r_full),
     .i_b_push(wr_take),
     .i_b_id(aw_op_id),
-    .i_b_has(wr_new),
     .i_b_index(WR_W'(wr_slot - SLOT_W'(READ_TRACKERS))),
     .i_b_last(aw_op_last),
-    .i_b_resp((wr_class == CLASS_SLVERR) ? RESP_SLVERR : RESP_DECERR),
     .o_b_full(b_full),
     .i_done(done),
     .i_fail(fail),
     .i_zero(zero),
     .i_bypass(bypass),
+    .i_slverr(slverr),
+    .i_decerr(decerr),
     .i_wr_error(wr_error),
     .o_rd_answer(rd_answer),
     .o_rd_answer_slot(rd_answer_slot),

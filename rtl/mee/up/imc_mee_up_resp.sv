@@ -17,18 +17,14 @@ module imc_mee_up_resp
   // Records in acceptance order
   input logic i_r_push,
   input logic [ID_W-1:0] i_r_id,
-  input logic i_r_has,
   input logic [RD_W-1:0] i_r_index,
   input logic [7:0] i_r_beats,
   input logic i_r_last,
-  input logic [1:0] i_r_resp,
   output logic o_r_full,
   input logic i_b_push,
   input logic [ID_W-1:0] i_b_id,
-  input logic i_b_has,
   input logic [WR_W-1:0] i_b_index,
   input logic i_b_last,
-  input logic [1:0] i_b_resp,
   output logic o_b_full,
 
   // Tracker results
@@ -36,6 +32,8 @@ module imc_mee_up_resp
   input logic [OPS-1:0] i_fail,
   input logic [OPS-1:0] i_zero,
   input logic [OPS-1:0] i_bypass,
+  input logic [OPS-1:0] i_slverr,
+  input logic [OPS-1:0] i_decerr,
   input logic [OPS-1:0] i_wr_error,
   output logic o_rd_answer,
   output logic [SLOT_W-1:0] o_rd_answer_slot,
@@ -70,10 +68,11 @@ module imc_mee_up_resp
 
   localparam int unsigned DEPTH = 128;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned R_W = ID_W + 1 + RD_W + 8 + 1 + 2;
-  localparam int unsigned B_W = ID_W + 1 + WR_W + 1 + 2;
+  localparam int unsigned R_W = ID_W + RD_W + 8 + 1;
+  localparam int unsigned B_W = ID_W + WR_W + 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam int unsigned EVT_W = 8;
 
   // Tracker results padded to a power of two for indexing by slot
@@ -83,22 +82,24 @@ module imc_mee_up_resp
   logic [SLOTS-1:0] zero_pad;
   logic [SLOTS-1:0] bypass_pad;
   logic [SLOTS-1:0] wr_error_pad;
+  logic [SLOTS-1:0] slverr_pad;
+  logic [SLOTS-1:0] decerr_pad;
 
   assign done_pad = SLOTS'(i_done);
   assign fail_pad = SLOTS'(i_fail);
   assign zero_pad = SLOTS'(i_zero);
   assign bypass_pad = SLOTS'(i_bypass);
   assign wr_error_pad = SLOTS'(i_wr_error);
+  assign slverr_pad = SLOTS'(i_slverr);
+  assign decerr_pad = SLOTS'(i_decerr);
 
   // Read records
   logic r_empty;
   logic [R_W-1:0] r_rec;
   logic [ID_W-1:0] h_id;
-  logic h_has;
   logic [RD_W-1:0] h_index;
   logic [7:0] h_beats;
   logic h_last;
-  logic [1:0] h_resp;
   logic r_pop;
   logic [COUNT_W-1:0] r_count;
 
@@ -109,7 +110,7 @@ module imc_mee_up_resp
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_r_push),
-    .i_data ({i_r_id, i_r_has, i_r_index, i_r_beats, i_r_last, i_r_resp}),
+    .i_data ({i_r_id, i_r_index, i_r_beats, i_r_last}),
     .o_full (o_r_full),
     .i_pop  (r_pop),
     .o_data (r_rec),
@@ -117,12 +118,11 @@ module imc_mee_up_resp
     .o_count(r_count)
   );
 
-  assign {h_id, h_has, h_index, h_beats, h_last, h_resp} = r_rec;
+  assign {h_id, h_index, h_beats, h_last} = r_rec;
 
   // Staged line: its record, with the data in the RAM output or zero
   logic st_valid_r;
   logic [ID_W-1:0] st_id_r;
-  logic st_has_r;
   logic [RD_W-1:0] st_index_r;
   logic [7:0] st_beats_r;
   logic st_last_r;
@@ -134,7 +134,6 @@ module imc_mee_up_resp
   logic [ID_W-1:0] out_id_r;
   data_t out_data_r;
   logic [1:0] out_resp_r;
-  logic out_has_r;
   logic [RD_W-1:0] out_index_r;
   logic [7:0] out_beats_r;
   logic out_last_r;
@@ -152,15 +151,15 @@ module imc_mee_up_resp
 
   assign head_slot = SLOT_W'(h_index);
   assign out_free = !out_valid_r || (i_rready && (out_beats_r == '0));
-  assign head_ready = !r_empty && (!h_has || done_pad[head_slot]);
-  assign head_fast = !r_empty && h_has && i_fast_valid && (i_fast_index == h_index) && !i_lockdown;
+  assign head_ready = !r_empty && done_pad[head_slot];
+  assign head_fast = !r_empty && i_fast_valid && (i_fast_index == h_index) && !i_lockdown;
   assign load_staged = out_free && st_valid_r;
   assign load_fast = out_free && !st_valid_r && head_fast;
   assign stage = head_ready && !load_fast && (!st_valid_r || load_staged);
   assign r_pop = stage || load_fast;
-  assign head_fail = !h_has || fail_pad[head_slot] || i_lockdown;
-  assign head_zero = head_fail || zero_pad[head_slot];
-  assign head_resp = !h_has ? h_resp : (head_fail ? RESP_SLVERR : RESP_OKAY);
+  assign head_fail = fail_pad[head_slot] || slverr_pad[head_slot] || i_lockdown;
+  assign head_zero = head_fail || decerr_pad[head_slot] || zero_pad[head_slot];
+  assign head_resp = head_fail ? RESP_SLVERR : (decerr_pad[head_slot] ? RESP_DECERR : RESP_OKAY);
 
   // Read the line a cycle ahead of its load
   assign o_ram_read = stage && !head_zero;
@@ -180,7 +179,6 @@ module imc_mee_up_resp
   always_ff @(posedge i_clk) begin
     if (stage) begin
       st_id_r <= h_id;
-      st_has_r <= h_has;
       st_index_r <= h_index;
       st_beats_r <= h_beats;
       st_last_r <= h_last;
@@ -203,8 +201,7 @@ module imc_mee_up_resp
     if (load_staged) begin
       out_id_r <= st_id_r;
       out_data_r <= (st_ram_r && !i_lockdown) ? i_ram_data : '0;
-      out_resp_r <= (st_has_r && i_lockdown) ? RESP_SLVERR : st_resp_r;
-      out_has_r <= st_has_r;
+      out_resp_r <= i_lockdown ? RESP_SLVERR : st_resp_r;
       out_index_r <= st_index_r;
       out_beats_r <= st_beats_r;
       out_last_r <= st_last_r;
@@ -212,7 +209,6 @@ module imc_mee_up_resp
       out_id_r <= h_id;
       out_data_r <= i_fast_data;
       out_resp_r <= RESP_OKAY;
-      out_has_r <= 1'b1;
       out_index_r <= h_index;
       out_beats_r <= h_beats;
       out_last_r <= h_last;
@@ -226,17 +222,15 @@ module imc_mee_up_resp
   assign o_rdata = out_data_r;
   assign o_rresp = out_resp_r;
   assign o_rlast = out_last_r && (out_beats_r == '0);
-  assign o_rd_answer = out_valid_r && i_rready && (out_beats_r == '0) && out_has_r;
+  assign o_rd_answer = out_valid_r && i_rready && (out_beats_r == '0);
   assign o_rd_answer_slot = SLOT_W'(out_index_r);
 
   // Write records: one B per burst with the worst answer of its lines
   logic b_empty;
   logic [B_W-1:0] b_rec;
   logic [ID_W-1:0] bh_id;
-  logic bh_has;
   logic [WR_W-1:0] bh_index;
   logic bh_last;
-  logic [1:0] bh_resp;
   logic b_pop;
   logic [COUNT_W-1:0] b_count;
   logic [SLOT_W-1:0] bh_slot;
@@ -254,7 +248,7 @@ module imc_mee_up_resp
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_b_push),
-    .i_data ({i_b_id, i_b_has, i_b_index, i_b_last, i_b_resp}),
+    .i_data ({i_b_id, i_b_index, i_b_last}),
     .o_full (o_b_full),
     .i_pop  (b_pop),
     .o_data (b_rec),
@@ -262,13 +256,12 @@ module imc_mee_up_resp
     .o_count(b_count)
   );
 
-  assign {bh_id, bh_has, bh_index, bh_last, bh_resp} = b_rec;
+  assign {bh_id, bh_index, bh_last} = b_rec;
   assign bh_slot = SLOT_W'(bh_index) + SLOT_W'(READ_TRACKERS);
-  assign bh_line_resp = !bh_has ? bh_resp
-                        : ((wr_error_pad[bh_slot] || i_lockdown) ? RESP_SLVERR : RESP_OKAY);
+  assign bh_line_resp = (wr_error_pad[bh_slot] || slverr_pad[bh_slot] || i_lockdown) ? RESP_SLVERR
+                      : (decerr_pad[bh_slot] ? RESP_DECERR : RESP_OKAY);
   assign worst = (bh_line_resp > worst_r) ? bh_line_resp : worst_r;
-  assign b_pop = !b_empty && (!bh_has || done_pad[bh_slot])
-                 && (!bh_last || !bout_valid_r || i_bready);
+  assign b_pop = !b_empty && done_pad[bh_slot] && (!bh_last || !bout_valid_r || i_bready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,7 +284,7 @@ module imc_mee_up_resp
   assign o_bvalid = bout_valid_r;
   assign o_bid = bout_id_r;
   assign o_bresp = bout_resp_r;
-  assign o_wr_answer = b_pop && bh_has;
+  assign o_wr_answer = b_pop;
   assign o_wr_answer_slot = bh_slot;
 
   // Events; a bypassed read and write can end in one cycle, so one is kept back
@@ -302,8 +295,10 @@ module imc_mee_up_resp
 
   assign read_done = o_rd_answer;
   assign write_done = o_wr_answer;
-  assign o_evt_read = read_done && !bypass_pad[o_rd_answer_slot];
-  assign o_evt_write = write_done && !bypass_pad[bh_slot];
+  assign o_evt_read = read_done && !bypass_pad[o_rd_answer_slot] && !slverr_pad[o_rd_answer_slot]
+                      && !decerr_pad[o_rd_answer_slot];
+  assign o_evt_write = write_done && !bypass_pad[bh_slot] && !slverr_pad[bh_slot]
+                       && !decerr_pad[bh_slot];
   assign bypass_now = EVT_W'(read_done && bypass_pad[o_rd_answer_slot])
                       + EVT_W'(write_done && bypass_pad[bh_slot]);
   assign o_evt_bypass = (bypass_owed_r != '0) || (bypass_now != '0);

@@ -15,20 +15,20 @@ module imc_mee_up_track
   // Creation and settle
   input logic i_rd_new,
   input logic [SLOT_W-1:0] i_rd_slot,
-  input logic i_rd_bypass,
   input rline_t i_rd_rline,
   input logic i_wr_new,
   input logic [SLOT_W-1:0] i_wr_slot,
-  input logic i_wr_bypass,
   input rline_t i_wr_rline,
   input logic i_rd_settle,
   input logic [SLOT_W-1:0] i_rd_settle_slot,
+  input logic [1:0] i_rd_settle_class,
   input logic i_rd_pred_valid,
   input logic [SLOT_W-1:0] i_rd_pred,
   input logic i_rd_src_valid,
   input logic [SLOT_W-1:0] i_rd_src,
   input logic i_wr_settle,
   input logic [SLOT_W-1:0] i_wr_settle_slot,
+  input logic [1:0] i_wr_settle_class,
   input logic i_wr_pred_valid,
   input logic [SLOT_W-1:0] i_wr_pred,
   input logic i_wr_src_valid,
@@ -92,6 +92,8 @@ module imc_mee_up_track
   output logic [OPS-1:0] o_live,
   output logic [OPS-1:0] o_free,
   output logic [OPS-1:0] o_bypass,
+  output logic [OPS-1:0] o_slverr,
+  output logic [OPS-1:0] o_decerr,
   output rline_t o_rline[OPS],
   output logic [SLOT_W-1:0] o_src[OPS],
   output logic [OPS-1:0] o_need_ctr,
@@ -126,6 +128,12 @@ module imc_mee_up_track
   localparam logic [2:0] EV_BAD = 3'd1;
   localparam logic [2:0] EV_ERROR = 3'd2;
   localparam logic [2:0] EV_STORED = 3'd3;
+
+  // Region classes
+  localparam logic [1:0] CLASS_PROT = 2'd0;
+  localparam logic [1:0] CLASS_BYPASS = 2'd1;
+  localparam logic [1:0] CLASS_SLVERR = 2'd2;
+  localparam logic [1:0] CLASS_DECERR = 2'd3;
 
   // Moves and early modes
   localparam logic [1:0] MOVE_LATE = 2'd0;
@@ -221,7 +229,9 @@ module imc_mee_up_track
     logic out_dnr_r;
 
     logic new_op;
-    logic new_bypass;
+    logic [1:0] settle_class;
+    logic [1:0] class_r;
+    logic data_in_r;
     rline_t new_rline;
     logic settle;
     logic settle_pred_valid;
@@ -250,7 +260,7 @@ module imc_mee_up_track
     // Creation inputs of this tracker
     if (IS_WRITE) begin : g_new_wr
       assign new_op = i_wr_new && (i_wr_slot == SLOT_W'(j));
-      assign new_bypass = i_wr_bypass;
+      assign settle_class = i_wr_settle_class;
       assign new_rline = i_wr_rline;
       assign settle = i_wr_settle && (i_wr_settle_slot == SLOT_W'(j));
       assign settle_pred_valid = i_wr_pred_valid;
@@ -259,7 +269,7 @@ module imc_mee_up_track
       assign settle_src = i_wr_src;
     end else begin : g_new_rd
       assign new_op = i_rd_new && (i_rd_slot == SLOT_W'(j));
-      assign new_bypass = i_rd_bypass;
+      assign settle_class = i_rd_settle_class;
       assign new_rline = i_rd_rline;
       assign settle = i_rd_settle && (i_rd_settle_slot == SLOT_W'(j));
       assign settle_pred_valid = i_rd_pred_valid;
@@ -287,7 +297,8 @@ module imc_mee_up_track
 
     // A read with no older operation of its line starts in its settle cycle
     assign start_now = !IS_WRITE && settle && !settle_pred_valid
-                       && !(settle_src_valid && !bypass_r);
+                       && ((settle_class == CLASS_BYPASS)
+                           || ((settle_class == CLASS_PROT) && !settle_src_valid));
 
     assign take_ctr = i_ctr_take && (i_ctr_slot == SLOT_W'(j));
     assign take_tag = i_tag_take && (i_tag_slot == SLOT_W'(j));
@@ -302,7 +313,7 @@ module imc_mee_up_track
     // Requests
     assign o_need_ctr[j] = live_r && !i_lockdown && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
-        || (start_now && !held && !bypass_r)
+        || (start_now && !held && (settle_class == CLASS_PROT))
         || (phase_r == PH_INC && settled_r && !inc_done_r && !overflow_r && pred_ctr));
     assign o_ctr_inc[j] = IS_WRITE && (phase_r == PH_INC);
     // The tag read follows the counter lookup, so that both see the same side of a
@@ -344,7 +355,9 @@ module imc_mee_up_track
     assign o_bypass[j] = bypass_r;
     assign o_rline[j] = rline_r;
     assign o_src[j] = src_r;
-    assign o_done[j] = live_r && (phase_r == PH_END);
+    assign o_done[j] = live_r && (phase_r == PH_END) && (!IS_WRITE || data_in_r);
+    assign o_slverr[j] = live_r && (class_r == CLASS_SLVERR);
+    assign o_decerr[j] = live_r && (class_r == CLASS_DECERR);
     assign o_zero[j] = zero_r;
     assign o_error[j] = live_r && (fail_r || b_error_r);
     assign live[j] = live_r;
@@ -376,7 +389,8 @@ module imc_mee_up_track
     // Wait for every answer before the tracker is reused
     assign outstanding = out_ctr_r || out_tag_r || out_aes_r || out_dnr_r || move_out_r
                          || (dnw_acc_r && !b_have_r) || (sig_r && !tag_written_r);
-    assign finished = live_r && (phase_r == PH_END) && answered_r && !outstanding;
+    assign finished = live_r && (phase_r == PH_END) && answered_r && !outstanding
+                      && (!IS_WRITE || data_in_r);
     assign free[j] = finished && chain_ctr_r[j] && chain_data_r[j] && chain_issue_r[j]
                      && chain_end_r[j];
 
@@ -399,9 +413,12 @@ module imc_mee_up_track
         sig_r <= 1'b0;
         tag_written_r <= 1'b0;
         b_have_r <= 1'b0;
+        data_in_r <= 1'b0;
       end else if (new_op) begin
         live_r <= 1'b1;
-        bypass_r <= new_bypass;
+        bypass_r <= 1'b0;
+        class_r <= CLASS_PROT;
+        data_in_r <= 1'b0;
         rline_r <= new_rline;
         settled_r <= 1'b0;
         pred_valid_r <= 1'b0;
@@ -437,21 +454,27 @@ module imc_mee_up_track
         out_dnr_r <= 1'b0;
       end else if (live_r) begin
 
-        // Settle behind the line's tail
+        // Settle behind the line's tail, with the region class of the line. A read that
+        // gets an error is answered at once, a write once its W beats are in.
         if (settle) begin
           settled_r <= 1'b1;
+          class_r <= settle_class;
+          bypass_r <= (settle_class == CLASS_BYPASS);
           pred_valid_r <= settle_pred_valid;
           pred_r <= settle_pred;
-          src_valid_r <= settle_src_valid && !bypass_r;
+          src_valid_r <= settle_src_valid && (settle_class == CLASS_PROT);
           src_r <= settle_src;
           if (start_now) phase_r <= PH_READ;
+          if (!IS_WRITE && (settle_class[1] == 1'b1)) phase_r <= PH_END;
         end
         if (pred_valid_r && free_pad[pred_r]) pred_valid_r <= 1'b0;
         if (src_lost && !move_out_r) src_valid_r <= 1'b0;
 
         // Write data in place
+        if (i_wdata_valid && (i_wdata_slot == SLOT_W'(j))) data_in_r <= 1'b1;
         if (i_wdata_valid && (i_wdata_slot == SLOT_W'(j)) && (phase_r == PH_DATA)) begin
-          if (bypass_r) phase_r <= PH_ENC;
+          if (class_r[1]) phase_r <= PH_END;
+          else if (bypass_r) phase_r <= PH_ENC;
           else if (i_wdata_full) phase_r <= PH_INC;
           else phase_r <= PH_ORDER;
         end

@@ -14,10 +14,8 @@ module imc_mee_up_wpath
 
   // Line operations of accepted AWs, in order
   input logic i_op_push,
-  input logic i_op_has,
   input logic [WR_W-1:0] i_op_index,
   input logic [7:0] i_op_beats,
-  input logic i_op_bypass,
   output logic o_op_full,
 
   input  data_t i_wdata,
@@ -29,7 +27,6 @@ module imc_mee_up_wpath
   output logic o_line_valid,
   output logic [WR_W-1:0] o_line_index,
   output logic o_line_full,
-  output logic o_line_bypass,
   output data_t o_line_data,
   output strb_t o_line_strb,
   input logic i_line_ready,
@@ -38,15 +35,13 @@ module imc_mee_up_wpath
   output logic o_busy
 );
 
-  localparam int unsigned REC_W = 1 + WR_W + 8 + 1;
+  localparam int unsigned REC_W = WR_W + 8;
   localparam int unsigned OP_DEPTH = 128;
 
   logic rec_empty;
   logic [REC_W-1:0] rec;
-  logic rec_has;
   logic [WR_W-1:0] rec_index;
   logic [7:0] rec_beats;
-  logic rec_bypass;
   logic rec_pop;
   logic [$clog2(OP_DEPTH+1)-1:0] rec_count;
 
@@ -67,7 +62,7 @@ module imc_mee_up_wpath
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_op_push),
-    .i_data ({i_op_has, i_op_index, i_op_beats, i_op_bypass}),
+    .i_data ({i_op_index, i_op_beats}),
     .o_full (o_op_full),
     .i_pop  (rec_pop),
     .o_data (rec),
@@ -75,7 +70,7 @@ module imc_mee_up_wpath
     .o_count(rec_count)
   );
 
-  assign {rec_has, rec_index, rec_beats, rec_bypass} = rec;
+  assign {rec_index, rec_beats} = rec;
 
   // Take a beat while the finished line can leave
   assign o_wready = i_rst_n && !rec_empty && (!line_valid_r || i_line_ready);
@@ -98,7 +93,7 @@ module imc_mee_up_wpath
       line_valid_r <= 1'b0;
     end else begin
       if (beat_take) beat_r <= line_end ? '0 : beat_r + 8'd1;
-      if (beat_take && line_end && rec_has) line_valid_r <= 1'b1;
+      if (beat_take && line_end) line_valid_r <= 1'b1;
       else if (i_line_ready) line_valid_r <= 1'b0;
     end
   end
@@ -109,8 +104,7 @@ module imc_mee_up_wpath
       acc_strb_r <= merged_strb;
     end
     if (beat_take && line_end) begin
-      o_line_index  <= rec_index;
-      o_line_bypass <= rec_bypass;
+      o_line_index <= rec_index;
     end
   end
 

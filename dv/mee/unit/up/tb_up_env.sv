@@ -583,6 +583,10 @@ module tb_up_env
   longint rk_pending[$];
   int rk_count = 0;
 
+  // W bursts completed and B answers seen
+  longint wlast_count = 0;
+  longint b_count = 0;
+
   // Measurements
   longint lat_ar = -1;
   longint lat_dnr = -1;
@@ -675,7 +679,10 @@ module tb_up_env
         if (lat_armed && lat_ar < 0) lat_ar = cyc;
         void'(ar_q.pop_front());
       end
-      if (wvalid && wready) void'(w_q.pop_front());
+      if (wvalid && wready) begin
+        if (wlast) wlast_count++;
+        void'(w_q.pop_front());
+      end
 
       // R and B against the model
       if (rvalid && rready) begin
@@ -709,6 +716,8 @@ module tb_up_env
       end
       if (bvalid && bready) begin
         bexp_t e;
+        b_count++;
+        if (b_count > wlast_count) fail("B ahead of the last W beat of its burst");
         if (bexp[bid].size() == 0) begin
           fail($sformatf("B for ID %0d with none expected", bid));
         end else begin
