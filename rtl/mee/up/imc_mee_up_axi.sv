@@ -114,10 +114,14 @@ module imc_mee_up_axi
   logic [OPS-1:0] need_aes;
   logic [OPS-1:0] need_move;
   logic [1:0] move_kind[OPS];
+  logic [OPS-1:0] move_rdata;
   logic [1:0] early_mode[OPS];
   logic [WRITE_TRACKERS-1:0] need_dnw;
   logic [OPS-1:0] need_rk;
   logic [OPS-1:0] done;
+  logic [WRITE_TRACKERS-1:0] retire;
+  logic [6:0] bpos[WRITE_TRACKERS];
+  logic [6:0] b_pos;
   logic [OPS-1:0] fail;
   logic [OPS-1:0] zero;
   logic [OPS-1:0] busy;
@@ -350,6 +354,7 @@ module imc_mee_up_axi
     .i_wr_new(wr_new),
     .i_wr_slot(wr_slot),
     .i_wr_rline(wr_rline),
+    .i_wr_bpos(b_pos),
     .i_rd_settle(rd_settle),
     .i_rd_settle_slot(rd_settle_slot),
     .i_rd_settle_class(rd_class_r),
@@ -424,10 +429,13 @@ module imc_mee_up_axi
     .o_need_aes(need_aes),
     .o_need_move(need_move),
     .o_move_kind(move_kind),
+    .o_move_rdata(move_rdata),
     .o_early_mode(early_mode),
     .o_need_dnw(need_dnw),
     .o_need_rk(need_rk),
     .o_done(done),
+    .o_retire(retire),
+    .o_bpos(bpos),
     .o_fail(fail),
     .o_error(wr_error),
     .o_zero(zero),
@@ -556,6 +564,7 @@ module imc_mee_up_axi
     .i_src(src),
     .i_need_move(need_move),
     .i_move_kind(move_kind),
+    .i_move_rdata(move_rdata),
     .i_early_mode(early_mode),
     .i_need_dnw(need_dnw),
     .o_move_take(move_take),
@@ -622,9 +631,11 @@ module imc_mee_up_axi
     .o_r_full(r_full),
     .i_b_push(wr_take),
     .i_b_id(aw_op_id),
-    .i_b_index(WR_W'(wr_slot - SLOT_W'(READ_TRACKERS))),
     .i_b_last(aw_op_last),
     .o_b_full(b_full),
+    .o_b_pos(b_pos),
+    .i_retire(retire),
+    .i_bpos(bpos),
     .i_done(done),
     .i_fail(fail),
     .i_zero(zero),

@@ -48,8 +48,8 @@ module imc_mee_up_burst
   logic [WRAP_LINES_W-1:0] wrap_mask;
   logic wrap;
   logic [OFFSET_W:0] room;
-  logic [OFFSET_W-1:0] aligned;
-  logic [8:0] beats_left;
+  logic [OFFSET_W:0] line_beats;
+  logic [OFFSET_W-1:0] used_beats;
   logic [7:0] beats;
   logic last;
   logic take;
@@ -77,10 +77,42 @@ module imc_mee_up_burst
   assign wrap = active_r ? wrap_r : (i_burst == BURST_WRAP);
 
   // Count the beats that stay in the current line
-  assign aligned = offset & ~((OFFSET_W'(1) << size) - OFFSET_W'(1));
-  assign room = ((OFFSET_W + 1)'(LINE_BYTES) - {1'b0, aligned}) >> size;
-  assign beats_left = {1'b0, remain} + 9'd1;
-  assign last = !stepping || (beats_left <= 9'(room));
+  // Beats of the line, less those before the offset, by a case on the size for depth
+  always_comb begin
+    unique case (size)
+      3'd0: begin
+        line_beats = 7'd64;
+        used_beats = offset;
+      end
+      3'd1: begin
+        line_beats = 7'd32;
+        used_beats = {1'b0, offset[5:1]};
+      end
+      3'd2: begin
+        line_beats = 7'd16;
+        used_beats = {2'b0, offset[5:2]};
+      end
+      3'd3: begin
+        line_beats = 7'd8;
+        used_beats = {3'b0, offset[5:3]};
+      end
+      3'd4: begin
+        line_beats = 7'd4;
+        used_beats = {4'b0, offset[5:4]};
+      end
+      3'd5: begin
+        line_beats = 7'd2;
+        used_beats = {5'b0, offset[5]};
+      end
+      default: begin
+        line_beats = 7'd1;
+        used_beats = '0;
+      end
+    endcase
+  end
+
+  assign room  = line_beats - {1'b0, used_beats};
+  assign last  = !stepping || ({1'b0, remain} < 9'(room));
   assign beats = last ? remain : 8'(room - 1'b1);
 
   // Step to the next line, wrapping inside the container of a WRAP burst
@@ -114,7 +146,7 @@ module imc_mee_up_burst
     if (take && !last) begin
       line_r   <= line_next;
       offset_r <= '0;
-      remain_r <= remain - beats - 8'd1;
+      remain_r <= remain - 8'(room);
       if (!active_r) begin
         id_r <= i_id;
         size_r <= in_size;

@@ -21,6 +21,7 @@ module imc_mee_up_data
   input logic [SLOT_W-1:0] i_src[OPS],
   input logic [OPS-1:0] i_need_move,
   input logic [1:0] i_move_kind[OPS],
+  input logic [OPS-1:0] i_move_rdata,
   input logic [1:0] i_early_mode[OPS],
   input logic [WRITE_TRACKERS-1:0] i_need_dnw,
   output logic o_move_take,
@@ -201,24 +202,24 @@ module imc_mee_up_data
   end
 
   // Moves use the pipeline in cycles that no DRAM answer needs
+  logic [OPS-1:0] move_req;
+
   imc_mee_up_pick #(
     .WIDTH(OPS)
   ) u_move_pick (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req  (i_need_move),
+    .i_req  (move_req),
     .i_take (o_move_take),
     .o_valid(move_valid),
     .o_index(move_slot)
   );
 
   // A late check of a read waits while R owns the read data RAM output
-  logic move_blocked;
   logic c0_move;
 
-  assign move_blocked = (move_kind_pad[move_slot] == MOVE_LATE)
-                        && (move_slot < SLOT_W'(READ_TRACKERS)) && (i_r_read || i_r_hold);
-  assign c0_move = move_valid && !early_r && !move_blocked;
+  assign move_req = i_need_move & ~(i_move_rdata &{OPS{i_r_read || i_r_hold}});
+  assign c0_move = move_valid && !early_r;
   assign o_move_take = c0_move;
   assign o_move_slot = move_slot;
   assign c0_valid = early_r || c0_move;

@@ -27,15 +27,28 @@ module imc_mee_up_region
   logic [LINE_ADDR_W:0] tag_end_r;
   logic [LINE_ADDR_W:0] tree_end_r;
   logic [LINE_ADDR_W:0] tree_end;
+  line_addr_t top_base_r;
+  logic [PAGES_W-1:0] top_nodes_r;
 
-  always_comb begin
-    tree_end = {1'b0, i_cfg.tree_base};
-    for (int k = 1; k <= MAX_LEVELS; k++) begin
-      if (32'(i_cfg.tree_levels) == k) begin
-        tree_end = {1'b0, i_cfg.level_base[k]} + (LINE_ADDR_W + 1)'(i_cfg.level_nodes[k]);
+  // Take the top level's base and size a cycle ahead of the sum; the configuration
+  // changes only while the engine is disabled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      top_base_r  <= '0;
+      top_nodes_r <= '0;
+    end else begin
+      top_base_r  <= i_cfg.tree_base;
+      top_nodes_r <= '0;
+      for (int k = 1; k <= MAX_LEVELS; k++) begin
+        if (32'(i_cfg.tree_levels) == k) begin
+          top_base_r  <= i_cfg.level_base[k];
+          top_nodes_r <= i_cfg.level_nodes[k];
+        end
       end
     end
   end
+
+  assign tree_end = {1'b0, top_base_r} + (LINE_ADDR_W + 1)'(top_nodes_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,7 +8,8 @@ module imc_mee_up_resp
   localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
   localparam int unsigned SLOT_W = $clog2(OPS),
   localparam int unsigned RD_W = $clog2(READ_TRACKERS),
-  localparam int unsigned WR_W = $clog2(WRITE_TRACKERS)
+  localparam int unsigned WR_W = $clog2(WRITE_TRACKERS),
+  localparam int unsigned POS_W = 7
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -23,9 +24,11 @@ module imc_mee_up_resp
   output logic o_r_full,
   input logic i_b_push,
   input logic [ID_W-1:0] i_b_id,
-  input logic [WR_W-1:0] i_b_index,
   input logic i_b_last,
   output logic o_b_full,
+  output logic [POS_W-1:0] o_b_pos,
+  input logic [WRITE_TRACKERS-1:0] i_retire,
+  input logic [POS_W-1:0] i_bpos[WRITE_TRACKERS],
 
   // Tracker results
   input logic [OPS-1:0] i_done,
@@ -66,10 +69,10 @@ module imc_mee_up_resp
   output logic o_busy
 );
 
-  localparam int unsigned DEPTH = 128;
+  localparam int unsigned DEPTH = 1 << POS_W;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned R_W = ID_W + RD_W + 8 + 1;
-  localparam int unsigned B_W = ID_W + WR_W + 1;
+  localparam int unsigned B_W = ID_W + 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -225,21 +228,33 @@ module imc_mee_up_resp
   assign o_rd_answer = out_valid_r && i_rready && (out_beats_r == '0);
   assign o_rd_answer_slot = SLOT_W'(out_index_r);
 
-  // Write records: one B per burst with the worst answer of its lines
+  // Write records: one B per burst with the worst answer of its lines. A finished write
+  // leaves its answer at its record's position and frees its tracker, so a slow write
+  // does not hold the trackers of the writes behind it.
   logic b_empty;
   logic [B_W-1:0] b_rec;
   logic [ID_W-1:0] bh_id;
-  logic [WR_W-1:0] bh_index;
   logic bh_last;
   logic b_pop;
   logic [COUNT_W-1:0] b_count;
-  logic [SLOT_W-1:0] bh_slot;
   logic [1:0] bh_line_resp;
   logic [1:0] worst_r;
   logic [1:0] worst;
   logic bout_valid_r;
   logic [ID_W-1:0] bout_id_r;
   logic [1:0] bout_resp_r;
+  logic [POS_W-1:0] b_tail_r;
+  logic [POS_W-1:0] b_head_r;
+  logic [DEPTH-1:0] res_done_r;
+  logic [DEPTH-1:0][1:0] res_resp_r;
+  logic [DEPTH-1:0] res_prot_r;
+  logic [DEPTH-1:0] res_bypass_r;
+  logic retire_valid;
+  logic [WR_W-1:0] retire_index;
+  logic [SLOT_W-1:0] retire_slot;
+  logic [POS_W-1:0] retire_pos;
+  logic [1:0] retire_resp;
+  logic [POS_W-1:0] bpos_pad[1 << WR_W];
 
   imc_fifo #(
     .WIDTH(B_W),
@@ -248,7 +263,7 @@ module imc_mee_up_resp
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_b_push),
-    .i_data ({i_b_id, i_b_index, i_b_last}),
+    .i_data ({i_b_id, i_b_last}),
     .o_full (o_b_full),
     .i_pop  (b_pop),
     .o_data (b_rec),
@@ -256,18 +271,52 @@ module imc_mee_up_resp
     .o_count(b_count)
   );
 
-  assign {bh_id, bh_index, bh_last} = b_rec;
-  assign bh_slot = SLOT_W'(bh_index) + SLOT_W'(READ_TRACKERS);
-  assign bh_line_resp = (wr_error_pad[bh_slot] || slverr_pad[bh_slot] || i_lockdown) ? RESP_SLVERR
-                      : (decerr_pad[bh_slot] ? RESP_DECERR : RESP_OKAY);
+  assign {bh_id, bh_last} = b_rec;
+  assign o_b_pos = b_tail_r;
+
+  // Retire one finished write a cycle into the answer table
+  for (genvar i = 0; i < (1 << WR_W); i++) begin : g_bpos_pad
+    if (i < WRITE_TRACKERS) begin : g_used
+      assign bpos_pad[i] = i_bpos[i];
+    end else begin : g_spare
+      assign bpos_pad[i] = '0;
+    end
+  end
+
+  imc_mee_up_pick #(
+    .WIDTH(WRITE_TRACKERS)
+  ) u_retire_pick (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req  (i_retire),
+    .i_take (retire_valid),
+    .o_valid(retire_valid),
+    .o_index(retire_index)
+  );
+
+  assign retire_slot = SLOT_W'(retire_index) + SLOT_W'(READ_TRACKERS);
+  assign retire_pos = bpos_pad[retire_index];
+  assign retire_resp = (wr_error_pad[retire_slot] || slverr_pad[retire_slot]) ? RESP_SLVERR
+                     : (decerr_pad[retire_slot] ? RESP_DECERR : RESP_OKAY);
+
+  assign bh_line_resp = i_lockdown ? RESP_SLVERR : res_resp_r[b_head_r];
   assign worst = (bh_line_resp > worst_r) ? bh_line_resp : worst_r;
-  assign b_pop = !b_empty && done_pad[bh_slot] && (!bh_last || !bout_valid_r || i_bready);
+  assign b_pop = !b_empty && res_done_r[b_head_r] && (!bh_last || !bout_valid_r || i_bready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       worst_r <= RESP_OKAY;
       bout_valid_r <= 1'b0;
+      b_tail_r <= '0;
+      b_head_r <= '0;
+      res_done_r <= '0;
     end else begin
+      if (i_b_push) b_tail_r <= b_tail_r + 1'b1;
+      if (b_pop) begin
+        b_head_r <= b_head_r + 1'b1;
+        res_done_r[b_head_r] <= 1'b0;
+      end
+      if (retire_valid) res_done_r[retire_pos] <= 1'b1;
       if (b_pop) worst_r <= bh_last ? RESP_OKAY : worst;
       if (b_pop && bh_last) bout_valid_r <= 1'b1;
       else if (i_bready) bout_valid_r <= 1'b0;
@@ -275,6 +324,12 @@ module imc_mee_up_resp
   end
 
   always_ff @(posedge i_clk) begin
+    if (retire_valid) begin
+      res_resp_r[retire_pos] <= retire_resp;
+      res_prot_r[retire_pos] <= !bypass_pad[retire_slot] && !slverr_pad[retire_slot]
+                                && !decerr_pad[retire_slot];
+      res_bypass_r[retire_pos] <= bypass_pad[retire_slot];
+    end
     if (b_pop && bh_last) begin
       bout_id_r   <= bh_id;
       bout_resp_r <= worst;
@@ -284,8 +339,8 @@ module imc_mee_up_resp
   assign o_bvalid = bout_valid_r;
   assign o_bid = bout_id_r;
   assign o_bresp = bout_resp_r;
-  assign o_wr_answer = b_pop;
-  assign o_wr_answer_slot = bh_slot;
+  assign o_wr_answer = retire_valid;
+  assign o_wr_answer_slot = retire_slot;
 
   // Events; a bypassed read and write can end in one cycle, so one is kept back
   logic read_done;
@@ -294,13 +349,12 @@ module imc_mee_up_resp
   logic [EVT_W-1:0] bypass_now;
 
   assign read_done = o_rd_answer;
-  assign write_done = o_wr_answer;
+  assign write_done = b_pop;
   assign o_evt_read = read_done && !bypass_pad[o_rd_answer_slot] && !slverr_pad[o_rd_answer_slot]
                       && !decerr_pad[o_rd_answer_slot];
-  assign o_evt_write = write_done && !bypass_pad[bh_slot] && !slverr_pad[bh_slot]
-                       && !decerr_pad[bh_slot];
+  assign o_evt_write = write_done && res_prot_r[b_head_r];
   assign bypass_now = EVT_W'(read_done && bypass_pad[o_rd_answer_slot])
-                      + EVT_W'(write_done && bypass_pad[bh_slot]);
+                      + EVT_W'(write_done && res_bypass_r[b_head_r]);
   assign o_evt_bypass = (bypass_owed_r != '0) || (bypass_now != '0);
 
   always_ff @(posedge i_clk) begin

@@ -6,7 +6,8 @@ module imc_mee_up_track
   parameter int unsigned READ_TRACKERS = 96,
   parameter int unsigned WRITE_TRACKERS = 96,
   localparam int unsigned OPS = READ_TRACKERS + WRITE_TRACKERS,
-  localparam int unsigned SLOT_W = $clog2(OPS)
+  localparam int unsigned SLOT_W = $clog2(OPS),
+  localparam int unsigned B_POS_W = 7
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -19,6 +20,7 @@ module imc_mee_up_track
   input logic i_wr_new,
   input logic [SLOT_W-1:0] i_wr_slot,
   input rline_t i_wr_rline,
+  input logic [B_POS_W-1:0] i_wr_bpos,
   input logic i_rd_settle,
   input logic [SLOT_W-1:0] i_rd_settle_slot,
   input logic [1:0] i_rd_settle_class,
@@ -103,10 +105,13 @@ module imc_mee_up_track
   output logic [OPS-1:0] o_need_aes,
   output logic [OPS-1:0] o_need_move,
   output logic [1:0] o_move_kind[OPS],
+  output logic [OPS-1:0] o_move_rdata,
   output logic [1:0] o_early_mode[OPS],
   output logic [WRITE_TRACKERS-1:0] o_need_dnw,
   output logic [OPS-1:0] o_need_rk,
   output logic [OPS-1:0] o_done,
+  output logic [WRITE_TRACKERS-1:0] o_retire,
+  output logic [B_POS_W-1:0] o_bpos[WRITE_TRACKERS],
   output logic [OPS-1:0] o_fail,
   output logic [OPS-1:0] o_error,
   output logic [OPS-1:0] o_zero,
@@ -279,18 +284,34 @@ module imc_mee_up_track
     end
 
     // Order inputs from the predecessor and the forwarding source
-    assign pred_ctr   = !pred_valid_r || chain_ctr_pad[pred_r];
-    assign pred_data  = !pred_valid_r || chain_data_pad[pred_r];
-    assign pred_issue = !pred_valid_r || chain_issue_pad[pred_r];
-    assign pred_end   = !pred_valid_r || chain_end_pad[pred_r];
-    assign src_lost   = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
+    // Take the predecessor's chains through a register, off the request paths. A new
+    // operation with a predecessor starts from all clear.
+    always_ff @(posedge i_clk) begin
+      if (settle) begin
+        pred_ctr   <= !settle_pred_valid;
+        pred_data  <= !settle_pred_valid;
+        pred_issue <= !settle_pred_valid;
+        pred_end   <= !settle_pred_valid;
+      end else begin
+        pred_ctr   <= !pred_valid_r || chain_ctr_pad[pred_r];
+        pred_data  <= !pred_valid_r || chain_data_pad[pred_r];
+        pred_issue <= !pred_valid_r || chain_issue_pad[pred_r];
+        pred_end   <= !pred_valid_r || chain_end_pad[pred_r];
+      end
+    end
+    assign src_lost = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
 
-    // Hold a page under re-encryption before its counter access
-    always_comb begin
-      held = 1'b0;
+    // Hold a page under re-encryption before its counter access, from the cycle after the
+    // lock is first seen
+    page_t held_page;
+
+    assign held_page = new_op ? new_rline[RLINE_W-1:LINE_W] : rline_r[RLINE_W-1:LINE_W];
+
+    always_ff @(posedge i_clk) begin
+      held <= 1'b0;
       for (int s = 0; s < REKEY_SLOTS; s++) begin
-        if (i_rekey_lock[s].valid && (i_rekey_lock[s].page == rline_r[RLINE_W-1:LINE_W])) begin
-          held = !bypass_r;
+        if (i_rekey_lock[s].valid && (i_rekey_lock[s].page == held_page)) begin
+          held <= 1'b1;
         end
       end
     end
@@ -314,7 +335,8 @@ module imc_mee_up_track
     assign o_need_ctr[j] = live_r && !i_lockdown && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
         || (start_now && !held && (settle_class == CLASS_PROT))
-        || (phase_r == PH_INC && settled_r && !inc_done_r && !overflow_r && pred_ctr));
+        || (phase_r == PH_INC && settled_r && !inc_done_r && !out_ctr_r && !overflow_r
+            && pred_ctr));
     assign o_ctr_inc[j] = IS_WRITE && (phase_r == PH_INC);
     // The tag read follows the counter lookup, so that both see the same side of a
     // re-encryption of the page
@@ -325,13 +347,37 @@ module imc_mee_up_track
     assign o_need_aes[j] = live_r && !i_lockdown && !bypass_r && !aes_done_r
                            && (((phase_r == PH_READ) && ctr_known_r && !ctr_zero_r)
                                || (phase_r == PH_ENC));
-    assign o_need_move[j] = live_r && !i_lockdown && !move_out_r && (
-        ((phase_r == PH_READ) && stored_r && aes_have_r && tag_have_r && ctr_known_r
-         && !ctr_zero_r)
-        || ((phase_r == PH_READ) && IS_WRITE && ctr_known_r && ctr_zero_r)
-        || ((phase_r == PH_FWD) && src_valid_r && !src_lost && merged_pad[src_r]));
+    // Moves are requested from a register, a cycle after their conditions hold
+    logic need_move_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        need_move_r <= 1'b0;
+      end else begin
+        need_move_r <= live_r && !new_op && !free[j] && !take_move && !move_out_r && (
+            ((phase_r == PH_READ) && stored_r && aes_have_r && tag_have_r && ctr_known_r
+             && !ctr_zero_r)
+            || ((phase_r == PH_READ) && IS_WRITE && ctr_known_r && ctr_zero_r)
+            || ((phase_r == PH_FWD) && src_valid_r && !src_lost && merged_pad[src_r]));
+      end
+    end
+
+    assign o_need_move[j] = need_move_r && live_r && !i_lockdown && !move_out_r;
+    assign o_move_rdata[j] = !IS_WRITE && (phase_r != PH_FWD);
     assign o_move_kind[j] = (phase_r == PH_FWD) ? MOVE_FWD
                             : ((ctr_known_r && ctr_zero_r) ? MOVE_ZERO : MOVE_LATE);
+    // A finished write hands its answer to the B table
+    if (IS_WRITE) begin : g_retire
+      logic [B_POS_W-1:0] bpos_r;
+
+      always_ff @(posedge i_clk) begin
+        if (new_op) bpos_r <= i_wr_bpos;
+      end
+
+      assign o_retire[j-READ_TRACKERS] = live_r && (phase_r == PH_END) && data_in_r && !answered_r;
+      assign o_bpos[j-READ_TRACKERS]   = bpos_r;
+    end
+
     if (IS_WRITE) begin : g_need_dnw
       assign o_need_dnw[j-READ_TRACKERS] = live_r && !i_lockdown && (phase_r == PH_ENC)
                                            && !dnw_pick_r && (bypass_r || aes_have_r) && !out_tag_r
@@ -468,7 +514,7 @@ module imc_mee_up_track
           if (!IS_WRITE && (settle_class[1] == 1'b1)) phase_r <= PH_END;
         end
         if (pred_valid_r && free_pad[pred_r]) pred_valid_r <= 1'b0;
-        if (src_lost && !move_out_r) src_valid_r <= 1'b0;
+        if (src_lost && !move_out_r && !take_move) src_valid_r <= 1'b0;
 
         // Write data in place
         if (i_wdata_valid && (i_wdata_slot == SLOT_W'(j))) data_in_r <= 1'b1;
@@ -484,7 +530,7 @@ module imc_mee_up_track
           if (src_valid_r && !src_lost) phase_r <= PH_FWD;
           else if (pred_ctr && pred_end) phase_r <= PH_READ;
         end
-        if ((phase_r == PH_FWD) && src_lost && !move_out_r) phase_r <= PH_ORDER;
+        if ((phase_r == PH_FWD) && src_lost && !move_out_r && !take_move) phase_r <= PH_ORDER;
 
         // Counter and tag requests
         if (take_ctr) begin
@@ -507,7 +553,8 @@ module imc_mee_up_track
           end else begin
             out_ctr_r <= 1'b0;
           end
-          if (phase_r == PH_INC) begin
+          // An answer to the increment, told apart from a lookup's answer by its flag
+          if (inc_done_r) begin
             inc_done_r <= 1'b0;
             if (i_ctr_rsp_status == CTR_OK) begin
               phase_r <= PH_ENC;
