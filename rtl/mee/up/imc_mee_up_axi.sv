@@ -546,6 +546,7 @@ module imc_mee_up_axi
   logic r_ram_read;
   logic [RD_W-1:0] r_ram_index;
   logic r_ram_hold;
+  logic r_ram_busy;
   data_t r_ram_data;
   logic fast_valid;
   logic [RD_W-1:0] fast_index;
@@ -598,6 +599,7 @@ module imc_mee_up_axi
     .i_r_read(r_ram_read),
     .i_r_index(r_ram_index),
     .i_r_hold(r_ram_hold),
+    .o_r_busy(r_ram_busy),
     .o_r_data(r_ram_data),
     .o_fast_valid(fast_valid),
     .o_fast_index(fast_index),
@@ -650,6 +652,7 @@ module imc_mee_up_axi
     .o_ram_read(r_ram_read),
     .o_ram_index(r_ram_index),
     .o_ram_hold(r_ram_hold),
+    .i_ram_busy(r_ram_busy),
     .i_ram_data(r_ram_data),
     .i_fast_valid(fast_valid),
     .i_fast_index(fast_index),

@@ -61,6 +61,7 @@ module imc_mee_up_data
   input logic i_r_read,
   input logic [RD_W-1:0] i_r_index,
   input logic i_r_hold,
+  output logic o_r_busy,
   output data_t o_r_data,
   output logic o_fast_valid,
   output logic [RD_W-1:0] o_fast_index,
@@ -218,7 +219,7 @@ module imc_mee_up_data
   // A late check of a read waits while R owns the read data RAM output
   logic c0_move;
 
-  assign move_req = i_need_move & ~(i_move_rdata &{OPS{i_r_read || i_r_hold}});
+  assign move_req = i_need_move & ~(i_move_rdata &{OPS{i_r_hold}});
   assign c0_move = move_valid && !early_r;
   assign o_move_take = c0_move;
   assign o_move_slot = move_slot;
@@ -251,8 +252,10 @@ module imc_mee_up_data
   assign ks_raddr = c0_valid ? c0_slot : e0_slot;
   assign tag_re = c0_valid && ((c0_act == ACT_CHECK) || (c0_act == ACT_LATE));
   assign hash_re = c0_valid && (c0_act == ACT_LATE);
-  assign rdata_re = (c0_valid && (c0_act == ACT_LATE) && !c0_write) || i_r_read;
-  assign rdata_raddr = i_r_read ? i_r_index : RD_W'(c0_slot);
+  // A late check of a read takes the read data RAM ahead of R, which waits a cycle
+  assign o_r_busy = c0_valid && (c0_act == ACT_LATE) && !c0_write;
+  assign rdata_re = o_r_busy || i_r_read;
+  assign rdata_raddr = o_r_busy ? RD_W'(c0_slot) : i_r_index;
   assign plain_re = (c0_valid && (((c0_act == ACT_LATE) && c0_write) || (c0_act == ACT_FWD)))
                     || e0_take;
   assign plain_raddr = !c0_valid ? write_index(
@@ -572,8 +575,7 @@ module imc_mee_up_data
     c0_valid && !early_r && (c0_act == ACT_FWD) |-> src_pad[c0_slot] >= SLOT_W'(READ_TRACKERS))
   else $error("forwarding from a tracker that is not a write");
   a_rdata_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_r_read && c0_valid && (c0_act == ACT_LATE) && !c0_write))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_r_read && o_r_busy))
   else $error("R and a late check share the read data RAM");
   a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(e0_take && c0_valid))

@@ -35,4 +35,10 @@ module imc_mee_up_first #(
     end
   end
 
+`ifndef SYNTHESIS
+  a_first_set :
+  assert final (!o_any || (i_bits[o_index] && ((i_bits & ((WIDTH'(1) << o_index) - 1'b1)) == '0)))
+  else $error("first set bit wrong");
+`endif
+
 endmodule

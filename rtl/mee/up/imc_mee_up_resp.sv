@@ -47,6 +47,7 @@ module imc_mee_up_resp
   output logic o_ram_read,
   output logic [RD_W-1:0] o_ram_index,
   output logic o_ram_hold,
+  input logic i_ram_busy,
   input data_t i_ram_data,
   input logic i_fast_valid,
   input logic [RD_W-1:0] i_fast_index,
@@ -158,7 +159,7 @@ module imc_mee_up_resp
   assign head_fast = !r_empty && i_fast_valid && (i_fast_index == h_index) && !i_lockdown;
   assign load_staged = out_free && st_valid_r;
   assign load_fast = out_free && !st_valid_r && head_fast;
-  assign stage = head_ready && !load_fast && (!st_valid_r || load_staged);
+  assign stage = head_ready && !load_fast && !i_ram_busy && (!st_valid_r || load_staged);
   assign r_pop = stage || load_fast;
   assign head_fail = fail_pad[head_slot] || slverr_pad[head_slot] || i_lockdown;
   assign head_zero = head_fail || decerr_pad[head_slot] || zero_pad[head_slot];

@@ -332,7 +332,8 @@ module imc_mee_up_track
     assign event_hit = i_event_valid && (i_event_slot == SLOT_W'(j));
 
     // Requests
-    assign o_need_ctr[j] = live_r && !i_lockdown && !held && (
+    // A lockdown fails the operation in the next cycle, which drops its requests
+    assign o_need_ctr[j] = live_r && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
         || (start_now && !held && (settle_class == CLASS_PROT))
         || (phase_r == PH_INC && settled_r && !inc_done_r && !out_ctr_r && !overflow_r
@@ -340,13 +341,31 @@ module imc_mee_up_track
     assign o_ctr_inc[j] = IS_WRITE && (phase_r == PH_INC);
     // The tag read follows the counter lookup, so that both see the same side of a
     // re-encryption of the page
-    assign o_need_tag[j] = live_r && !i_lockdown && !bypass_r && !tag_done_r
-                           && (phase_r == PH_READ) && lookup_done_r;
-    assign o_need_dnr[j] = live_r && !i_lockdown && (phase_r == PH_READ) && !dnr_done_r
+    logic need_tag_r;
+    logic need_aes_r;
+    logic need_rk_r;
+
+    // Requests off the latency path are kept in registers and masked by their own flags,
+    // so a grant is never repeated
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || new_op || free[j]) begin
+        need_tag_r <= 1'b0;
+        need_aes_r <= 1'b0;
+        need_rk_r  <= 1'b0;
+      end else begin
+        need_tag_r <= live_r && !bypass_r && !tag_done_r && !take_tag && (phase_r == PH_READ)
+                      && lookup_done_r;
+        need_aes_r <= live_r && !bypass_r && !aes_done_r && !take_aes
+                      && (((phase_r == PH_READ) && ctr_known_r && !ctr_zero_r)
+                          || (phase_r == PH_ENC));
+        need_rk_r <= IS_WRITE && live_r && overflow_r && !rk_sent_r && !take_rk;
+      end
+    end
+
+    assign o_need_tag[j] = need_tag_r && !tag_done_r;
+    assign o_need_dnr[j] = live_r && (phase_r == PH_READ) && !dnr_done_r
                            && (bypass_r || ctr_miss_r || (ctr_known_r && !ctr_zero_r));
-    assign o_need_aes[j] = live_r && !i_lockdown && !bypass_r && !aes_done_r
-                           && (((phase_r == PH_READ) && ctr_known_r && !ctr_zero_r)
-                               || (phase_r == PH_ENC));
+    assign o_need_aes[j] = need_aes_r && !aes_done_r;
     // Moves are requested from a register, a cycle after their conditions hold
     logic need_move_r;
 
@@ -362,7 +381,7 @@ module imc_mee_up_track
       end
     end
 
-    assign o_need_move[j] = need_move_r && live_r && !i_lockdown && !move_out_r;
+    assign o_need_move[j] = need_move_r && live_r && !move_out_r;
     assign o_move_rdata[j] = !IS_WRITE && (phase_r != PH_FWD);
     assign o_move_kind[j] = (phase_r == PH_FWD) ? MOVE_FWD
                             : ((ctr_known_r && ctr_zero_r) ? MOVE_ZERO : MOVE_LATE);
@@ -379,11 +398,21 @@ module imc_mee_up_track
     end
 
     if (IS_WRITE) begin : g_need_dnw
-      assign o_need_dnw[j-READ_TRACKERS] = live_r && !i_lockdown && (phase_r == PH_ENC)
-                                           && !dnw_pick_r && (bypass_r || aes_have_r) && !out_tag_r
-                                           && !out_dnr_r && pred_issue && pred_data;
+      logic need_dnw_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || new_op || free[j]) begin
+          need_dnw_r <= 1'b0;
+        end else begin
+          need_dnw_r <= live_r && (phase_r == PH_ENC) && !dnw_pick_r && !take_dnw
+                        && (bypass_r || aes_have_r) && !out_tag_r && !out_dnr_r && pred_issue
+                        && pred_data;
+        end
+      end
+
+      assign o_need_dnw[j-READ_TRACKERS] = need_dnw_r && !dnw_pick_r && (phase_r == PH_ENC);
     end
-    assign o_need_rk[j] = IS_WRITE && live_r && !i_lockdown && overflow_r && !rk_sent_r;
+    assign o_need_rk[j] = need_rk_r && overflow_r && !rk_sent_r;
 
     // Mode of a downstream answer, decided where its RAM reads start
     always_comb begin
