@@ -119,6 +119,8 @@ module imc_mee_up_axi
   logic [WRITE_TRACKERS-1:0] need_dnw;
   logic [OPS-1:0] need_rk;
   logic [OPS-1:0] done;
+  logic [OPS-1:0] encrypting;
+  logic [(1 << SLOT_W)-1:0] encrypting_pad;
   logic [WRITE_TRACKERS-1:0] retire;
   logic [6:0] bpos[WRITE_TRACKERS];
   logic [6:0] b_pos;
@@ -434,6 +436,7 @@ module imc_mee_up_axi
     .o_need_dnw(need_dnw),
     .o_need_rk(need_rk),
     .o_done(done),
+    .o_encrypting(encrypting),
     .o_retire(retire),
     .o_bpos(bpos),
     .o_fail(fail),
@@ -542,7 +545,9 @@ module imc_mee_up_axi
   assign wr_bypass = (1 << WR_W)'(bypass[OPS-1:READ_TRACKERS]);
   assign wline_bypass = wr_bypass[wline_index];
 
-  // Line data path
+  // Line data path; a keystream for a write in its encryption step goes to its own RAM
+  assign encrypting_pad = (1 << SLOT_W)'(encrypting);
+
   logic r_ram_read;
   logic [RD_W-1:0] r_ram_index;
   logic r_ram_hold;
@@ -577,6 +582,7 @@ module imc_mee_up_axi
     .o_event(event_kind),
     .o_event_move(event_move),
     .i_aes_valid(aes_rsp_valid),
+    .i_aes_encrypt(encrypting_pad[op_slot(op_t'(i_aes_rsp.tag))]),
     .i_aes_slot(op_slot(op_t'(i_aes_rsp.tag))),
     .i_aes_keystream(i_aes_rsp.keystream),
     .i_aes_mask(i_aes_rsp.mask),

@@ -35,6 +35,7 @@ module imc_mee_up_data
 
   // Keystreams, tags and DRAM answers
   input logic i_aes_valid,
+  input logic i_aes_encrypt,
   input logic [SLOT_W-1:0] i_aes_slot,
   input data_t i_aes_keystream,
   input mac_t i_aes_mask,
@@ -142,6 +143,10 @@ module imc_mee_up_data
   logic ks_re;
   logic [SLOT_W-1:0] ks_raddr;
   logic [KS_W-1:0] ks_q;
+  logic [KS_W-1:0] enc_q;
+  logic c0_plain;
+  logic c0_in;
+  logic e0_bypass;
   logic tag_re;
   mac_t tag_q;
   logic hash_re;
@@ -248,25 +253,27 @@ module imc_mee_up_data
   logic e0_take;
   logic [SLOT_W-1:0] e0_slot;
 
-  assign ks_re = (c0_valid && ((c0_act == ACT_CHECK) || (c0_act == ACT_LATE))) || e0_take;
-  assign ks_raddr = c0_valid ? c0_slot : e0_slot;
+  assign ks_re = c0_valid && ((c0_act == ACT_CHECK) || (c0_act == ACT_LATE));
+  assign ks_raddr = c0_slot;
   assign tag_re = c0_valid && ((c0_act == ACT_CHECK) || (c0_act == ACT_LATE));
   assign hash_re = c0_valid && (c0_act == ACT_LATE);
   // A late check of a read takes the read data RAM ahead of R, which waits a cycle
   assign o_r_busy = c0_valid && (c0_act == ACT_LATE) && !c0_write;
   assign rdata_re = o_r_busy || i_r_read;
   assign rdata_raddr = o_r_busy ? RD_W'(c0_slot) : i_r_index;
-  assign plain_re = (c0_valid && (((c0_act == ACT_LATE) && c0_write) || (c0_act == ACT_FWD)))
-                    || e0_take;
-  assign plain_raddr = !c0_valid ? write_index(
+  // The write path shares the plain RAM and, for a bypassed write, the incoming RAM
+  assign c0_plain = c0_valid && (((c0_act == ACT_LATE) && c0_write) || (c0_act == ACT_FWD));
+  assign c0_in = c0_valid && c0_write && (c0_act != ACT_DROP);
+  assign plain_re = c0_plain || e0_take;
+  assign plain_raddr = !c0_plain ? write_index(
       e0_slot
   ) : ((c0_act == ACT_FWD) ? write_index(
       src_pad[c0_slot]
   ) : write_index(
       c0_slot
   ));
-  assign in_re = (c0_valid && c0_write && (c0_act != ACT_DROP)) || e0_take;
-  assign in_raddr = c0_valid ? write_index(c0_slot) : write_index(e0_slot);
+  assign in_re = c0_in || (e0_take && e0_bypass);
+  assign in_raddr = c0_in ? write_index(c0_slot) : write_index(e0_slot);
 
   imc_ram_1r1w #(
     .WIDTH(KS_W),
@@ -276,8 +283,23 @@ module imc_mee_up_data
     .i_re(ks_re),
     .i_raddr(ks_raddr),
     .o_rdata(ks_q),
-    .i_we(i_aes_valid),
+    .i_we(i_aes_valid && !i_aes_encrypt),
     .i_waddr(i_aes_slot),
+    .i_wdata({i_aes_mask, i_aes_keystream})
+  );
+
+  // Keystreams for encryption apart from those of reads, so that line writes and
+  // checks run in one cycle
+  imc_ram_1r1w #(
+    .WIDTH(KS_W),
+    .DEPTH(WRITE_TRACKERS)
+  ) u_enc_ram (
+    .i_clk(i_clk),
+    .i_re(e0_take),
+    .i_raddr(write_index(e0_slot)),
+    .o_rdata(enc_q),
+    .i_we(i_aes_valid && i_aes_encrypt),
+    .i_waddr(write_index(i_aes_slot)),
     .i_wdata({i_aes_mask, i_aes_keystream})
   );
 
@@ -492,7 +514,9 @@ module imc_mee_up_data
   assign tag_room = (32'(i_tw_count) + 32'(sig_owed_r) + 32'(e1_valid_r) + 32'(out_count))
                     < TW_DEPTH - 1;
   assign e0_slot = SLOT_W'(dnw_index) + SLOT_W'(READ_TRACKERS);
-  assign e0_take = dnw_valid && !c0_valid && out_room && tag_room && !i_lockdown;
+  assign e0_bypass = bypass_pad[e0_slot];
+  assign e0_take = dnw_valid && !c0_plain && !(c0_in && e0_bypass) && out_room && tag_room
+                   && !i_lockdown;
   assign o_dnw_take = e0_take;
   assign o_dnw_slot = e0_slot;
 
@@ -507,7 +531,7 @@ module imc_mee_up_data
   always_ff @(posedge i_clk) begin
     if (e0_take) begin
       e1_slot_r   <= e0_slot;
-      e1_bypass_r <= bypass_pad[e0_slot];
+      e1_bypass_r <= e0_bypass;
       e1_line_r   <= line_pad[e0_slot];
     end
   end
@@ -515,9 +539,9 @@ module imc_mee_up_data
   assign e1_req.tag  = req_tag_t'(slot_op(e1_slot_r));
   assign e1_req.kind = e1_bypass_r ? DN_PLAIN : DN_DATA;
   assign e1_req.addr = {e1_line_r, 6'b0};
-  assign e1_req.data = e1_bypass_r ? in_q[DATA_W-1:0] : (plain_q ^ ks_q[DATA_W-1:0]);
+  assign e1_req.data = e1_bypass_r ? in_q[DATA_W-1:0] : (plain_q ^ enc_q[DATA_W-1:0]);
   assign e1_req.strb = e1_bypass_r ? in_q[IN_W-1:DATA_W] : '1;
-  assign e1_req.mask = ks_q[KS_W-1:DATA_W];
+  assign e1_req.mask = enc_q[KS_W-1:DATA_W];
 
   imc_fifo #(
     .WIDTH($bits(dn_wr_req_t)),
@@ -578,7 +602,8 @@ module imc_mee_up_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_r_read && o_r_busy))
   else $error("R and a late check share the read data RAM");
   a_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(e0_take && c0_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(e0_take && c0_plain) && !(e0_take && e0_bypass && c0_in))
   else $error("write path and check pipeline share a RAM read");
 `endif
 

@@ -110,6 +110,7 @@ module imc_mee_up_track
   output logic [WRITE_TRACKERS-1:0] o_need_dnw,
   output logic [OPS-1:0] o_need_rk,
   output logic [OPS-1:0] o_done,
+  output logic [OPS-1:0] o_encrypting,
   output logic [WRITE_TRACKERS-1:0] o_retire,
   output logic [B_POS_W-1:0] o_bpos[WRITE_TRACKERS],
   output logic [OPS-1:0] o_fail,
@@ -434,6 +435,7 @@ module imc_mee_up_track
     assign o_slverr[j] = live_r && (class_r == CLASS_SLVERR);
     assign o_decerr[j] = live_r && (class_r == CLASS_DECERR);
     assign o_zero[j] = zero_r;
+    assign o_encrypting[j] = IS_WRITE && (phase_r == PH_ENC);
     assign o_error[j] = live_r && (fail_r || b_error_r);
     assign live[j] = live_r;
     assign fail[j] = live_r && fail_r;
