@@ -156,7 +156,7 @@ module imc_mee_up_axi
     .i_burst(i_up_arburst),
     .i_valid(i_up_arvalid),
     .o_ready(o_up_arready),
-    .i_take_ok(!(i_up_awvalid && o_up_awready && !aw_op_last)),
+    .i_take_ok(!(i_up_awvalid && o_up_awready && aw_multi)),
     .o_op_valid(ar_op_valid),
     .o_op_id(ar_op_id),
     .o_op_line(ar_op_line),
@@ -185,6 +185,12 @@ module imc_mee_up_axi
     .i_op_ready(aw_op_ready),
     .o_busy(aw_busy)
   );
+
+  // An AW that may span lines: the AR beside it waits a cycle. The test is kept simple,
+  // single beats and FIXED bursts, since the exact one runs through the burst arithmetic.
+  logic aw_multi;
+
+  assign aw_multi = (i_up_awlen != '0) && (i_up_awburst != 2'b00);
 
   // Region of each new line
   logic [1:0] rd_class;

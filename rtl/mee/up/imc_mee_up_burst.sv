@@ -143,7 +143,8 @@ module imc_mee_up_burst
   end
 
   always_ff @(posedge i_clk) begin
-    if (take && !last) begin
+    // Load the next line on every take; the register is unused once the last line is out
+    if (take) begin
       line_r   <= line_next;
       offset_r <= '0;
       remain_r <= remain - 8'(room);

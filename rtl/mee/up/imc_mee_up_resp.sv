@@ -107,15 +107,31 @@ module imc_mee_up_resp
   logic r_pop;
   logic [COUNT_W-1:0] r_count;
 
+  // Write the record a cycle after the AR side makes it, off the burst arithmetic
+  logic r_push_r;
+  logic [R_W-1:0] r_new_r;
+  logic r_fifo_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) r_push_r <= 1'b0;
+    else r_push_r <= i_r_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_push) r_new_r <= {i_r_id, i_r_index, i_r_beats, i_r_last};
+  end
+
+  assign o_r_full = (32'(r_count) + 32'(r_push_r)) >= DEPTH;
+
   imc_fifo #(
     .WIDTH(R_W),
     .DEPTH(DEPTH)
   ) u_r_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_r_push),
-    .i_data ({i_r_id, i_r_index, i_r_beats, i_r_last}),
-    .o_full (o_r_full),
+    .i_push (r_push_r),
+    .i_data (r_new_r),
+    .o_full (r_fifo_full),
     .i_pop  (r_pop),
     .o_data (r_rec),
     .o_empty(r_empty),
@@ -366,7 +382,7 @@ module imc_mee_up_resp
     end
   end
 
-  assign o_busy = !r_empty || st_valid_r || out_valid_r || !b_empty || bout_valid_r
+  assign o_busy = r_push_r || !r_empty || st_valid_r || out_valid_r || !b_empty || bout_valid_r
                   || (bypass_owed_r != '0);
 
 `ifndef SYNTHESIS
@@ -389,7 +405,8 @@ module imc_mee_up_resp
   ))
   else $error("B changed while stalled");
   a_r_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_push |-> !o_r_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_r_push |-> !o_r_full) and (r_push_r |-> !r_fifo_full))
   else $error("read record queue overflow");
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_push |-> !o_b_full)
