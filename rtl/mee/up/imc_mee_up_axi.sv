@@ -146,6 +146,12 @@ module imc_mee_up_axi
   logic aw_op_ready;
   logic aw_busy;
 
+  // An AW that may span lines: the AR beside it waits a cycle. The test is kept simple,
+  // single beats and FIXED bursts, since the exact one runs through the burst arithmetic.
+  logic aw_multi;
+
+  assign aw_multi = (i_up_awlen != '0) && (i_up_awburst != 2'b00);
+
   imc_mee_up_burst u_ar_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -185,12 +191,6 @@ module imc_mee_up_axi
     .i_op_ready(aw_op_ready),
     .o_busy(aw_busy)
   );
-
-  // An AW that may span lines: the AR beside it waits a cycle. The test is kept simple,
-  // single beats and FIXED bursts, since the exact one runs through the burst arithmetic.
-  logic aw_multi;
-
-  assign aw_multi = (i_up_awlen != '0) && (i_up_awburst != 2'b00);
 
   // Region of each new line
   logic [1:0] rd_class;
