@@ -485,7 +485,6 @@ module imc_mee_up_data
   logic e1_valid_r;
   logic [SLOT_W-1:0] e1_slot_r;
   logic e1_bypass_r;
-  line_addr_t e1_line_r;
   dn_wr_req_t e1_req;
   logic out_empty;
   logic out_full;
@@ -532,13 +531,12 @@ module imc_mee_up_data
     if (e0_take) begin
       e1_slot_r   <= e0_slot;
       e1_bypass_r <= e0_bypass;
-      e1_line_r   <= line_pad[e0_slot];
     end
   end
 
   assign e1_req.tag  = req_tag_t'(slot_op(e1_slot_r));
   assign e1_req.kind = e1_bypass_r ? DN_PLAIN : DN_DATA;
-  assign e1_req.addr = {e1_line_r, 6'b0};
+  assign e1_req.addr = {line_pad[e1_slot_r], 6'b0};
   assign e1_req.data = e1_bypass_r ? in_q[DATA_W-1:0] : (plain_q ^ enc_q[DATA_W-1:0]);
   assign e1_req.strb = e1_bypass_r ? in_q[IN_W-1:DATA_W] : '1;
   assign e1_req.mask = enc_q[KS_W-1:DATA_W];

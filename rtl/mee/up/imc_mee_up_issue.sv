@@ -214,7 +214,6 @@ module imc_mee_up_issue
   logic [CTR_W-1:0] ctr_rdata;
   logic aes_read_r;
   logic [SLOT_W-1:0] aes_read_slot_r;
-  line_addr_t aes_read_line_r;
   logic aes_fifo_empty;
   logic aes_fifo_full;
   logic [AES_COUNT_W-1:0] aes_fifo_count;
@@ -257,14 +256,14 @@ module imc_mee_up_issue
   always_ff @(posedge i_clk) begin
     if (o_aes_take) begin
       aes_read_slot_r <= aes_slot;
-      aes_read_line_r <= line_pad[aes_slot];
     end
   end
 
   assign aes_new.tag   = req_tag_t'(slot_op(aes_read_slot_r));
   assign aes_new.kind  = AES_DATA;
   assign aes_new.level = '0;
-  assign aes_new.where = aes_read_line_r;
+  // The tracker keeps its line while its request is out, so the line is read after the grant
+  assign aes_new.where = line_pad[aes_read_slot_r];
   assign aes_new.nonce = {2'b0, ctr_rdata};
 
   imc_fifo #(

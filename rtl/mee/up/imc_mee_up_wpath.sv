@@ -55,15 +55,31 @@ module imc_mee_up_wpath
   logic line_end;
   logic line_valid_r;
 
+  // Write the record a cycle after the AW side makes it, off the burst arithmetic
+  logic op_push_r;
+  logic [REC_W-1:0] op_new_r;
+  logic op_fifo_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) op_push_r <= 1'b0;
+    else op_push_r <= i_op_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_push) op_new_r <= {i_op_index, i_op_beats};
+  end
+
+  assign o_op_full = (32'(rec_count) + 32'(op_push_r)) >= OP_DEPTH;
+
   imc_fifo #(
     .WIDTH(REC_W),
     .DEPTH(OP_DEPTH)
   ) u_op_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_op_push),
-    .i_data ({i_op_index, i_op_beats}),
-    .o_full (o_op_full),
+    .i_push (op_push_r),
+    .i_data (op_new_r),
+    .o_full (op_fifo_full),
     .i_pop  (rec_pop),
     .o_data (rec),
     .o_empty(rec_empty),
@@ -114,11 +130,12 @@ module imc_mee_up_wpath
   assign o_line_full = &acc_strb_r;
   assign o_wdata_valid = line_valid_r && i_line_ready;
   assign o_wdata_slot = SLOT_W'(o_line_index) + SLOT_W'(READ_TRACKERS);
-  assign o_busy = !rec_empty || line_valid_r;
+  assign o_busy = op_push_r || !rec_empty || line_valid_r;
 
 `ifndef SYNTHESIS
   a_rec_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_push |-> !o_op_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_op_push |-> !o_op_full) and (op_push_r |-> !op_fifo_full))
   else $error("write line record queue overflow");
   a_beats_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rec_empty |-> beat_r <= rec_beats)
