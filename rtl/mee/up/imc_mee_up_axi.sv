@@ -3,79 +3,79 @@
 module imc_mee_up_axi
   import imc_mee_pkg::*;
 #(
-  parameter int unsigned READ_TRACKERS = 96,
+  parameter int unsigned READ_TRACKERS  = 96,
   parameter int unsigned WRITE_TRACKERS = 96
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  mee_cfg_t i_cfg,
+  input logic i_clk,
+  input logic i_rst_n,
+  input mee_cfg_t i_cfg,
 
-  input  logic [ID_W-1:0] i_up_awid,
-  input  logic [ADDR_W-1:0] i_up_awaddr,
-  input  logic [7:0] i_up_awlen,
-  input  logic [2:0] i_up_awsize,
-  input  logic [1:0] i_up_awburst,
-  input  logic i_up_awvalid,
+  input logic [ID_W-1:0] i_up_awid,
+  input logic [ADDR_W-1:0] i_up_awaddr,
+  input logic [7:0] i_up_awlen,
+  input logic [2:0] i_up_awsize,
+  input logic [1:0] i_up_awburst,
+  input logic i_up_awvalid,
   output logic o_up_awready,
-  input  logic [DATA_W-1:0] i_up_wdata,
-  input  logic [STRB_W-1:0] i_up_wstrb,
-  input  logic i_up_wlast,
-  input  logic i_up_wvalid,
+  input logic [DATA_W-1:0] i_up_wdata,
+  input logic [STRB_W-1:0] i_up_wstrb,
+  input logic i_up_wlast,
+  input logic i_up_wvalid,
   output logic o_up_wready,
   output logic [ID_W-1:0] o_up_bid,
   output logic [1:0] o_up_bresp,
   output logic o_up_bvalid,
-  input  logic i_up_bready,
-  input  logic [ID_W-1:0] i_up_arid,
-  input  logic [ADDR_W-1:0] i_up_araddr,
-  input  logic [7:0] i_up_arlen,
-  input  logic [2:0] i_up_arsize,
-  input  logic [1:0] i_up_arburst,
-  input  logic i_up_arvalid,
+  input logic i_up_bready,
+  input logic [ID_W-1:0] i_up_arid,
+  input logic [ADDR_W-1:0] i_up_araddr,
+  input logic [7:0] i_up_arlen,
+  input logic [2:0] i_up_arsize,
+  input logic [1:0] i_up_arburst,
+  input logic i_up_arvalid,
   output logic o_up_arready,
   output logic [ID_W-1:0] o_up_rid,
   output logic [DATA_W-1:0] o_up_rdata,
   output logic [1:0] o_up_rresp,
   output logic o_up_rlast,
   output logic o_up_rvalid,
-  input  logic i_up_rready,
+  input logic i_up_rready,
 
   output logic o_ctr_req_valid,
   output ctr_req_t o_ctr_req,
-  input  logic i_ctr_req_ready,
-  input  logic i_ctr_rsp_valid,
-  input  ctr_rsp_t i_ctr_rsp,
+  input logic i_ctr_req_ready,
+  input logic i_ctr_rsp_valid,
+  input ctr_rsp_t i_ctr_rsp,
   output logic o_tag_req_valid,
   output tag_req_t o_tag_req,
-  input  logic i_tag_req_ready,
-  input  logic i_tag_rsp_valid,
-  input  tag_rsp_t i_tag_rsp,
+  input logic i_tag_req_ready,
+  input logic i_tag_rsp_valid,
+  input tag_rsp_t i_tag_rsp,
   output logic o_aes_req_valid,
   output aes_req_t o_aes_req,
-  input  logic i_aes_req_ready,
-  input  logic i_aes_rsp_valid,
-  input  aes_rsp_t i_aes_rsp,
+  input logic i_aes_req_ready,
+  input logic i_aes_rsp_valid,
+  input aes_rsp_t i_aes_rsp,
   output logic o_dn_rd_valid,
   output dn_rd_req_t o_dn_rd,
-  input  logic i_dn_rd_ready,
-  input  logic i_dn_early_valid,
-  input  dn_early_t i_dn_early,
-  input  logic i_dn_rsp_valid,
-  input  dn_rd_rsp_t i_dn_rsp,
+  input logic i_dn_rd_ready,
+  input logic i_dn_early_valid,
+  input dn_early_t i_dn_early,
+  input logic i_dn_rsp_valid,
+  input dn_rd_rsp_t i_dn_rsp,
   output logic o_dn_wr_valid,
   output dn_wr_req_t o_dn_wr,
-  input  logic i_dn_wr_ready,
-  input  logic i_dn_sig_valid,
-  input  dn_sig_t i_dn_sig,
-  input  logic i_dn_b_valid,
-  input  dn_b_t i_dn_b,
+  input logic i_dn_wr_ready,
+  input logic i_dn_sig_valid,
+  input dn_sig_t i_dn_sig,
+  input logic i_dn_b_valid,
+  input dn_b_t i_dn_b,
   output logic o_rekey_req_valid,
   output rekey_req_t o_rekey_req,
-  input  logic i_rekey_req_ready,
-  input  rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
+  input logic i_rekey_req_ready,
+  input rekey_lock_t [REKEY_SLOTS-1:0] i_rekey_lock,
   output logic [REKEY_SLOTS-1:0] o_rekey_drained,
-  input  logic i_rekey_done_valid,
-  input  rekey_done_t i_rekey_done,
+  input logic i_rekey_done_valid,
+  input rekey_done_t i_rekey_done,
   output err_rpt_t o_err_rd,
   output err_rpt_t o_err_wr,
   output logic o_evt_read,
@@ -89,24 +89,10 @@ module imc_mee_up_axi
   localparam int unsigned RD_W = $clog2(READ_TRACKERS);
   localparam int unsigned WR_W = $clog2(WRITE_TRACKERS);
   localparam int unsigned TW_COUNT_W = 5;
-  localparam logic [1:0] CLASS_PROT = 2'd0;
-  localparam logic [1:0] CLASS_BYPASS = 2'd1;
-  localparam logic [1:0] CLASS_SLVERR = 2'd2;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // Operation identifier to tracker slot
   function automatic logic [SLOT_W-1:0] op_slot(op_t op);
     op_slot = op.write ? (SLOT_W'(op.index) + SLOT_W'(READ_TRACKERS)) : SLOT_W'(op.index);
-  endfunction
-
-  // Find the first clear bit
-  function automatic logic [SLOT_W-1:0] first_clear(logic [OPS-1:0] bits, int unsigned low,
-                                                    int unsigned high);
-    first_clear = '0;
-    for (int i = OPS - 1; i >= 0; i--) begin
-      if ((i >= low) && (i < high) && !bits[i]) first_clear = SLOT_W'(i);
-    end
   endfunction
 
   logic lockdown;
@@ -116,20 +102,28 @@ module imc_mee_up_axi
   logic [OPS-1:0] live;
   logic [OPS-1:0] free;
   logic [OPS-1:0] bypass;
-  rline_t rline [OPS];
-  line_addr_t line [OPS];
-  logic [SLOT_W-1:0] src [OPS];
+  logic [OPS-1:0] slverr;
+  logic [OPS-1:0] decerr;
+  rline_t rline[OPS];
+  line_addr_t line[OPS];
+  logic [SLOT_W-1:0] src[OPS];
   logic [OPS-1:0] need_ctr;
   logic [OPS-1:0] ctr_inc;
   logic [OPS-1:0] need_tag;
   logic [OPS-1:0] need_dnr;
   logic [OPS-1:0] need_aes;
   logic [OPS-1:0] need_move;
-  logic [1:0] move_kind [OPS];
-  logic [1:0] early_mode [OPS];
-  logic [OPS-1:0] need_dnw;
+  logic [1:0] move_kind[OPS];
+  logic [OPS-1:0] move_rdata;
+  logic [1:0] early_mode[OPS];
+  logic [WRITE_TRACKERS-1:0] need_dnw;
   logic [OPS-1:0] need_rk;
   logic [OPS-1:0] done;
+  logic [OPS-1:0] encrypting;
+  logic [(1 << SLOT_W)-1:0] encrypting_pad;
+  logic [WRITE_TRACKERS-1:0] retire;
+  logic [6:0] bpos[WRITE_TRACKERS];
+  logic [6:0] b_pos;
   logic [OPS-1:0] fail;
   logic [OPS-1:0] zero;
   logic [OPS-1:0] busy;
@@ -152,6 +146,12 @@ module imc_mee_up_axi
   logic aw_op_ready;
   logic aw_busy;
 
+  // An AW that may span lines: the AR beside it waits a cycle. The test is kept simple,
+  // single beats and FIXED bursts, since the exact one runs through the burst arithmetic.
+  logic aw_multi;
+
+  assign aw_multi = (i_up_awlen != '0) && (i_up_awburst != 2'b00);
+
   imc_mee_up_burst u_ar_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -162,6 +162,7 @@ module imc_mee_up_axi
     .i_burst(i_up_arburst),
     .i_valid(i_up_arvalid),
     .o_ready(o_up_arready),
+    .i_take_ok(!(i_up_awvalid && o_up_awready && aw_multi)),
     .o_op_valid(ar_op_valid),
     .o_op_id(ar_op_id),
     .o_op_line(ar_op_line),
@@ -181,6 +182,7 @@ module imc_mee_up_axi
     .i_burst(i_up_awburst),
     .i_valid(i_up_awvalid),
     .o_ready(o_up_awready),
+    .i_take_ok(!ar_busy),
     .o_op_valid(aw_op_valid),
     .o_op_id(aw_op_id),
     .o_op_line(aw_op_line),
@@ -208,7 +210,10 @@ module imc_mee_up_axi
     .o_wr_rline(wr_rline)
   );
 
-  // Create line operations; a line that gets an error takes no tracker
+  // Create line operations; a line that gets an error takes no tracker. Lines of one burst
+  // are created over several cycles, so a burst on the other channel waits until they are
+  // all created: neither channel accepts a burst while the other splits one, and an AR
+  // is not taken beside an AW of several lines, since the AW counts first.
   logic r_full;
   logic b_full;
   logic wop_full;
@@ -221,16 +226,42 @@ module imc_mee_up_axi
   logic rd_take;
   logic wr_take;
 
-  assign rd_slot = first_clear(live, 0, READ_TRACKERS);
-  assign wr_slot = first_clear(live, READ_TRACKERS, OPS);
-  assign rd_slot_any = !(&live[READ_TRACKERS-1:0]);
-  assign wr_slot_any = !(&live[OPS-1:READ_TRACKERS]);
-  assign ar_op_ready = rd_slot_any && !r_full;
+  logic [RD_W-1:0] rd_free_index;
+  logic [WR_W-1:0] wr_free_index;
+
+  imc_mee_up_first #(
+    .WIDTH(READ_TRACKERS)
+  ) u_rd_free (
+    .i_bits (~live[READ_TRACKERS-1:0]),
+    .o_any  (rd_slot_any),
+    .o_index(rd_free_index)
+  );
+
+  imc_mee_up_first #(
+    .WIDTH(WRITE_TRACKERS)
+  ) u_wr_free (
+    .i_bits (~live[OPS-1:READ_TRACKERS]),
+    .o_any  (wr_slot_any),
+    .o_index(wr_free_index)
+  );
+
+  assign rd_slot = SLOT_W'(rd_free_index);
+  assign wr_slot = SLOT_W'(wr_free_index) + SLOT_W'(READ_TRACKERS);
+  assign ar_op_ready = rd_slot_any && !r_full && !aw_busy;
   assign aw_op_ready = wr_slot_any && !b_full && !wop_full;
-  assign rd_take = ar_op_valid && ar_op_ready;
-  assign wr_take = aw_op_valid && aw_op_ready;
-  assign rd_new = rd_take && (rd_class <= CLASS_BYPASS);
-  assign wr_new = wr_take && (wr_class <= CLASS_BYPASS);
+  assign rd_take = ar_op_valid && (ar_busy ? ar_op_ready : o_up_arready);
+  assign wr_take = aw_op_valid && (aw_busy ? aw_op_ready : o_up_awready);
+  assign rd_new = rd_take;
+  assign wr_new = wr_take;
+
+  // Keep the region class for the settle cycle, off the path that creates the operation
+  logic [1:0] rd_class_r;
+  logic [1:0] wr_class_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_class_r <= rd_class;
+    wr_class_r <= wr_class;
+  end
 
   // Same-line compare
   logic rd_settle;
@@ -247,7 +278,7 @@ module imc_mee_up_axi
   logic [SLOT_W-1:0] wr_src;
 
   imc_mee_up_hazard #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_hazard (
     .i_clk(i_clk),
@@ -319,7 +350,7 @@ module imc_mee_up_axi
   assign b_valid = i_dn_b_valid && (i_dn_b.src == DN_SRC_UP);
 
   imc_mee_up_track #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_track (
     .i_clk(i_clk),
@@ -327,20 +358,21 @@ module imc_mee_up_axi
     .i_lockdown(lockdown),
     .i_rd_new(rd_new),
     .i_rd_slot(rd_slot),
-    .i_rd_bypass(rd_class == CLASS_BYPASS),
     .i_rd_rline(rd_rline),
     .i_wr_new(wr_new),
     .i_wr_slot(wr_slot),
-    .i_wr_bypass(wr_class == CLASS_BYPASS),
     .i_wr_rline(wr_rline),
+    .i_wr_bpos(b_pos),
     .i_rd_settle(rd_settle),
     .i_rd_settle_slot(rd_settle_slot),
+    .i_rd_settle_class(rd_class_r),
     .i_rd_pred_valid(rd_pred_valid),
     .i_rd_pred(rd_pred),
     .i_rd_src_valid(rd_src_valid),
     .i_rd_src(rd_src),
     .i_wr_settle(wr_settle),
     .i_wr_settle_slot(wr_settle_slot),
+    .i_wr_settle_class(wr_class_r),
     .i_wr_pred_valid(wr_pred_valid),
     .i_wr_pred(wr_pred),
     .i_wr_src_valid(wr_src_valid),
@@ -394,6 +426,8 @@ module imc_mee_up_axi
     .o_live(live),
     .o_free(free),
     .o_bypass(bypass),
+    .o_slverr(slverr),
+    .o_decerr(decerr),
     .o_rline(rline),
     .o_src(src),
     .o_need_ctr(need_ctr),
@@ -403,11 +437,16 @@ module imc_mee_up_axi
     .o_need_aes(need_aes),
     .o_need_move(need_move),
     .o_move_kind(move_kind),
+    .o_move_rdata(move_rdata),
     .o_early_mode(early_mode),
     .o_need_dnw(need_dnw),
     .o_need_rk(need_rk),
     .o_done(done),
+    .o_encrypting(encrypting),
+    .o_retire(retire),
+    .o_bpos(bpos),
     .o_fail(fail),
+    .o_error(wr_error),
     .o_zero(zero),
     .o_busy(busy),
     .o_ctr_passed(ctr_passed)
@@ -417,7 +456,7 @@ module imc_mee_up_axi
   logic issue_busy;
 
   imc_mee_up_issue #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_issue (
     .i_clk(i_clk),
@@ -446,7 +485,8 @@ module imc_mee_up_axi
     .o_tw_count(tw_count),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
-    .i_ctr_rsp(i_ctr_rsp),
+    .i_ctr_rsp_status(i_ctr_rsp.status),
+    .i_ctr_rsp_ctr(i_ctr_rsp.ctr),
     .i_sig_valid(sig_valid),
     .i_sig_slot(op_slot(op_t'(i_dn_sig.tag))),
     .i_sig_mac(i_dn_sig.mac),
@@ -479,16 +519,14 @@ module imc_mee_up_axi
   logic wpath_busy;
 
   imc_mee_up_wpath #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_wpath (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_op_push(wr_take),
-    .i_op_has(wr_new),
     .i_op_index(WR_W'(wr_slot - SLOT_W'(READ_TRACKERS))),
     .i_op_beats(aw_op_beats),
-    .i_op_bypass(wr_class == CLASS_BYPASS),
     .o_op_full(wop_full),
     .i_wdata(i_up_wdata),
     .i_wstrb(i_up_wstrb),
@@ -497,7 +535,6 @@ module imc_mee_up_axi
     .o_line_valid(wline_valid),
     .o_line_index(wline_index),
     .o_line_full(wline_full),
-    .o_line_bypass(wline_bypass),
     .o_line_data(wline_data),
     .o_line_strb(wline_strb),
     .i_line_ready(wline_ready),
@@ -508,10 +545,19 @@ module imc_mee_up_axi
 
   assign wdata_full = wline_full;
 
-  // Line data path
+  // Bypass flag of the finished line's write tracker
+  logic [(1 << WR_W)-1:0] wr_bypass;
+
+  assign wr_bypass = (1 << WR_W)'(bypass[OPS-1:READ_TRACKERS]);
+  assign wline_bypass = wr_bypass[wline_index];
+
+  // Line data path; a keystream for a write in its encryption step goes to its own RAM
+  assign encrypting_pad = (1 << SLOT_W)'(encrypting);
+
   logic r_ram_read;
   logic [RD_W-1:0] r_ram_index;
   logic r_ram_hold;
+  logic r_ram_busy;
   data_t r_ram_data;
   logic fast_valid;
   logic [RD_W-1:0] fast_index;
@@ -519,7 +565,7 @@ module imc_mee_up_axi
   logic data_busy;
 
   imc_mee_up_data #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_data (
     .i_clk(i_clk),
@@ -530,6 +576,7 @@ module imc_mee_up_axi
     .i_src(src),
     .i_need_move(need_move),
     .i_move_kind(move_kind),
+    .i_move_rdata(move_rdata),
     .i_early_mode(early_mode),
     .i_need_dnw(need_dnw),
     .o_move_take(move_take),
@@ -541,6 +588,7 @@ module imc_mee_up_axi
     .o_event(event_kind),
     .o_event_move(event_move),
     .i_aes_valid(aes_rsp_valid),
+    .i_aes_encrypt(encrypting_pad[op_slot(op_t'(i_aes_rsp.tag))]),
     .i_aes_slot(op_slot(op_t'(i_aes_rsp.tag))),
     .i_aes_keystream(i_aes_rsp.keystream),
     .i_aes_mask(i_aes_rsp.mask),
@@ -563,6 +611,7 @@ module imc_mee_up_axi
     .i_r_read(r_ram_read),
     .i_r_index(r_ram_index),
     .i_r_hold(r_ram_hold),
+    .o_r_busy(r_ram_busy),
     .o_r_data(r_ram_data),
     .o_fast_valid(fast_valid),
     .o_fast_index(fast_index),
@@ -581,10 +630,8 @@ module imc_mee_up_axi
   // R and B in order
   logic resp_busy;
 
-  assign wr_error = fail;
-
   imc_mee_up_resp #(
-    .READ_TRACKERS(READ_TRACKERS),
+    .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_resp (
     .i_clk(i_clk),
@@ -592,23 +639,23 @@ module imc_mee_up_axi
     .i_lockdown(lockdown),
     .i_r_push(rd_take),
     .i_r_id(ar_op_id),
-    .i_r_has(rd_new),
     .i_r_index(RD_W'(rd_slot)),
     .i_r_beats(ar_op_beats),
     .i_r_last(ar_op_last),
-    .i_r_resp((rd_class == CLASS_SLVERR) ? RESP_SLVERR : RESP_DECERR),
     .o_r_full(r_full),
     .i_b_push(wr_take),
     .i_b_id(aw_op_id),
-    .i_b_has(wr_new),
-    .i_b_index(WR_W'(wr_slot - SLOT_W'(READ_TRACKERS))),
     .i_b_last(aw_op_last),
-    .i_b_resp((wr_class == CLASS_SLVERR) ? RESP_SLVERR : RESP_DECERR),
     .o_b_full(b_full),
+    .o_b_pos(b_pos),
+    .i_retire(retire),
+    .i_bpos(bpos),
     .i_done(done),
     .i_fail(fail),
     .i_zero(zero),
     .i_bypass(bypass),
+    .i_slverr(slverr),
+    .i_decerr(decerr),
     .i_wr_error(wr_error),
     .o_rd_answer(rd_answer),
     .o_rd_answer_slot(rd_answer_slot),
@@ -617,6 +664,7 @@ module imc_mee_up_axi
     .o_ram_read(r_ram_read),
     .o_ram_index(r_ram_index),
     .o_ram_hold(r_ram_hold),
+    .i_ram_busy(r_ram_busy),
     .i_ram_data(r_ram_data),
     .i_fast_valid(fast_valid),
     .i_fast_index(fast_index),
@@ -649,14 +697,25 @@ module imc_mee_up_axi
     .o_drained(o_rekey_drained)
   );
 
-  // Write errors from DRAM
+  // Write errors from DRAM, with the line taken from a table padded for the slot index
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  line_addr_t line_pad[SLOTS];
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_line_pad
+    if (i < OPS) begin : g_used
+      assign line_pad[i] = line[i];
+    end else begin : g_spare
+      assign line_pad[i] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_wr <= '0;
     end else begin
       o_err_wr.valid <= b_valid && i_dn_b.error;
-      o_err_wr.kind <= ERR_WRITE;
-      o_err_wr.addr <= {line[op_slot(op_t'(i_dn_b.tag))], 6'b0};
+      o_err_wr.kind  <= ERR_WRITE;
+      o_err_wr.addr  <= {line_pad[op_slot(op_t'(i_dn_b.tag))], 6'b0};
     end
   end
 
@@ -668,18 +727,26 @@ module imc_mee_up_axi
   assign unused_inputs = ^{i_up_wlast, ctr_passed};
 
 `ifndef SYNTHESIS
-  a_ar_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_up_arvalid && !o_up_arready |=> i_up_arvalid)
-    else $error("AR withdrawn while stalled");
-  a_rsp_src: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_valid |-> $past(early_valid, RD_EARLY))
-    else $error("DRAM answer without its early notice");
-  a_ctr_rsp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ctr_rsp_valid |-> live[op_slot(i_ctr_rsp.op)])
-    else $error("counter answer for a free tracker");
-  a_b_err_report: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("AR withdrawn while stalled");
+  a_rsp_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> $past(
+      early_valid, RD_EARLY
+  ) && (i_dn_rsp.tag == $past(
+      i_dn_early.tag, RD_EARLY
+  )))
+  else $error("DRAM answer without its early notice");
+  a_ctr_rsp_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctr_rsp_valid |-> live[op_slot(
+      i_ctr_rsp.op
+  )])
+  else $error("counter answer for a free tracker");
+  a_b_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_valid && i_dn_b.error |=> o_err_wr.valid)
-    else $error("write error not reported");
+  else $error("write error not reported");
 `endif
 
 endmodule

@@ -3,21 +3,22 @@
 module imc_mee_up_burst
   import imc_mee_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [ID_W-1:0] i_id,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [7:0] i_len,
-  input  logic [2:0] i_size,
-  input  logic [1:0] i_burst,
-  input  logic i_valid,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [ID_W-1:0] i_id,
+  input logic [ADDR_W-1:0] i_addr,
+  input logic [7:0] i_len,
+  input logic [2:0] i_size,
+  input logic [1:0] i_burst,
+  input logic i_valid,
   output logic o_ready,
+  input logic i_take_ok,
   output logic o_op_valid,
   output logic [ID_W-1:0] o_op_id,
   output line_addr_t o_op_line,
   output logic [7:0] o_op_beats,
   output logic o_op_last,
-  input  logic i_op_ready,
+  input logic i_op_ready,
   output logic o_busy
 );
 
@@ -36,6 +37,7 @@ module imc_mee_up_burst
   logic [2:0] size_r;
   logic stepping_r;
   logic [WRAP_LINES_W-1:0] wrap_mask_r;
+  logic wrap_r;
 
   // Current line of the burst, from the register or the channel
   line_addr_t line;
@@ -44,9 +46,10 @@ module imc_mee_up_burst
   logic [2:0] size;
   logic stepping;
   logic [WRAP_LINES_W-1:0] wrap_mask;
+  logic wrap;
   logic [OFFSET_W:0] room;
-  logic [OFFSET_W-1:0] aligned;
-  logic [8:0] beats_left;
+  logic [OFFSET_W:0] line_beats;
+  logic [OFFSET_W-1:0] used_beats;
   logic [7:0] beats;
   logic last;
   logic take;
@@ -71,19 +74,55 @@ module imc_mee_up_burst
   assign size = active_r ? size_r : in_size;
   assign stepping = active_r ? stepping_r : in_stepping;
   assign wrap_mask = active_r ? wrap_mask_r : in_wrap_mask;
+  assign wrap = active_r ? wrap_r : (i_burst == BURST_WRAP);
 
   // Count the beats that stay in the current line
-  assign aligned = offset & ~((OFFSET_W'(1) << size) - OFFSET_W'(1));
-  assign room = ((OFFSET_W + 1)'(LINE_BYTES) - {1'b0, aligned}) >> size;
-  assign beats_left = {1'b0, remain} + 9'd1;
-  assign last = !stepping || (beats_left <= 9'(room));
+  // Beats of the line, less those before the offset, by a case on the size for depth
+  always_comb begin
+    unique case (size)
+      3'd0: begin
+        line_beats = 7'd64;
+        used_beats = offset;
+      end
+      3'd1: begin
+        line_beats = 7'd32;
+        used_beats = {1'b0, offset[5:1]};
+      end
+      3'd2: begin
+        line_beats = 7'd16;
+        used_beats = {2'b0, offset[5:2]};
+      end
+      3'd3: begin
+        line_beats = 7'd8;
+        used_beats = {3'b0, offset[5:3]};
+      end
+      3'd4: begin
+        line_beats = 7'd4;
+        used_beats = {4'b0, offset[5:4]};
+      end
+      3'd5: begin
+        line_beats = 7'd2;
+        used_beats = {5'b0, offset[5]};
+      end
+      default: begin
+        line_beats = 7'd1;
+        used_beats = '0;
+      end
+    endcase
+  end
+
+  assign room  = line_beats - {1'b0, used_beats};
+  assign last  = !stepping || ({1'b0, remain} < 9'(room));
   assign beats = last ? remain : 8'(room - 1'b1);
 
   // Step to the next line, wrapping inside the container of a WRAP burst
   always_comb begin
     line_next = line + 1'b1;
-    line_next[WRAP_LINES_W-1:0] = (line[WRAP_LINES_W-1:0] & ~wrap_mask)
-                                  | (line_next[WRAP_LINES_W-1:0] & wrap_mask);
+    if (wrap) begin
+      line_next[LINE_ADDR_W-1:WRAP_LINES_W] = line[LINE_ADDR_W-1:WRAP_LINES_W];
+      line_next[WRAP_LINES_W-1:0] = (line[WRAP_LINES_W-1:0] & ~wrap_mask)
+                                    | (line_next[WRAP_LINES_W-1:0] & wrap_mask);
+    end
   end
 
   assign o_op_valid = active_r || i_valid;
@@ -91,9 +130,9 @@ module imc_mee_up_burst
   assign o_op_line = line;
   assign o_op_beats = beats;
   assign o_op_last = last;
-  assign o_ready = i_rst_n && !active_r && i_op_ready;
+  assign o_ready = i_rst_n && !active_r && i_op_ready && i_take_ok;
   assign o_busy = active_r;
-  assign take = o_op_valid && i_op_ready;
+  assign take = (active_r && i_op_ready) || (i_valid && o_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,29 +143,36 @@ module imc_mee_up_burst
   end
 
   always_ff @(posedge i_clk) begin
-    if (take && !last) begin
-      line_r <= line_next;
+    // Load the next line on every take; the register is unused once the last line is out
+    if (take) begin
+      line_r   <= line_next;
       offset_r <= '0;
-      remain_r <= remain - beats - 8'd1;
+      remain_r <= remain - 8'(room);
       if (!active_r) begin
         id_r <= i_id;
         size_r <= in_size;
         stepping_r <= in_stepping;
         wrap_mask_r <= in_wrap_mask;
+        wrap_r <= (i_burst == BURST_WRAP);
       end
     end
   end
 
 `ifndef SYNTHESIS
-  a_addr_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(i_addr) && $stable(i_len))
-    else $error("address channel changed while stalled");
-  a_size_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_size <= SIZE_MAX)
-    else $error("beat wider than the data bus");
-  a_beats_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid |-> beats <= remain)
-    else $error("line takes more beats than the burst has left");
+  a_addr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !o_ready |=> i_valid && $stable(
+      i_addr
+  ) && $stable(
+      i_len
+  ))
+  else $error("address channel changed while stalled");
+  a_size_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_size <= SIZE_MAX)
+  else $error("beat wider than the data bus");
+  a_beats_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> beats <= remain)
+  else $error("line takes more beats than the burst has left");
 `endif
 
 endmodule

@@ -1,13 +1,13 @@
 // Round-robin request picker
 
 module imc_mee_up_pick #(
-  parameter int unsigned WIDTH = 8,
+  parameter  int unsigned WIDTH   = 8,
   localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [WIDTH-1:0] i_req,
-  input  logic i_take,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [WIDTH-1:0] i_req,
+  input logic i_take,
   output logic o_valid,
   output logic [INDEX_W-1:0] o_index
 );
@@ -17,17 +17,11 @@ module imc_mee_up_pick #(
   logic upper_any;
   logic [INDEX_W-1:0] upper_index;
   logic [INDEX_W-1:0] lower_index;
+  logic lower_any;
   logic held_r;
   logic [INDEX_W-1:0] held_index_r;
   logic held_live;
-
-  // Find the first set bit from the bottom
-  function automatic logic [INDEX_W-1:0] first_set(logic [WIDTH-1:0] bits);
-    first_set = '0;
-    for (int i = WIDTH - 1; i >= 0; i--) begin
-      if (bits[i]) first_set = INDEX_W'(i);
-    end
-  endfunction
+  logic [(1 << INDEX_W)-1:0] req_padded;
 
   // Prefer requests at or above the pointer
   always_comb begin
@@ -36,13 +30,26 @@ module imc_mee_up_pick #(
     end
   end
 
-  assign upper_any = |upper;
-  assign upper_index = first_set(upper);
-  assign lower_index = first_set(i_req);
+  imc_mee_up_first #(
+    .WIDTH(WIDTH)
+  ) u_upper (
+    .i_bits (upper),
+    .o_any  (upper_any),
+    .o_index(upper_index)
+  );
+
+  imc_mee_up_first #(
+    .WIDTH(WIDTH)
+  ) u_lower (
+    .i_bits (i_req),
+    .o_any  (lower_any),
+    .o_index(lower_index)
+  );
 
   // Keep offering a stalled choice while it still requests, so the channel holds steady
-  assign held_live = held_r && i_req[held_index_r];
-  assign o_valid = |i_req;
+  assign req_padded = (1 << INDEX_W)'(i_req);
+  assign held_live = held_r && req_padded[held_index_r];
+  assign o_valid = lower_any;
   assign o_index = held_live ? held_index_r : (upper_any ? upper_index : lower_index);
 
   always_ff @(posedge i_clk) begin
@@ -60,10 +67,12 @@ module imc_mee_up_pick #(
   end
 
 `ifndef SYNTHESIS
-  a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
-    else $error("pick taken with no request");
-  a_pick_requests: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_req[o_index])
-    else $error("picked index does not request");
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
+  else $error("pick taken with no request");
+  a_pick_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> req_padded[o_index])
+  else $error("picked index does not request");
 `endif
 
 endmodule
