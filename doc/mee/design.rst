@@ -85,7 +85,8 @@ TAG_READ answers with the line's tag, at once on a hit and after the fill on a
 miss, or TAG_FAIL_READ on a downstream error of the fill. TAG_WRITE has no
 answer. A write to a missing block allocates it and merges into its fill.
 Requests to one block take effect in acceptance order. The upstream unit sends
-a line's TAG_WRITE only once every older read of that line holds its tag, took
+a line's TAG_READ no earlier than the acceptance of its CTR_LOOKUP, and its
+TAG_WRITE only once every older read of that line holds its tag, took
 forwarded data, or has ended. A write tracker is freed only after its
 TAG_WRITE has been accepted.
 
@@ -116,7 +117,7 @@ Downstream writes
 A source sends ``dn_wr_req_t`` with its tag, kind, address, beat, strobes
 and mask. A DN_NODE beat is written with P_7(body) XOR mask in bits 511:448.
 A DN_DATA beat is written as given, and ``dn_sig_t`` returns its data tag,
-P_8(beat) XOR mask, before its B. Only DN_PLAIN writes use the strobes. Each
+P_8(beat) XOR mask, before its B and in the order the writes were accepted. Only DN_PLAIN writes use the strobes. Each
 write gets exactly one ``dn_b_t``. Writes of one source to one address leave
 in acceptance order, with AWID set to bits 13:6 of the address. After
 lockdown, a write that has not left is answered with an error B at once.
