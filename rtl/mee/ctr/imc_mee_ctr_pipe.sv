@@ -126,6 +126,7 @@ module imc_mee_ctr_pipe
   logic [WAYS-1:0] b_way_valid;
   logic [WAYS-1:0] b_way_dirty;
   logic [WAYS-1:0] b_way_pinned;
+  logic [WAYS-1:0] b_way_walk_pinned;
   logic b_victim_found;
   logic [WAY_W-1:0] b_victim_way;
   logic b_victim_valid;
@@ -248,6 +249,7 @@ module imc_mee_ctr_pipe
     .i_init_clear(i_init_clear),
     .i_rd_valid(a_valid),
     .i_rd_set(a_set),
+    .i_valid(b_valid_r),
     .i_set(b_set_r),
     .i_node(b_op_r.node),
     .o_hit(b_hit),
@@ -258,6 +260,7 @@ module imc_mee_ctr_pipe
     .o_way_valid(b_way_valid),
     .o_way_dirty(b_way_dirty),
     .o_way_pinned(b_way_pinned),
+    .o_way_walk_pinned(b_way_walk_pinned),
     .o_victim_found(b_victim_found),
     .o_victim_way(b_victim_way),
     .o_victim_valid(b_victim_valid),
@@ -323,8 +326,6 @@ module imc_mee_ctr_pipe
     b_slot_pin = 1'b0;
     b_slot_unpin = 1'b0;
     o_park = 1'b0;
-    o_park_new = 1'b0;
-    o_park_job = i_cam_job;
     o_park_dirty = needs_dirty;
     o_mshr_alloc = 1'b0;
     o_mshr_install = 1'b0;
@@ -372,9 +373,7 @@ module imc_mee_ctr_pipe
             end else if (b_op_r.kind == PK_REPLAY) begin
               o_res.res = retry ? RES_RETRY : RES_REJECT;
             end else begin
-              o_park = 1'b1;
-              o_park_new = 1'b1;
-              o_park_job = i_free_job;
+              o_park   = 1'b1;
               b_action = leaf_port || inc ? ACT_NONE : ACT_MISS;
             end
           end
@@ -388,15 +387,17 @@ module imc_mee_ctr_pipe
           end else if (b_hit) begin
             b_read   = 1'b1;
             b_action = (b_op_r.node.level != '0) ? ACT_PC : ACT_NONE;
-            if (b_op_r.dirty_mode && !b_pin_room) begin
+            if (b_op_r.pin && !b_pin_room) begin
               o_res.res = RES_PIN_OUT;
             end else begin
               o_res.res  = RES_HIT;
-              b_walk_pin = b_op_r.dirty_mode;
+              b_walk_pin = b_op_r.pin;
             end
-          end else begin
+          end else if (b_op_r.alloc) begin
             o_res.res = RES_FETCH;
             o_mshr_alloc = 1'b1;
+          end else begin
+            o_res.res = RES_MISS;
           end
         end
 
@@ -438,7 +439,8 @@ module imc_mee_ctr_pipe
           o_wb_alloc_flush = 1'b1;
           if (b_way_valid[b_flush_way] && b_way_dirty[b_flush_way]
               && i_flush_mark[ROW_W'(b_op_r.row)]) begin
-            if (i_wb_space) begin
+            // A node pinned by a walk may be about to change under its nonce; it waits
+            if (i_wb_space && !b_way_walk_pinned[b_flush_way]) begin
               b_action = ACT_FLUSH;
               b_read = 1'b1;
               b_wb = 1'b1;
@@ -456,6 +458,10 @@ module imc_mee_ctr_pipe
     end
   end
 
+  // The walk a request would park on is known before the tag compare, so only the park
+  // enable waits for the hit
+  assign o_park_new = !i_cam_hit;
+  assign o_park_job = i_cam_hit ? i_cam_job : i_free_job;
   assign o_park_page = b_op_r.node.index;
   assign o_park_client = b_op_r.client;
   assign o_mshr_alloc_node = b_op_r.node;
@@ -538,11 +544,11 @@ module imc_mee_ctr_pipe
     end
   end
 
-  // Node after a step: the child's counter goes up and the node takes its new nonce
+  // Node after a step: the dirty ancestor counts its child up, and the child takes that count
+  // as its nonce with its body unchanged
   always_comb begin
     c_new_node = c_body;
-    c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
-    if (c_level_r == '0) c_new_node = c_body;
+    if (c_top_r) c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
   end
 
   assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_child_r[2:0]];
@@ -581,9 +587,7 @@ module imc_mee_ctr_pipe
       wr_row_r  <= c_row_r;
       wr_data_r <= c_wdata;
     end
-    if (c_action_r == ACT_STEP && (c_root_r || c_level_r != '0)) begin
-      step_value_r <= c_step_value;
-    end
+    if (c_action_r == ACT_STEP && c_top_r) step_value_r <= c_step_value;
   end
 
   // Victim and FLUSH copies to the write-back queue
@@ -668,9 +672,10 @@ module imc_mee_ctr_pipe
   a_probe_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc |-> i_mshr_free_count != '0)
   else $error("probe found no free MSHR");
-  a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park && o_park_new |-> !i_cam_hit)
-  else $error("second walk for one leaf");
+  a_park_existing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_park && !o_park_new |-> b_op_r.kind == PK_CLIENT)
+  else $error("replay parked on its own walk again");
   a_leaf_drop_pinned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_slot_pin |-> b_hit)
   else $error("pin of an entry that is not cached");
@@ -684,53 +689,63 @@ module imc_mee_ctr_pipe
   node_id_t shadow_node[ENTRIES];
   logic [ENTRIES-1:0] shadow_valid;
   logic [ENTRY_W-1:0] shadow_entry[ENTRIES];
-  int shadow_row_of[node_id_t];
-  int unsigned check_row;
+  logic [ROW_W-1:0] check_row;
+  logic walking_q;
+  logic check_known;
+  node_ctr_t check_nonce;
+  node_ctr_t check_expected;
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) c_node_r <= b_op_r.node;
+    if (c_action_r == ACT_INSTALL) shadow_node[c_row_r] <= c_node_r;
+    if (c_we) shadow_entry[c_row_r] <= c_wdata;
   end
 
-  always @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init_clear) begin
-      shadow_valid = '0;
-      shadow_row_of.delete();
-      check_row = 0;
+      shadow_valid <= '0;
+      check_row <= '0;
+      walking_q <= 1'b0;
     end else begin
-      if (c_action_r == ACT_INSTALL) begin
-        if (shadow_valid[c_row_r]) shadow_row_of.delete(shadow_node[c_row_r]);
-        shadow_node[c_row_r] = c_node_r;
-        shadow_valid[c_row_r] = 1'b1;
-        shadow_row_of[c_node_r] = int'(c_row_r);
-      end
-      if (c_we) shadow_entry[c_row_r] = c_wdata;
-      if (!i_walking && shadow_valid[check_row]) begin
-        node_id_t  node;
-        node_id_t  parent;
-        node_ctr_t nonce;
-        node = shadow_node[check_row];
-        nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
-        parent.level = node.level + 1'b1;
-        parent.index = node.index >> 3;
-        if (node.level == i_tree_levels) begin
-          a_nonce_root :
-          assert (nonce == o_root[ROOT_IDX_W'(node.index)])
-          else
-            $error("nonce of node %0d.%0d differs from its root counter", node.level, node.index);
-        end else if (shadow_row_of.exists(parent)) begin
-          logic [ENTRY_W-1:0] parent_entry;
-          parent_entry = shadow_entry[shadow_row_of[parent]];
-          a_nonce_parent :
-          assert (nonce == parent_entry[NODE_CTR_W*node.index[2:0]+:NODE_CTR_W])
-          else
-            $error(
-                "nonce of node %0d.%0d differs from its parent's counter", node.level, node.index
-            );
-        end
-      end
-      check_row = (check_row + 1) % ENTRIES;
+      if (c_action_r == ACT_INSTALL) shadow_valid[c_row_r] <= 1'b1;
+      check_row <= check_row + 1'b1;
+      walking_q <= i_walking;
     end
   end
+
+  // Counter for the checked entry, from its cached parent or the root
+  always_comb begin
+    node_id_t node;
+    node_id_t parent;
+    logic [SET_W-1:0] parent_set;
+    node = shadow_node[check_row];
+    parent.level = node.level + 1'b1;
+    parent.index = node.index >> 3;
+    parent_set = SET_W'(node_set(parent, SET_W));
+    check_nonce = shadow_entry[check_row][ENTRY_W-1:BODY_W];
+    check_known = 1'b0;
+    check_expected = '0;
+    if (node.level == i_tree_levels) begin
+      check_known = 1'b1;
+      check_expected = o_root[ROOT_IDX_W'(node.index)];
+    end else begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (shadow_valid[{parent_set, WAY_W'(way)}]
+            && shadow_node[{parent_set, WAY_W'(way)}] == parent) begin
+          check_known = 1'b1;
+          check_expected = shadow_entry[{
+            parent_set, WAY_W'(way)
+          }][NODE_CTR_W*node.index[2:0]+:NODE_CTR_W];
+        end
+      end
+    end
+  end
+
+  a_nonce_parent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_walking && !walking_q && shadow_valid[check_row] && check_known
+    |-> check_nonce == check_expected)
+  else $error("nonce of a cached node differs from its parent's counter");
 `endif
 
 endmodule

@@ -52,6 +52,7 @@ module imc_mee_ctr_walk
   input logic [MSHRS-1:0] i_read_error,
   input logic [MSHRS-1:0] i_match,
   output logic [MSHRS-1:0] o_release,
+  output logic [JOB_W-1:0] o_release_job,
 
   // Operations for the pipeline
   output logic o_walk_valid,
@@ -70,14 +71,18 @@ module imc_mee_ctr_walk
   output logic o_idle
 );
 
-  typedef enum logic [2:0] {
-    J_IDLE   = 3'd0,
-    J_TOKEN  = 3'd1,
-    J_PROBE  = 3'd2,
-    J_FETCH  = 3'd3,
-    J_STEP   = 3'd4,
-    J_REPLAY = 3'd5,
-    J_FAIL   = 3'd6
+  typedef enum logic [3:0] {
+    J_IDLE       = 4'd0,
+    J_TOKEN      = 4'd1,
+    J_PROBE      = 4'd2,
+    J_GET        = 4'd3,
+    J_PIN_TOP    = 4'd4,
+    J_PIN_CHILD  = 4'd5,
+    J_STEP       = 4'd6,
+    J_STEP_CHILD = 4'd7,
+    J_FETCH      = 4'd8,
+    J_REPLAY     = 4'd9,
+    J_FAIL       = 4'd10
   } job_state_e;
 
   // Walks
@@ -106,7 +111,9 @@ module imc_mee_ctr_walk
   logic token_r;
   logic [JOB_W-1:0] token_job_r;
   logic [JOB_W-1:0] token_next_r;
-  logic step_last_r;
+  logic [PATH_NODES-1:0] cached_r;
+  logic holder_busy;
+  logic step_done;
 
   level_t tree_top;
   logic [WAITER_W-1:0] free_waiter;
@@ -114,6 +121,8 @@ module imc_mee_ctr_walk
   logic [JOB_W:0] free_jobs;
   logic token_candidate;
   logic [JOB_W-1:0] token_pick;
+  logic pick_valid_r;
+  logic [JOB_W-1:0] pick_job_r;
   logic token_grant;
   logic token_release;
   logic [JOBS-1:0] accept_bad;
@@ -126,9 +135,11 @@ module imc_mee_ctr_walk
   logic replay_found;
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
+  logic replay_valid_r;
+  logic [JOB_W-1:0] replay_job_r;
   logic res_mine;
-  logic probe_stop;
-  logic probe_keep;
+  pipe_result_t res_r;
+  logic pop;
 
   assign tree_top  = i_cfg.tree_levels;
   assign o_walking = token_r;
@@ -145,7 +156,7 @@ module imc_mee_ctr_walk
     end
   end
 
-  // Free walks and waiters; two of each leave room for the request in the decision stage
+  // Free walks and waiters
   always_comb begin
     free_jobs  = '0;
     o_free_job = '0;
@@ -165,7 +176,15 @@ module imc_mee_ctr_walk
     end
   end
 
-  assign o_room = free_jobs >= 2 && free_waiters >= 2;
+  // The room is registered, so the three requests that may be on their way to the decision
+  // stage each find a walk and a waiter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_room <= 1'b0;
+    end else begin
+      o_room <= free_jobs >= 3 && free_waiters >= 3;
+    end
+  end
 
   // Parent counter for a mask request
   assign o_pc = pc_r[i_pc_job][i_pc_level];
@@ -185,8 +204,21 @@ module imc_mee_ctr_walk
     end
   end
 
-  assign o_path_page = page_r[token_pick];
-  assign token_grant = !token_r && token_candidate && !i_path_busy
+  // The pick is registered, and checked against the fetches in flight a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= token_candidate && !token_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_job_r <= token_pick;
+  end
+
+  assign o_path_page = page_r[pick_job_r];
+  assign token_grant = !token_r && pick_valid_r && state_r[pick_job_r] == J_TOKEN && !i_path_busy
                        && i_mshr_free_count > COUNT_W'(tree_top);
 
   // Probe and step operations of the token holder
@@ -194,16 +226,20 @@ module imc_mee_ctr_walk
     job_state_e state;
     level_t level;
     state = state_r[token_job_r];
-    level = level_r[token_job_r];
-    o_walk_valid = token_r && !inflight_r[token_job_r] && (state == J_PROBE || state == J_STEP);
+    level = (state == J_PIN_TOP || state == J_STEP) ? top_r[token_job_r] : level_r[token_job_r];
+    holder_busy = state == J_PROBE || state == J_GET || state == J_PIN_TOP || state == J_PIN_CHILD
+                  || state == J_STEP || state == J_STEP_CHILD;
+    o_walk_valid = token_r && !inflight_r[token_job_r] && holder_busy;
     o_walk_op = '0;
-    o_walk_op.kind = (state == J_STEP) ? PK_STEP : PK_PROBE;
+    o_walk_op.kind = (state == J_STEP || state == J_STEP_CHILD) ? PK_STEP : PK_PROBE;
     o_walk_op.job = token_job_r;
     o_walk_op.node.level = level;
     o_walk_op.node.index = path_index(page_r[token_job_r], level);
     o_walk_op.child = ROOT_IDX_W'(path_index(page_r[token_job_r], level - 1'b1));
-    o_walk_op.dirty_mode = pass_dirty_r[token_job_r];
-    o_walk_op.top = (level == top_r[token_job_r]);
+    o_walk_op.pin = (state == J_PIN_TOP || state == J_PIN_CHILD);
+    o_walk_op.alloc = (state == J_PROBE && (!pass_dirty_r[token_job_r] || level == '0))
+                      || state == J_GET || state == J_PIN_CHILD;
+    o_walk_op.top = (state == J_STEP);
   end
 
   // Verdicts of the next node down each fetching walk
@@ -241,10 +277,14 @@ module imc_mee_ctr_walk
     o_err_rd = '0;
     o_err_rd.valid = fail_found;
     o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
-    o_err_rd.addr = {node_line(i_cfg, level, path_index(page_r[fail_job], level)), 6'b0};
+    o_err_rd.addr = node_addr(i_cfg, {level, path_index(page_r[fail_job], level)});
+    o_release_job = fail_job;
+    // Nodes above the failed one are installed already and their MSHRs may serve other walks
     o_release = '0;
     for (int node = 0; node < PATH_NODES; node++) begin
-      if (fail_found && fetch_r[fail_job][node]) o_release[mshr_r[fail_job][node]] = 1'b1;
+      if (fail_found && fetch_r[fail_job][node] && level_t'(node) <= level) begin
+        o_release[mshr_r[fail_job][node]] = 1'b1;
+      end
     end
   end
 
@@ -273,7 +313,8 @@ module imc_mee_ctr_walk
     o_install_op.nonce = pc_r[install_job][level];
   end
 
-  // Replays of waiting requests, one walk after another
+  // Replays of waiting requests, one walk after another. The next replay is picked a cycle
+  // ahead into a register, and offered while its walk still waits to replay.
   always_comb begin
     replay_found = 1'b0;
     replay_job   = '0;
@@ -281,39 +322,56 @@ module imc_mee_ctr_walk
       logic [JOB_W-1:0] job;
       job = replay_next_r + JOB_W'(step);
       if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
-          && !inflight_r[job]) begin
+          && !inflight_r[job] && !(o_replay_valid && i_replay_grant && replay_job_r == job)) begin
         replay_found = 1'b1;
         replay_job   = job;
       end
     end
   end
 
-  always_comb begin
-    o_replay_valid = replay_found;
-    o_replay_op = '0;
-    o_replay_op.kind = PK_REPLAY;
-    o_replay_op.job = replay_job;
-    o_replay_op.client = waiter_r[head_r[replay_job]];
-    o_replay_op.node.level = '0;
-    o_replay_op.node.index = page_r[replay_job];
-    o_replay_op.fail = (state_r[replay_job] == J_FAIL);
-    o_replay_op.fail_status = fail_status_r[replay_job];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_valid_r <= 1'b0;
+    end else if (!o_replay_valid || i_replay_grant) begin
+      replay_valid_r <= replay_found;
+    end
   end
 
-  assign res_mine = i_res.valid && i_res.kind != PK_CLIENT && i_res.kind != PK_FLUSH;
+  always_ff @(posedge i_clk) begin
+    if (!o_replay_valid || i_replay_grant) begin
+      replay_job_r <= replay_job;
+      o_replay_op <= '0;
+      o_replay_op.kind <= PK_REPLAY;
+      o_replay_op.job <= replay_job;
+      o_replay_op.client <= waiter_r[head_r[replay_job]];
+      o_replay_op.node.index <= page_r[replay_job];
+      o_replay_op.fail <= (state_r[replay_job] == J_FAIL);
+      o_replay_op.fail_status <= fail_status_r[replay_job];
+    end
+  end
 
-  // A probe pass stops at the lowest cached ancestor, or in a dirtying pass at the lowest
-  // dirty one. A dirtying pass that fetched nothing keeps the token for its steps.
-  assign probe_stop = i_res.res == RES_ROOT || i_res.res == RES_PIN_OUT
-                      || (i_res.res == RES_HIT && (!pass_dirty_r[token_job_r] || i_res.dirty));
-  assign probe_keep = probe_stop && i_res.res != RES_PIN_OUT && pass_dirty_r[token_job_r]
-                      && fetch_r[token_job_r] == '0 && level_r[token_job_r] != '0;
+  assign o_replay_valid = replay_valid_r && count_r[replay_job_r] != '0 && !inflight_r[replay_job_r]
+                          && (state_r[replay_job_r] == J_REPLAY || state_r[replay_job_r] == J_FAIL);
 
-  assign token_release = token_r && res_mine && i_res.job == token_job_r
-                         && ((i_res.kind == PK_STEP && step_last_r)
-                             || (i_res.kind == PK_PROBE && probe_stop && !probe_keep));
+  // Outcomes are taken a cycle after the decision stage. Every walk operation but a step waits
+  // for its own outcome before the next one goes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_r <= '0;
+    end else begin
+      res_r <= i_res;
+    end
+  end
 
-  assign o_unpin_all = token_release;
+  assign res_mine = res_r.valid && res_r.kind != PK_CLIENT && res_r.kind != PK_FLUSH;
+  assign pop = res_mine && res_r.kind == PK_REPLAY && res_r.res == RES_DONE;
+
+  // The token goes back a cycle after its holder leaves the probe and step states. The walk's
+  // two pins go after each step, so a dirtying walk never holds more than two.
+  assign step_done = res_mine && res_r.kind == PK_STEP && state_r[res_r.job] == J_STEP_CHILD
+                     && inflight_r[res_r.job];
+  assign token_release = token_r && !holder_busy;
+  assign o_unpin_all = token_release || step_done;
 
   // Walk states
   always_ff @(posedge i_clk) begin
@@ -323,65 +381,103 @@ module imc_mee_ctr_walk
       token_r <= 1'b0;
       token_next_r <= '0;
       replay_next_r <= '0;
-      step_last_r <= 1'b0;
     end else begin
       // Token
       if (token_grant) begin
         token_r <= 1'b1;
-        token_job_r <= token_pick;
-        token_next_r <= token_pick + 1'b1;
-        state_r[token_pick] <= J_PROBE;
-        level_r[token_pick] <= '0;
-        pass_dirty_r[token_pick] <= want_dirty_r[token_pick];
-        fetch_r[token_pick] <= '0;
-      end else if (token_candidate && !token_r) begin
-        token_next_r <= token_pick + 1'b1;
+        token_job_r <= pick_job_r;
+        token_next_r <= pick_job_r + 1'b1;
+        state_r[pick_job_r] <= J_PROBE;
+        level_r[pick_job_r] <= '0;
+        pass_dirty_r[pick_job_r] <= want_dirty_r[pick_job_r];
+        fetch_r[pick_job_r] <= '0;
+      end else if (pick_valid_r && !token_r) begin
+        token_next_r <= pick_job_r + 1'b1;
       end
       if (token_release) token_r <= 1'b0;
 
-      // Probes and steps of the token holder
+      // Probes and steps of the token holder; the two steps of a level go back to back
       if (o_walk_valid && i_walk_grant) begin
-        if (state_r[token_job_r] == J_STEP) begin
-          if (level_r[token_job_r] == '0) begin
-            inflight_r[token_job_r] <= 1'b1;
-            step_last_r <= 1'b1;
-          end else begin
-            level_r[token_job_r] <= level_r[token_job_r] - 1'b1;
-          end
+        if (state_r[token_job_r] == J_STEP) state_r[token_job_r] <= J_STEP_CHILD;
+        else inflight_r[token_job_r] <= 1'b1;
+      end
+      if (step_done) begin
+        inflight_r[res_r.job] <= 1'b0;
+        if (level_r[res_r.job] == '0) begin
+          state_r[res_r.job] <= J_REPLAY;
         end else begin
-          inflight_r[token_job_r] <= 1'b1;
+          top_r[res_r.job]   <= level_r[res_r.job];
+          level_r[res_r.job] <= level_r[res_r.job] - 1'b1;
+          state_r[res_r.job] <= J_PIN_TOP;
         end
       end
-      if (res_mine && i_res.kind == PK_STEP && step_last_r) begin
-        step_last_r <= 1'b0;
-        inflight_r[i_res.job] <= 1'b0;
-        state_r[i_res.job] <= J_REPLAY;
-      end
-      if (res_mine && i_res.kind == PK_PROBE) begin
+      if (res_mine && res_r.kind == PK_PROBE) begin
         logic [JOB_W-1:0] job;
         level_t level;
-        job   = i_res.job;
+        logic top_is_root;
+        job = res_r.job;
         level = level_r[job];
+        top_is_root = (top_r[job] == tree_top + 1'b1);
         inflight_r[job] <= 1'b0;
-        if (i_res.res == RES_FETCH) begin
-          fetch_r[job][level] <= 1'b1;
-          mshr_r[job][level] <= MSHR_W'(i_res.mshr);
-          level_r[job] <= level + 1'b1;
-        end else if (!probe_stop) begin
-          level_r[job] <= level + 1'b1;
-        end else begin
-          top_r[job] <= level;
-          if (fetch_r[job] != '0) begin
-            state_r[job] <= J_FETCH;
-            level_r[job] <= level - 1'b1;
-          end else if (i_res.res == RES_PIN_OUT) begin
-            state_r[job] <= J_TOKEN;
-          end else if (probe_keep) begin
-            state_r[job] <= J_STEP;
-          end else begin
-            state_r[job] <= J_REPLAY;
+        case (state_r[job])
+          // Fetching pass: up to the lowest cached ancestor. A dirtying pass fetches a missing
+          // leaf this way first, then finds the lowest dirty ancestor.
+          J_PROBE: begin
+            if (res_r.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
+              level_r[job] <= level + 1'b1;
+              if (level == '0) pass_dirty_r[job] <= 1'b0;
+            end else if (!pass_dirty_r[job]) begin
+              top_r[job] <= level;
+              if (fetch_r[job] != '0) begin
+                state_r[job] <= J_FETCH;
+                level_r[job] <= level - 1'b1;
+              end else begin
+                state_r[job] <= J_REPLAY;
+              end
+            end else if (res_r.res == RES_ROOT || (res_r.res == RES_HIT && res_r.dirty)) begin
+              top_r[job]   <= level;
+              level_r[job] <= level - 1'b1;
+              if (level == '0) state_r[job] <= J_REPLAY;
+              else if (!cached_r[level-1'b1]) state_r[job] <= J_GET;
+              else if (res_r.res == RES_ROOT) state_r[job] <= J_PIN_CHILD;
+              else state_r[job] <= J_PIN_TOP;
+            end else begin
+              cached_r[level] <= (res_r.res == RES_HIT);
+              level_r[job] <= level + 1'b1;
+            end
           end
-        end
+
+          // Fetch of the dirty ancestor's missing child
+          J_GET: begin
+            if (res_r.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
+              state_r[job] <= J_FETCH;
+            end else begin
+              state_r[job] <= top_is_root ? J_PIN_CHILD : J_PIN_TOP;
+            end
+          end
+
+          // Pin the dirty ancestor, then its child; start again when either cannot be had
+          J_PIN_TOP: begin
+            if (res_r.res == RES_HIT && res_r.dirty) state_r[job] <= J_PIN_CHILD;
+            else state_r[job] <= J_TOKEN;
+          end
+          J_PIN_CHILD: begin
+            if (res_r.res == RES_HIT) begin
+              state_r[job] <= J_STEP;
+            end else if (res_r.res == RES_FETCH) begin
+              fetch_r[job][level] <= 1'b1;
+              mshr_r[job][level] <= MSHR_W'(res_r.mshr);
+              state_r[job] <= J_FETCH;
+            end else begin
+              state_r[job] <= J_TOKEN;
+            end
+          end
+          default: ;
+        endcase
       end
 
       // Accept fetched nodes top down
@@ -392,13 +488,13 @@ module imc_mee_ctr_walk
         end
       end
       if (o_install_valid && i_install_grant) inflight_r[install_job] <= 1'b1;
-      if (res_mine && i_res.kind == PK_INSTALL) begin
-        inflight_r[i_res.job] <= 1'b0;
-        if (i_res.res == RES_DONE) begin
-          if (level_r[i_res.job] == '0) begin
-            state_r[i_res.job] <= want_dirty_r[i_res.job] ? J_TOKEN : J_REPLAY;
+      if (res_mine && res_r.kind == PK_INSTALL) begin
+        inflight_r[res_r.job] <= 1'b0;
+        if (res_r.res == RES_DONE) begin
+          if (level_r[res_r.job] == '0) begin
+            state_r[res_r.job] <= want_dirty_r[res_r.job] ? J_TOKEN : J_REPLAY;
           end else begin
-            level_r[i_res.job] <= level_r[i_res.job] - 1'b1;
+            level_r[res_r.job] <= level_r[res_r.job] - 1'b1;
           end
         end
       end
@@ -410,14 +506,14 @@ module imc_mee_ctr_walk
 
       // Replays
       if (o_replay_valid && i_replay_grant) begin
-        inflight_r[replay_job] <= 1'b1;
-        replay_next_r <= replay_job + 1'b1;
+        inflight_r[replay_job_r] <= 1'b1;
+        replay_next_r <= replay_job_r + 1'b1;
       end
-      if (res_mine && i_res.kind == PK_REPLAY) begin
-        inflight_r[i_res.job] <= 1'b0;
-        if (i_res.res == RES_REJECT) begin
-          state_r[i_res.job] <= J_TOKEN;
-          if (i_res.want_dirty) want_dirty_r[i_res.job] <= 1'b1;
+      if (res_mine && res_r.kind == PK_REPLAY) begin
+        inflight_r[res_r.job] <= 1'b0;
+        if (res_r.res == RES_REJECT) begin
+          state_r[res_r.job] <= J_TOKEN;
+          if (res_r.want_dirty) want_dirty_r[res_r.job] <= 1'b1;
         end
       end
 
@@ -442,7 +538,7 @@ module imc_mee_ctr_walk
 
   // Parent counters, forgotten when a pass starts
   always_ff @(posedge i_clk) begin
-    if (token_grant) pc_valid_r[token_pick] <= '0;
+    if (token_grant) pc_valid_r[pick_job_r] <= '0;
     if (i_pc_write) begin
       pc_r[i_pc_write_job][i_pc_write_level] <= i_pc_write_value;
       pc_valid_r[i_pc_write_job][i_pc_write_level] <= 1'b1;
@@ -465,21 +561,32 @@ module imc_mee_ctr_walk
       waiter_valid_r <= '0;
       count_r <= '0;
     end else begin
+      // A park and a pop can meet on one walk, the pop a cycle behind its decision
       if (i_park) begin
         waiter_valid_r[free_waiter] <= 1'b1;
         waiter_r[free_waiter] <= i_park_client;
-        if (i_park_new || count_r[i_park_job] == '0) begin
+        if (i_park_new || count_r[i_park_job] == '0
+            || (pop && res_r.job == i_park_job && count_r[i_park_job] == 1)) begin
           head_r[i_park_job] <= free_waiter;
         end else begin
           next_r[tail_r[i_park_job]] <= free_waiter;
         end
-        tail_r[i_park_job]  <= free_waiter;
-        count_r[i_park_job] <= (i_park_new ? '0 : count_r[i_park_job]) + 1'b1;
+        tail_r[i_park_job] <= free_waiter;
       end
-      if (res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE) begin
-        waiter_valid_r[head_r[i_res.job]] <= 1'b0;
-        head_r[i_res.job] <= next_r[head_r[i_res.job]];
-        count_r[i_res.job] <= count_r[i_res.job] - 1'b1;
+      if (pop) begin
+        waiter_valid_r[head_r[res_r.job]] <= 1'b0;
+        if (!(i_park && i_park_job == res_r.job && count_r[res_r.job] == 1)) begin
+          head_r[res_r.job] <= next_r[head_r[res_r.job]];
+        end
+      end
+      for (int job = 0; job < JOBS; job++) begin
+        logic parked;
+        logic popped;
+        parked = i_park && i_park_job == JOB_W'(job);
+        popped = pop && res_r.job == JOB_W'(job);
+        if (parked && i_park_new) count_r[job] <= 1;
+        else if (parked && !popped) count_r[job] <= count_r[job] + 1'b1;
+        else if (popped && !parked) count_r[job] <= count_r[job] - 1'b1;
       end
     end
   end
@@ -510,7 +617,7 @@ module imc_mee_ctr_walk
   else $error("two walks for one leaf");
   a_pop_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_mine && i_res.kind == PK_REPLAY && i_res.res == RES_DONE |-> count_r[i_res.job] != '0)
+    res_mine && res_r.kind == PK_REPLAY && res_r.res == RES_DONE |-> count_r[res_r.job] != '0)
   else $error("replay from an empty list");
   a_probe_in_tree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -518,8 +625,8 @@ module imc_mee_ctr_walk
   else $error("walk above the root");
   a_token_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_mine && (i_res.kind == PK_PROBE || i_res.kind == PK_STEP) |-> token_r
-    && i_res.job == token_job_r)
+    res_mine && (res_r.kind == PK_PROBE || res_r.kind == PK_STEP) |-> token_r
+    && res_r.job == token_job_r)
   else $error("probe or step without the token");
 `endif
 
