@@ -117,7 +117,7 @@ mee-top:
 	  $(TEST_DIR)/mee-model.log; \
 	if [ $$model_status -ne 0 ] && ! grep -qE '^(FAILED|ERROR) ' $(TEST_DIR)/mee-model.log; then \
 	  echo fail > $(TEST_DIR)/mee-model.run.result; fi; \
-	python3 dv/run_tests.py --block mee --skip-model-tests --build $(BUILD_DIR)/mee-top $(addprefix --only ,$(ONLY)) $(if $(JOBS),--jobs $(JOBS)) $(if $(SEED),--seed $(SEED)) $(if $(VARIANT),--variant $(VARIANT)) 2>&1 | tee $(TEST_DIR)/mee-top.log; status=$${PIPESTATUS[0]}; \
+	python3 dv/run_tests.py --block mee --skip-model-tests --build $(BUILD_DIR)/mee-top $(if $(LONG),--long) $(addprefix --only ,$(ONLY)) $(if $(JOBS),--jobs $(JOBS)) $(if $(SEED),--seed $(SEED)) $(if $(VARIANT),--variant $(VARIANT)) 2>&1 | tee $(TEST_DIR)/mee-top.log; status=$${PIPESTATUS[0]}; \
 	awk -v dir=$(TEST_DIR) '($$1 == "PASS" || $$1 == "FAIL") && $$3 == "seed" { \
 	  seed = $$4; sub(/:$$/, "", seed); build = ($$6 ~ /^build/) ? "." $$5 : ""; \
 	  print ($$1 == "PASS" ? "pass" : "fail") > (dir "/mee-top." $$2 ".s" seed build ".result") }' \

@@ -74,7 +74,6 @@ MEE_MODULES = [
     ("test_mee_tamper", 1, "small"),
     ("test_mee_replay", 1, "small"),
     ("test_mee_review", 1, "small"),
-    ("test_mee_cold_path", 1, "default"),
     ("test_mee_perf", 1, "default"),
     ("test_mee_smoke", 1, "small"),
     ("test_mee_random", 3, "small"),
@@ -85,13 +84,21 @@ MEE_MODULES = [
 ]
 
 
+# Modules that run for an hour or more, left out unless asked for by --long or --only
+MEE_LONG_MODULES = [
+    ("test_mee_cold_path", 1, "default"),
+]
+LONG_TIME_LIMIT = 3 * 3600
+
+
 class Block:
     """Top, builds, modules, file list, test folder and known failures of one block."""
 
-    def __init__(self, top, builds, modules, filelist, folder, model_tests, known_failures):
+    def __init__(self, top, builds, modules, filelist, folder, model_tests, known_failures, long_modules=()):
         self.top = top
         self.builds = builds
         self.modules = modules
+        self.long_modules = list(long_modules)
         self.filelist = filelist
         self.folder = folder
         self.model_tests = model_tests
@@ -104,7 +111,7 @@ class Block:
 BLOCKS = {
     "imc": Block(TOP, BUILDS, MODULES, ROOT / "rtl" / "imc.f", DV, DV / "model" / "tests", DV / "known_failures.txt"),
     "mee": Block("imc_mee_top", MEE_BUILDS, MEE_MODULES, ROOT / "rtl" / "mee" / "mee.f", DV / "mee",
-                 DV / "mee" / "model" / "tests", DV / "mee" / "known_failures.txt"),
+                 DV / "mee" / "model" / "tests", DV / "mee" / "known_failures.txt", MEE_LONG_MODULES),
 }
 BLOCK = BLOCKS["imc"]
 
@@ -271,6 +278,7 @@ def main():
                         help="default: the command in COCOTB_SIM; verilator: a coverage build of each build used")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each Verilator build")
     parser.add_argument("--skip", action="append", default=[], help="leave out this cocotb module (may be repeated)")
+    parser.add_argument("--long", action="store_true", help="also run the block's modules that take an hour or more")
     arguments = parser.parse_args()
     global BLOCK
     BLOCK = BLOCKS[arguments.block]
@@ -282,10 +290,11 @@ def main():
         return 1
     seed_arguments = os.environ.get("COCOTB_SIM_SEED_ARGS", "").strip()
 
-    modules = BLOCK.modules
+    modules = BLOCK.modules + (BLOCK.long_modules if arguments.long else [])
     if arguments.only:
-        modules = [entry for entry in BLOCK.modules if entry[0] in arguments.only]
-        unknown = set(arguments.only) - {entry[0] for entry in BLOCK.modules}
+        every = BLOCK.modules + BLOCK.long_modules
+        modules = [entry for entry in every if entry[0] in arguments.only]
+        unknown = set(arguments.only) - {entry[0] for entry in every}
         if unknown:
             print(f"unknown test modules: {', '.join(sorted(unknown))}")
             print("0 passed, 1 failed")
@@ -293,6 +302,9 @@ def main():
     if arguments.variant:
         modules = [entry for entry in modules if entry[2] == arguments.variant]
     modules = [entry for entry in modules if entry[0] not in arguments.skip]
+    for module, _, variant in BLOCK.long_modules:
+        if (module, variant) not in {(entry[0], entry[2]) for entry in modules}:
+            print(f"{module}: not run, it takes an hour or more; run it with --long or --only {module}")
     if arguments.seed is not None:
         modules = sorted({(module, arguments.seed, variant) for module, _, variant in modules})
 
@@ -323,8 +335,9 @@ def main():
     known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [
-            pool.submit(run_module, module, seed, variant, build, arguments.time_limit, simulators[variant],
-                        seed_arguments, filelist)
+            pool.submit(run_module, module, seed, variant, build,
+                        max(arguments.time_limit, LONG_TIME_LIMIT) if (module, seed, variant) in BLOCK.long_modules
+                        else arguments.time_limit, simulators[variant], seed_arguments, filelist)
             for module, seed, variant in modules
         ]
         for (module, seed, variant), future in zip(modules, futures):

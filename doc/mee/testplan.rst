@@ -129,9 +129,10 @@ Tests
      - Errors
    * - ``test_mee_commands``
      - INIT and ENABLE refused without a new KEY_LOAD, commands refused while
-       enabled, configuration writes ignored while enabled, ENABLE's layout
-       checks, TREE_LEVELS and TREE_BYTES, KEY_LOAD time, register access,
-       INIT time and image
+       enabled, configuration writes ignored while enabled, a layout change
+       clearing INIT_DONE, ENABLE's layout checks, TREE_LEVELS and
+       TREE_BYTES, KEY_LOAD time, several command bits at once, register
+       access, INIT time and image
      - Configuration rules, Commands, review finding E2
    * - ``test_mee_lockdown``
      - A tag mismatch under traffic locks the engine until reset, with no AW
@@ -155,7 +156,7 @@ Tests
      - Review findings E4 and E1
    * - ``test_mee_cold_path``
      - Read latency with the leaf block and all six internal levels missing
-       at T = 6 and L = 80
+       at T = 6 and L = 80, and INIT of 2.4 million nodes
      - Performance, review finding E5
    * - ``test_mee_perf``
      - Added read latency on a hit at L = 32 and 80, throughput of 2:1 reads
@@ -172,20 +173,25 @@ and ERR_COUNT stay zero, so a false integrity failure fails it.
 The cold path at T = 6
 ----------------------
 
-T = 6 needs more than 2\ :sup:`21` pages, and INIT of 2\ :sup:`21` + 1 pages
-writes 2,396,751 nodes, which would take hours in the simulator. The test
-therefore runs INIT on 65 pages at the same region bases. Those leaf blocks
-and level-1 nodes lie at the addresses of the large tree's first nodes and
-have the same INIT images, because a node's image depends only on its level
-and index. The test then raises DATA_PAGES to 2\ :sup:`21` + 1, which the
-configuration rules allow while the engine is disabled, and the DRAM model
-answers a read of any other leaf block or node with its INIT image. The
-engine is then in exactly the state INIT of the large tree leaves: zero root,
-empty caches and every node in its INIT image. The test checks that every
-INIT write equalled the large tree's image, writes one line, flushes,
-replaces every cache entry, and checks that the measured read fetched the
-leaf block and all six internal nodes. The INIT time is measured on 4,687
-nodes in ``test_mee_commands``.
+T = 6 needs more than 2\ :sup:`21` pages, so the test uses 2\ :sup:`21` + 1
+pages, and INIT writes 2,396,751 nodes. INIT must run in full, because any
+change of DATA_PAGES or a region base clears INIT_DONE. While INIT runs, the
+DRAM model takes one write per cycle and answers its B one cycle later,
+checks every address and AWID, compares one write in 16 with the INIT image
+and stores none. Afterwards it answers a read of any leaf block or node that
+nothing has written with its INIT image, so the tree costs no memory. The
+test then writes one line, flushes, replaces every cache entry, and checks
+that the measured read fetched the leaf block and all six internal nodes. It
+also measures INIT at this size.
+
+The engine simulates at about 550 cycles per second during INIT, so the
+module runs for more than an hour. The runner leaves it out and says so,
+unless you ask for it:
+
+.. code-block:: sh
+
+   make mee-top ONLY=test_mee_cold_path
+   make mee-top LONG=1                     # every module, this one included
 
 Figures
 -------
@@ -214,4 +220,5 @@ the make target that measured it.
      - ``test_mee_cold_path``
    * - INIT
      - at most 1.25 × nodes + 1,000 cycles
-     - ``test_mee_commands.test_init_cycles``
+     - ``test_mee_commands.test_init_cycles`` (4,687 nodes),
+       ``test_mee_cold_path`` (2,396,751 nodes)

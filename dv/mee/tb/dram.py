@@ -153,6 +153,11 @@ class DramModel:
         self.rlast = getattr(dut, f"i_{group}_rlast")
 
         self.default_line = None
+        self.lean_writes = False
+        self.lean_bids = deque()
+        self.lean_addresses = deque()
+        self.lean_checked = 0
+        self.lean_sample = 16
         self.ready_low_reported = False
         self.clock_cycle = None
         self.extra_latency = {}
@@ -324,6 +329,9 @@ class DramModel:
             cycle = self.cycle
             if self.in_reset:
                 continue
+            if self.lean_writes:
+                self._lean_cycle()
+                continue
 
             # Take handshakes of the edge just passed
             if self.drive_ar and _high(self.arvalid):
@@ -382,6 +390,66 @@ class DramModel:
             outstanding = self.writes.outstanding
             if outstanding > self.stats["max_writes"]:
                 self.stats["max_writes"] = outstanding
+
+    def start_lean_writes(self):
+        """Take a stream of writes at one per cycle with a B one cycle later, for INIT of a large tree.
+
+        Every write address is checked, and the data of one write in
+        lean_sample against default_line; the data is not stored. Reads are
+        not taken meanwhile.
+        """
+        self.lean_writes = True
+        self.lean_bids.clear()
+        self.lean_addresses = deque()
+        self.drive_ar = 0
+        self.arready.value = 0
+        self.drive_aw = self.drive_w = 1
+        self.awready.value = 1
+        self.wready.value = 1
+
+    def stop_lean_writes(self):
+        self.lean_writes = False
+        if self.lean_addresses or self.lean_bids or self.drive_b:
+            self.fault(f"lean writes stopped with {len(self.lean_addresses)} write addresses unpaired "
+                       f"and {len(self.lean_bids) + self.drive_b} B responses owed")
+
+    def _lean_cycle(self):
+        # Handshakes of the edge just passed
+        taken = False
+        if self.drive_b and _high(self.bready):
+            self.drive_b = 0
+            taken = True
+        if _high(self.awvalid):
+            address = int(self.awaddr.value)
+            ident = int(self.awid.value)
+            if ident != (address >> 6) & 0xFF:
+                self.fault(f"write to {address:#x} carries AWID {ident:#x}, not address bits 13:6")
+            self.lean_addresses.append((address, ident))
+            self.addresses_accepted += 1
+        if _high(self.wvalid):
+            self.beats_accepted += 1
+            if not self.lean_addresses:
+                self.fault("write beat accepted ahead of its AW")
+            else:
+                address, ident = self.lean_addresses.popleft()
+                self.stats["writes"] += 1
+                if self.stats["writes"] % self.lean_sample == 0:
+                    image = int(self.wdata.value).to_bytes(LINE_BYTES, "little")
+                    default = self.default_line(address) if self.default_line else None
+                    self.lean_checked += 1
+                    if image != default:
+                        self.touched.add(address)
+                        self.memory[address] = bytearray(image)
+                self.lean_bids.append(ident)
+
+        # Next B, or valid low once the last was taken
+        if not self.drive_b and self.lean_bids:
+            self.bid.value = self.lean_bids.popleft()
+            self.bresp.value = OKAY
+            self.drive_b = 1
+            self.bvalid.value = 1
+        elif taken:
+            self.bvalid.value = 0
 
     def _check_request(self, kind, length, size, burst, address, sideband):
         if length != 0 or size != 6 or burst != 1 or address % LINE_BYTES:

@@ -4,66 +4,66 @@ import random
 
 import cocotb
 
-from model.geometry import Geometry
 from model.golden import OKAY
 from tb import Env, EnvConfig
-from tb import regs as reg
+from tb.regs import INIT
 from tb.bursts import BurstMaster
 from scenarios import SEED, check_failures, pages_outside, read, sweep, sweep_size, write
 
 LATENCY = 80
 TARGET = 2 * LATENCY + 100
 
-# The least DATA_PAGES with six internal levels, and a layout of the same bases whose INIT is short
+# The least DATA_PAGES with six internal levels
 PAGES = (1 << 21) + 1
-INIT_PAGES = 65
+INIT_SLOPE = 1.25
+INIT_OFFSET = 1000
 
 # Above the 8 GiB data region
 METADATA_BASE = 0x10_0000_0000
 
 
-async def bring_up_large_tree(env):
-    """Leave the engine exactly as INIT of the large tree would, without simulating millions of INIT writes.
-
-    INIT runs on INIT_PAGES pages at the same bases. Its leaf blocks and
-    level-1 nodes sit at the addresses of the large tree's first nodes, and
-    their INIT images are the same, because a node's image depends only on
-    its level and index. The DRAM model answers every other leaf block and
-    node with its INIT image. DATA_PAGES is then raised, which the
-    configuration rules allow while disabled, and ENABLE finds root and
-    caches as INIT left them.
-    """
-    geometry = env.geometry
-    regs = env.regs
-    small = Geometry(geometry.data_base, INIT_PAGES, geometry.counter_base, geometry.tag_base, geometry.tree_base)
-    await regs.write_geometry(small)
-    await regs.set_control(fail_lock=True)
-    await regs.key_load(env.config.key)
-    await regs.init()
-    written = env.dram.stats["writes"]
-    differing = [hex(address) for address in env.dram.touched]
-    env.note(f"INIT of {small.node_count} nodes at {INIT_PAGES} pages sent {written} writes")
-    env.check(written == small.node_count, f"INIT sent {written} writes for {small.node_count} nodes")
-    env.check(not differing, f"INIT wrote {len(differing)} lines that differ from the large tree's image: "
-                             f"{differing[:4]}")
-    await regs.write(reg.DATA_PAGES, geometry.pages)
-    levels, tree_bytes = await regs.tree_shape()
-    env.check((levels, tree_bytes) == (geometry.levels, geometry.tree_bytes),
-              f"TREE_LEVELS and TREE_BYTES read {levels}, {tree_bytes} after raising DATA_PAGES")
-    await env.enable()
-
-
 @cocotb.test()
 async def test_cold_path_latency(dut):
-    """A read whose leaf block and six internal levels all miss, at L = 80, within 2L + 100 cycles."""
+    """A read whose leaf block and six internal levels all miss, at L = 80, within 2L + 100 cycles.
+
+    INIT runs in full over 2,396,751 nodes. While it runs, the DRAM model
+    takes one write per cycle and answers its B a cycle later, checks every
+    address and AWID, compares one write in 16 with the INIT image and stores
+    none. Afterwards it answers a read of a leaf block or node that nothing
+    has written with its INIT image, so the tree costs no memory.
+    """
     rng = random.Random(SEED * 67)
     env = Env(dut, EnvConfig(seed=SEED, pages=PAGES, latency=LATENCY, lazy_init_image=True,
                              metadata_base=METADATA_BASE))
     geometry = env.geometry
+    nodes = geometry.node_count
     env.check(geometry.levels == 6, f"{PAGES} pages give T = {geometry.levels}")
     env.check(geometry.valid(), "the layout's regions overlap")
     await env.reset()
-    await bring_up_large_tree(env)
+
+    # Full INIT, its writes taken cheaply
+    regs = env.regs
+    await regs.write_geometry(geometry)
+    await regs.set_control(fail_lock=True)
+    await regs.key_load(env.config.key)
+    env.dram.start_lean_writes()
+    started = env.cycle()
+    await regs.start(INIT)
+    completed = await regs.wait(INIT, timeout=4 * nodes, poll=1024)
+    cycles = env.cycle() - started
+    env.dram.stop_lean_writes()
+    written = env.dram.stats["writes"]
+    stored = [hex(address) for address in env.dram.touched]
+    env.note(f"INIT of {nodes} nodes took {cycles} cycles, {written} writes, {env.dram.lean_checked} compared")
+    env.check(completed, "INIT ended with its error bit")
+    env.check(written == nodes, f"INIT sent {written} writes for {nodes} nodes")
+    env.check(env.dram.lean_checked >= nodes // 16 - 1, f"only {env.dram.lean_checked} INIT writes were compared")
+    env.check(not stored, f"{len(stored)} compared INIT writes differ from the INIT image: {stored[:4]}")
+    target = INIT_SLOPE * nodes + INIT_OFFSET
+    dut._log.info("figure (make mee-top ONLY=test_mee_cold_path): INIT of %d nodes took at most %d cycles, "
+                  "target %.0f", nodes, cycles, target)
+    env.check(cycles <= target, f"INIT took {cycles} cycles, target {target:.0f}")
+    await env.enable()
     env.master = BurstMaster(env, seed=env.config.seed)
 
     # A line written and flushed, then every cached entry replaced from other top-level subtrees

@@ -106,7 +106,8 @@ async def test_key_init_enable_rules(dut):
 
 @cocotb.test()
 async def test_configuration_checks(dut):
-    """ENABLE refuses overlapping regions, a region past 2^40 and DATA_PAGES of zero; TREE_LEVELS follows DATA_PAGES."""
+    """TREE_LEVELS and TREE_BYTES follow DATA_PAGES, a layout change clears INIT_DONE, and ENABLE refuses overlapping
+    regions, a region past 2^40 and DATA_PAGES of zero even after KEY_LOAD and INIT."""
     env = Env(dut, EnvConfig(seed=SEED, pages=100))
     await env.reset()
     regs = env.regs
@@ -115,15 +116,17 @@ async def test_configuration_checks(dut):
     await regs.key_load(env.config.key)
     await regs.init()
 
-    for pages, levels, tree_bytes in ((1, 0, 0), (64, 0, 0), (100, 1, 832), (513, 2, 64 * (65 + 9)),
-                                      ((1 << 21) + 1, 6, None), (1 << 24, 6, None)):
+    for pages in (1, 64, 100, 513, (1 << 21) + 1, 1 << 24):
         await regs.write(reg.DATA_PAGES, pages)
         shape = await regs.tree_shape()
         expected = Geometry(0, pages, 0, 0, 0)
         env.check(shape == (expected.levels, expected.tree_bytes),
                   f"DATA_PAGES {pages}: TREE_LEVELS and TREE_BYTES read {shape}, "
                   f"expected {(expected.levels, expected.tree_bytes)}")
+    state = await regs.status()
+    env.check(not state & reg.INIT_DONE, f"STATUS {state:#x} keeps INIT_DONE after DATA_PAGES changed")
     await regs.write(reg.DATA_PAGES, geometry.pages)
+    await enable_refused(env, "ENABLE after a layout change without a new INIT")
 
     bad = [
         ("data over the counter region", Geometry(geometry.counter_base - 4096, geometry.pages, geometry.counter_base,
@@ -137,9 +140,13 @@ async def test_configuration_checks(dut):
     for name, layout in bad:
         env.check(not layout.valid(), f"the model accepts the layout with {name}")
         await regs.write_geometry(layout)
+        await regs.key_load(env.rng.randbytes(32))
+        await regs.init(allow_refusal=True)
         await enable_refused(env, name)
     await regs.write_geometry(geometry)
-    await enable_taken(env, "ENABLE with the valid layout")
+    await regs.key_load(env.config.key)
+    await regs.init()
+    await enable_taken(env, "ENABLE with the valid layout after KEY_LOAD and INIT")
     check_failures(env, [])
 
 
