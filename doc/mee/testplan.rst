@@ -142,12 +142,19 @@ Tests
      - FLUSH under traffic, FLUSH refused while FLUSH is busy
      - Commands
    * - ``test_mee_tamper``
-     - A flipped bit in a data line, a tag, a leaf block and a node of each
-       level, with FAIL_LOCK set and clear
+     - A flipped bit in a data line, a tag and a leaf block, with FAIL_LOCK
+       set and clear
+     - Errors, Lockdown, Tree invariant
+   * - ``test_mee_tamper_nodes``
+     - A flipped bit in a node of each internal level, with FAIL_LOCK set and
+       clear
      - Errors, Lockdown, Tree invariant
    * - ``test_mee_replay``
      - A line replayed with its older tag, and with its older leaf block and
-       nodes, two lines, two tag blocks and two nodes swapped
+       nodes, with FAIL_LOCK set and clear
+     - Tree invariant
+   * - ``test_mee_swap``
+     - Two lines, two tag blocks and two nodes swapped
      - Tree invariant
    * - ``test_mee_review``
      - A read that misses its tag block followed at once by a write of the

@@ -1,10 +1,9 @@
-# Bit flips in DRAM: data line, tag, leaf block and a node of each level
+# Bit flips in DRAM: data line, tag and leaf block
 
 import cocotb
 
 from tb import regs as reg
-from tampering import PAGES, finish, named_test, scene
-from model.geometry import tree_levels
+from tampering import finish, named_test, scene
 
 
 async def flip_data(dut, fail_lock=True):
@@ -45,8 +44,4 @@ test_flip_data = cocotb.test()(named_test("test_flip_data", flip_data))
 test_flip_data_without_fail_lock = cocotb.test()(named_test("test_flip_data_without_fail_lock", flip_data,
                                                             fail_lock=False))
 test_flip_tag = cocotb.test()(named_test("test_flip_tag", flip_tag))
-for _level in range(tree_levels(PAGES) + 1):
-    _name = "test_flip_leaf" if _level == 0 else f"test_flip_node_level_{_level}"
-    globals()[_name] = cocotb.test()(named_test(_name, flip_node, level=_level))
-test_flip_node_without_fail_lock = cocotb.test()(named_test("test_flip_node_without_fail_lock", flip_node, level=1,
-                                                            fail_lock=False))
+test_flip_leaf = cocotb.test()(named_test("test_flip_leaf", flip_node, level=0))
