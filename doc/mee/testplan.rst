@@ -58,6 +58,11 @@ that fail on a known design fault are listed with the fault in
      - 1024
      - 96
 
+The tamper, replay, swap and review modules run in the small build, where
+the sweep that replaces every cache entry (below) is shortest. Every other
+module runs in the default build, and the smoke, random and capacity modules
+also run in the small and large builds.
+
 Testbench
 ---------
 
