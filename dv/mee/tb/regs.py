@@ -160,10 +160,14 @@ class Registers:
         await self.write(CMD_STATUS, command_bits(command, DONE | ERROR))
         await self.write(CMD, 1 << command)
 
-    async def wait(self, command, timeout=200000, poll=16):
-        """Wait for done or error; True when done without error."""
+    async def wait(self, command, timeout=200000, poll=16, progress=None):
+        """Wait for done or error; True when done without error. Notes the wait every progress cycles."""
         waited = 0
+        reported = 0
         while True:
+            if progress and waited - reported >= progress:
+                reported = waited
+                self.env.note(f"{COMMAND_NAMES[command]} busy for {waited} cycles")
             status = await self.read(CMD_STATUS) >> COMMAND_STATUS_SHIFT[command]
             if status & ERROR:
                 return False

@@ -49,7 +49,7 @@ async def test_cold_path_latency(dut):
     env.dram.start_lean_writes()
     started = env.cycle()
     await regs.start(INIT)
-    completed = await regs.wait(INIT, timeout=4 * nodes, poll=1024)
+    completed = await regs.wait(INIT, timeout=4 * nodes, poll=1024, progress=100000)
     cycles = env.cycle() - started
     env.dram.stop_lean_writes()
     written = env.dram.stats["writes"]
