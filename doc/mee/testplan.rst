@@ -196,8 +196,8 @@ test then writes one line, flushes, replaces every cache entry, and checks
 that the measured read fetched the leaf block and all six internal nodes. It
 also measures INIT at this size.
 
-The engine simulates at about 550 cycles per second during INIT, so the
-module runs for more than an hour. The runner leaves it out and says so,
+The engine simulates at 450 to 600 cycles per second during INIT, so the
+module runs for about an hour and a half. The runner leaves it out and says so,
 unless you ask for it:
 
 .. code-block:: sh
