@@ -224,8 +224,10 @@ Every 512-bit block is given as it appears on the AXI4 data bus. Byte n of a
 The body of a leaf block or node is its bits 447:0. Line m of page p has the
 counter (major, minor) = (major of leaf p, minor m of leaf p). A line whose
 counter is (0, 0) has never been written since INIT. It reads as 64 zero bytes
-with OKAY, needs no DRAM access, and a partial write merges into zeros. Its
-data line and tag in DRAM are never read, and can hold anything.
+with OKAY, and a partial write merges into zeros. Its data line and tag in
+DRAM are never checked and can hold anything. A read whose leaf block is
+cached sends no data read for such a line, while a read whose leaf block
+misses sends its data read alongside the leaf's fetch and drops the data.
 
 Cryptography
 ~~~~~~~~~~~~
