@@ -70,7 +70,7 @@ elab-%:
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	-@$(MAKE) --no-print-directory -k unit model-tests top
+	-@$(MAKE) --no-print-directory -k unit model-tests top mee-top
 	@$(MAKE) --no-print-directory summary
 
 unit: $(UNIT_RESULTS)
@@ -134,6 +134,8 @@ summary:
 	done; \
 	ls $(TEST_DIR)/top.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: top-level results"; }; \
 	ls $(TEST_DIR)/model.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: model results"; }; \
+	ls $(TEST_DIR)/mee-top.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: encryption engine top-level results"; }; \
+	ls $(TEST_DIR)/mee-model.*.result > /dev/null 2>&1 || { failed=$$((failed + 1)); echo "missing: encryption engine model results"; }; \
 	for result in $(TEST_DIR)/*.result; do \
 	  [ -f $$result ] || continue; \
 	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
@@ -141,6 +143,8 @@ summary:
 	done; \
 	known=$$(grep -c '^ *KNOWN ' $(TEST_DIR)/top.log 2>/dev/null); \
 	[ "$${known:-0}" -eq 0 ] || echo "test: $$known known failures, listed in dv/known_failures.txt"; \
+	known=$$(grep -c '^ *KNOWN ' $(TEST_DIR)/mee-top.log 2>/dev/null); \
+	[ "$${known:-0}" -eq 0 ] || echo "test: $$known known failures, listed in dv/mee/known_failures.txt"; \
 	echo "$$passed passed, $$failed failed" > $(TEST_DIR)/summary; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
