@@ -326,3 +326,126 @@ otherwise.
      - k-induction, depth 8
      - ``a_err_counted``, ``a_err_bits``, ``a_err_addr_first`` and
        ``a_err_recorded`` in ``imc_regs``
+
+Encryption engine
+-----------------
+
+The encryption engine has two proofs, run by ``make formal`` with the
+controller's proofs or alone by ``make formal-mee_gf`` and
+``make formal-mee_pins``.
+
+GF(2^64) product
+~~~~~~~~~~~~~~~~
+
+The proof in ``formal/mee_gf`` checks ``imc_mee_hash_gf_mul`` at its full
+width against the shift-and-add definition of the product. For each bit of b,
+the reference adds a to the result if the bit is set, and then multiplies a by
+x, reducing it by x^64 + x^4 + x^3 + x + 1. The multiplier is combinational,
+so the product is compared with the reference of the same inputs. Both inputs
+are free.
+
+A SAT solver cannot show the 64-bit equivalence directly, because the
+multiplier sums partial products by their diagonals and reduces them at the
+end, whereas the reference reduces every shift. The harness therefore also
+multiplies a by the low bits of b alone (the bits below j, for every j from 0
+to 63), with one more copy of the multiplier for each. The proof is split into
+two tasks that meet at these steps:
+
+* ``steps`` proves that the product by no bits of b is zero, and that bit j of
+  b changes the product exactly as it changes the reference, that is, the
+  product and the reference taken over the bits below j + 1 differ by as much
+  as over the bits below j. Before the PDR run, a SAT sweep (``&fraig``) merges
+  the nodes that the copies share, which leaves each step small.
+* ``product`` takes the 65 steps as assumptions, cuts the multiplier's own
+  logic away (``cutpoint``) and proves that the product equals the reference.
+  The steps hold for every input, as ``steps`` shows, so assuming them only
+  removes input values that cannot occur.
+
+.. list-table:: Run of ``make formal-mee_gf``
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Engine
+     - Time
+   * - ``steps``
+     - prove
+     - ``abc pdr`` after ``&fraig``
+     - 98 s
+   * - ``product``
+     - prove, k-induction
+     - ``smtbmc yices``, depth 1
+     - 7 s
+
+Most of the time of ``steps`` goes to reading and converting the 65
+multipliers, and the solver itself takes about 10 s. Both tasks run side by
+side, and ``make formal-mee_gf formal-mee_pins`` took 2 min 30 s on a loaded
+machine. The product is also
+checked in every simulation by ``a_reference`` in ``imc_mee_hash_gf_mul``,
+which has no clock, so it is a deferred assertion like ``a_identity`` and
+``a_zero`` beside it.
+
+With the x^3 tap left out of the multiplier's reduction, ``steps`` fails.
+
+Counter cache pins
+~~~~~~~~~~~~~~~~~~
+
+The proof in ``formal/mee_pins`` shows that no set of the counter cache ever
+has all four of its ways pinned, which is rule 4 of the tree cache in the
+design document. It runs at the smallest build, with ENTRIES of 64 (16 sets)
+and two MSHRs.
+
+The whole cache was too large for the PDR run, which had not converged after
+six minutes, so the proof is composed at the interface between the pipeline
+(``imc_mee_ctr_pipe``) and the module that holds the pins
+(``imc_mee_ctr_tags``). A pin is counted for a row that a walk has pinned
+(``walk_pin_r``) or that a re-encryption slot holds. The slot pins are read in
+one block of each harness, which is the only part to remove if the slot pins
+go. The pin grant contract has these parts:
+
+* The decision stage holds the set that the tag read took in the cycle before,
+  and is valid exactly when that read was.
+* A walk pin or a slot pin names a row of that set, in a valid cycle, and is
+  granted only when the row is already pinned or the set's registered pinned
+  ways (``o_way_pinned``) number fewer than three.
+* A walk pin and a slot pin never come in the same cycle.
+
+.. list-table:: Tasks of ``formal/mee_pins``
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Concurrent assertions
+   * - ``tags``
+     - With every input of ``imc_mee_ctr_tags`` free apart from the contract,
+       no set has all four ways pinned.
+     - ``a_pin_limit`` in ``imc_mee_ctr_tags``
+   * - ``grant``
+     - With every input of ``imc_mee_ctr_pipe`` free, the pin requests that it
+       makes of its tags keep the contract.
+     - ``a_set_staged``, ``a_pin_grant`` in ``imc_mee_ctr_pipe``
+
+The contract is the only thing that ``tags`` assumes, and ``grant`` proves it
+for the pipeline, so together they prove the limit for the cache. The inputs
+of the pipeline, which come from the walks, the MSHRs, the write-back queue
+and FLUSH, are left free in ``grant``. This covers every request, AES answer,
+read answer and B that the cache can receive, in any order, and needs no
+assumption on those channels. Both tasks run ``abc pdr`` and are unbounded.
+
+.. list-table:: Run of ``make formal-mee_pins``
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Time
+   * - ``tags``
+     - prove, ``abc pdr``
+     - 47 s
+   * - ``grant``
+     - prove, ``abc pdr``
+     - 14 s
+
+``tags`` fails when the tag read stops forwarding a walk pin made in the same
+cycle, because two pins to one set on consecutive cycles then both see two
+pinned ways. ``grant`` fails when the pipeline grants a pin without its limit
+check.

@@ -682,6 +682,17 @@ module imc_mee_ctr_pipe
   a_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc |-> i_wb_space)
   else $error("write-back without a free slot");
+  a_set_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> b_valid_r == $past(a_valid) && (!b_valid_r || b_set_r == $past(a_set)))
+  else $error("decision stage holds a set that was not read");
+  a_pin_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_walk_pin || b_slot_pin |-> b_valid_r && !(b_walk_pin && b_slot_pin)
+                                 && b_row[ROW_W-1:WAY_W] == b_set_r
+                                 && (b_way_pinned[b_row[WAY_W-1:0]]
+                                     || $countones(b_way_pinned) < WAYS - 1))
+  else $error("pin granted in a set with three pinned ways");
 
   // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
   // cached node's nonce equals the counter that its cached parent, or the root, holds for it.

@@ -51,7 +51,23 @@ module imc_mee_hash_gf_mul
   assign o_product = wide[MAC_W-1:0] ^ fold[MAC_W-1:0] ^ MAC_W'(spill_fold);
 
 `ifndef SYNTHESIS
+  mac_t reference;
+
+  // Shift and add over the bits of b, reducing every shift
   always_comb begin
+    mac_t shifted;
+    reference = '0;
+    shifted = i_a;
+    for (int unsigned bit_index = 0; bit_index < MAC_W; bit_index++) begin
+      if (i_b[bit_index]) reference ^= shifted;
+      shifted = {shifted[MAC_W-2:0], 1'b0} ^ (shifted[MAC_W-1] ? MAC_W'(REDUCTION) : '0);
+    end
+  end
+
+  always_comb begin
+    a_reference :
+    assert final (o_product == reference)
+    else $error("product differs from the shift-and-add reference");
     if (i_b == MAC_W'(1)) begin
       a_identity :
       assert final (o_product == i_a)
