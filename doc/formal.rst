@@ -355,11 +355,13 @@ two tasks that meet at these steps:
   b changes the product exactly as it changes the reference, that is, the
   product and the reference taken over the bits below j + 1 differ by as much
   as over the bits below j. Before the PDR run, a SAT sweep (``&fraig``) merges
-  the nodes that the copies share, which leaves each step small.
+  the nodes that the copies share, which leaves each step small. The sweep is
+  slow when a step does not hold, so a plain ``abc pdr`` runs beside it and
+  finds the counterexample of a faulty multiplier in about a second.
 * ``product`` takes the 65 steps as assumptions, cuts the multiplier's own
   logic away (``cutpoint``) and proves that the product equals the reference.
   The steps hold for every input, as ``steps`` shows, so assuming them only
-  removes input values that cannot occur.
+  removes values of the low products that the multipliers never give.
 
 .. list-table:: Run of ``make formal-mee_gf``
    :header-rows: 1
@@ -370,22 +372,21 @@ two tasks that meet at these steps:
      - Time
    * - ``steps``
      - prove
-     - ``abc pdr`` after ``&fraig``
-     - 98 s
+     - ``abc pdr`` after ``&fraig``, beside ``abc pdr``
+     - 53 s
    * - ``product``
-     - prove, k-induction
-     - ``smtbmc yices``, depth 1
-     - 7 s
+     - prove
+     - ``abc pdr``
+     - 13 s
 
 Most of the time of ``steps`` goes to reading and converting the 65
 multipliers, and the solver itself takes about 10 s. Both tasks run side by
-side, and ``make formal-mee_gf formal-mee_pins`` took 2 min 30 s on a loaded
-machine. The product is also
-checked in every simulation by ``a_reference`` in ``imc_mee_hash_gf_mul``,
-which has no clock, so it is a deferred assertion like ``a_identity`` and
-``a_zero`` beside it.
+side. The product is also checked in every simulation by ``a_reference`` in
+``imc_mee_hash_gf_mul``, which has no clock, so it is a deferred assertion
+like ``a_identity`` and ``a_zero`` beside it.
 
-With the x^3 tap left out of the multiplier's reduction, ``steps`` fails.
+With the x^3 tap left out of the multiplier's reduction, ``steps`` fails in
+50 s.
 
 Counter cache pins
 ~~~~~~~~~~~~~~~~~~
@@ -440,12 +441,15 @@ assumption on those channels. Both tasks run ``abc pdr`` and are unbounded.
      - Time
    * - ``tags``
      - prove, ``abc pdr``
-     - 47 s
+     - 22 s
    * - ``grant``
      - prove, ``abc pdr``
-     - 14 s
+     - 7 s
 
 ``tags`` fails when the tag read stops forwarding a walk pin made in the same
 cycle, because two pins to one set on consecutive cycles then both see two
 pinned ways. ``grant`` fails when the pipeline grants a pin without its limit
 check.
+
+``make formal-mee_gf formal-mee_pins`` took 1 min 19 s on a loaded machine,
+and 2 min 30 s in another run under a heavier load.

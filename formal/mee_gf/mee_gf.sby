@@ -7,12 +7,13 @@ product
 
 [options]
 mode prove
-product: depth 1
 
 [engines]
-# Merge the equivalent nodes of each step first, which the SAT sweep finds at once
+# Merge the equivalent nodes of each step first, which the SAT sweep finds at once. The sweep
+# is slow on a faulty multiplier, so plain PDR runs beside it to find the counterexample.
 steps: abc &get; &fraig -x; &put; pdr
-product: smtbmc yices
+steps: abc pdr
+product: abc pdr
 
 [script]
 steps: read_slang --top imc_mee_gf_formal imc_mee_pkg.sv imc_mee_hash_gf_mul.sv imc_mee_gf_formal.sv
