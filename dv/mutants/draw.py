@@ -11,15 +11,27 @@ import tempfile
 import operators
 import table
 
-# Units and the testbench folder that covers each
+# Units of each block and the testbench folder that covers each
 UNIT_TESTS = {
-    "up": "dv/unit/tracker",
-    "meta": "dv/unit/meta",
-    "alloc": "dv/unit/alloc",
-    "mig": "dv/unit/mig",
-    "dn": "dv/unit/dn",
-    "regs": "dv/unit/regs",
-    "codec": "dv/unit/codec",
+    "imc": {
+        "up": "dv/unit/tracker",
+        "meta": "dv/unit/meta",
+        "alloc": "dv/unit/alloc",
+        "mig": "dv/unit/mig",
+        "dn": "dv/unit/dn",
+        "regs": "dv/unit/regs",
+        "codec": "dv/unit/codec",
+    },
+    "mee": {
+        "up": "dv/mee/unit/up",
+        "ctr": "dv/mee/unit/ctr",
+        "tag": "dv/mee/unit/tag",
+        "aes": "dv/mee/unit/aes",
+        "hash": "dv/mee/unit/hash",
+        "rekey": "dv/mee/unit/rekey",
+        "dn": "dv/mee/unit/dn",
+        "regs": "dv/mee/unit/regs",
+    },
 }
 
 SEED = "onehunga-imc mutants"
@@ -48,15 +60,16 @@ def pick(seed, key, count):
     return int.from_bytes(digest[:8], "big") % count
 
 
-def candidates(root):
+def candidates(root, block):
     """List every line that some operator applies to, with its class."""
     found = []
-    for unit in UNIT_TESTS:
-        folder = os.path.join(root, "rtl", unit)
+    rtl = table.BLOCKS[block]["rtl"]
+    for unit in UNIT_TESTS[block]:
+        folder = os.path.join(root, rtl, unit)
         for name in sorted(os.listdir(folder)):
             if not name.endswith(".sv") or name.endswith("_pkg.sv"):
                 continue
-            relative = f"rtl/{unit}/{name}"
+            relative = f"{rtl}/{unit}/{name}"
             with open(os.path.join(root, relative), encoding="utf-8") as handle:
                 lines = handle.read().split("\n")
             for number, info in operators.scan(lines):
@@ -78,17 +91,21 @@ def main():
     parser.add_argument("--tree", default=root_dir(),
                         help="source tree to draw from, the project root by default")
     parser.add_argument("--list", action="store_true", help="print the eligible lines and stop")
+    parser.add_argument("--block", choices=sorted(table.BLOCKS), default="imc",
+                        help="block whose table is drawn, the controller by default")
     args = parser.parse_args()
 
     root = os.path.abspath(args.tree)
-    rows = table.load()
+    block = args.block
+    prefix = table.BLOCKS[block]["prefix"]
+    rows = table.load(block=block)
     if args.prune:
         for row in rows:
             if row["result"] in ("build error", "gone"):
                 print(f"draw: {row['id']} leaves the table ({row['result']})")
         rows = [row for row in rows if row["result"] not in ("build error", "gone")]
-    pool = candidates(root)
-    print(f"draw: {len(pool)} eligible lines in {len(UNIT_TESTS)} units")
+    pool = candidates(root, block)
+    print(f"draw: {len(pool)} eligible lines in {len(UNIT_TESTS[block])} units")
     if args.list:
         for unit, relative, number, kind, info, choices in pool:
             print(f"{relative}:{number}\t{kind}\t{','.join(choices)}")
@@ -112,7 +129,7 @@ def main():
         "control": args.control - sum(row["class"] == "control" for row in rows),
         "data": args.data - sum(row["class"] == "data" for row in rows),
     }
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max((int(row["id"][len(prefix):]) for row in rows), default=0)
     added = 0
     for key in shuffled:
         unit, relative, number, kind, info, choices = keys[key]
@@ -124,19 +141,19 @@ def main():
         variants = choices[operator]
         new = variants[pick(SEED, key + ":" + operator, len(variants))].strip()
         rows.append({
-            "id": f"M{next_id:02d}",
+            "id": f"{prefix}{next_id:02d}",
             "unit": unit,
             "file": relative,
             "line": number,
             "class": kind,
             "operator": operator,
-            "test": UNIT_TESTS[unit],
+            "test": UNIT_TESTS[block][unit],
             "old": old,
             "new": new,
             "result": "not run",
             "note": "-",
         })
-        print(f"draw: M{next_id:02d} {relative}:{number} {kind} {operator}")
+        print(f"draw: {prefix}{next_id:02d} {relative}:{number} {kind} {operator}")
         taken.add((relative, number))
         taken_text.add((relative, old))
         need[kind] -= 1
@@ -146,7 +163,7 @@ def main():
     if any(count > 0 for count in need.values()):
         print(f"draw: not enough eligible lines, still short {need}", file=sys.stderr)
         return 1
-    table.save(rows)
+    table.save(rows, block=block)
     print(f"draw: {added} rows added, {len(rows)} in the table")
     return 0
 

@@ -105,8 +105,9 @@ def main():
     parser = argparse.ArgumentParser(description="Run the equivalence proof of a survivor")
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--tree", default=root_dir(), help="tree holding the unmutated rtl/")
-    parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"),
-                        help="folder holding the mutated copies")
+    parser.add_argument("--block", choices=sorted(table.BLOCKS), default="imc",
+                        help="block whose table holds the rows, the controller by default")
+    parser.add_argument("--out", help="folder holding the mutated copies, the block's own by default")
     parser.add_argument("--top", help="prove at this module instead of the row's own cut")
     parser.add_argument("--budget", type=int, default=3600,
                         help="wall-clock seconds for one proof; an unfinished proof fails")
@@ -114,7 +115,8 @@ def main():
     args = parser.parse_args()
     tree = os.path.abspath(args.tree)
 
-    rows = {row["id"]: row for row in table.load()}
+    out = args.out or os.path.join(root_dir(), table.BLOCKS[args.block]["copies"])
+    rows = {row["id"]: row for row in table.load(block=args.block)}
     failed = 0
     for ident in args.ids:
         row = rows.get(ident)
@@ -125,7 +127,7 @@ def main():
             print(f"{ident}: no proof settings")
             failed += 1
             continue
-        mutant = os.path.join(os.path.abspath(args.out), ident)
+        mutant = os.path.join(os.path.abspath(out), ident)
         if not os.path.isdir(os.path.join(mutant, "rtl")):
             print(f"{ident}: no mutated copy in {mutant}, run the row first")
             failed += 1

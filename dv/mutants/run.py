@@ -13,8 +13,11 @@ import time
 import operators
 import table
 
-# Units whose own testbench passes, and so whose rows run
-JOINED = ["alloc", "mig", "dn", "regs", "codec", "meta", "up"]
+# Units of each block whose own testbench passes, and so whose rows run
+JOINED = {
+    "imc": ["alloc", "mig", "dn", "regs", "codec", "meta", "up"],
+    "mee": ["ctr", "tag", "aes", "hash", "rekey", "dn", "regs"],
+}
 
 MAX_WAIVED = 2
 
@@ -62,7 +65,9 @@ def apply(folder, row):
 
 
 def bench_name(row_test):
-    return row_test.rstrip("/").split("/")[-1]
+    """Name the runner gives a testbench folder; engine units carry the mee_ prefix."""
+    name = row_test.rstrip("/").split("/")[-1]
+    return "mee_" + name if row_test.startswith("dv/mee/unit/") else name
 
 
 def run_bench(folder, bench, args):
@@ -93,9 +98,9 @@ def run_bench(folder, bench, args):
     return "survived", f"seeds {args.seeds}"
 
 
-def run_row(row, args, source):
-    folder = os.path.join(args.out, row["id"])
-    if not row["test"].startswith("dv/unit/"):
+def run_row(row, args, source, out):
+    folder = os.path.join(out, row["id"])
+    if not row["test"].startswith(("dv/unit/", "dv/mee/unit/")):
         return "error", f"no runner for test {row['test']}"
     make_copy(source, folder, row["test"])
     placed = apply(folder, row)
@@ -107,47 +112,40 @@ def run_row(row, args, source):
     return result, detail
 
 
-def run_baseline(bench, args, source):
-    folder = os.path.join(args.out, "base-" + bench_name(bench))
+def run_baseline(bench, args, source, out):
+    folder = os.path.join(out, "base-" + bench_name(bench))
     make_copy(source, folder, bench)
     return run_bench(folder, bench, args)
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
-    parser.add_argument("--build", required=True, help="build command, given the file list and top")
-    parser.add_argument("--unit-run", required=True, help="unit test runner script")
-    parser.add_argument("--seeds", default="1 2 3")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--time-limit", type=int, default=300, help="seconds for one seed")
-    parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"))
-    parser.add_argument("--tree", default=root_dir(), help="tree whose rtl/ is copied")
-    parser.add_argument("--ids", nargs="*", help="run these rows only")
-    parser.add_argument("--record", action="store_true", help="write results into the table")
-    args = parser.parse_args()
-    args.unit_run = os.path.abspath(args.unit_run)
-    args.out = os.path.abspath(args.out)
-    source = os.path.abspath(args.tree)
+def copies_folder(out, block):
+    """Place the copies of a block below the common output folder, as its table header says."""
+    relative = os.path.relpath(table.BLOCKS[block]["copies"], table.BLOCKS["imc"]["copies"])
+    return os.path.normpath(os.path.join(out, relative))
 
-    rows = table.load()
+
+def run_block(block, args, source):
+    """Run the joined rows of one table; return (passed, failed)."""
+    out = copies_folder(args.out, block)
+    rows = table.load(block=block)
     if not rows:
-        print("mutants: table is empty or missing")
-        return 1
-    chosen = [row for row in rows if row["unit"] in JOINED]
+        print(f"mutants: {block} table is empty or missing")
+        return 0, 1
+    chosen = [row for row in rows if row["unit"] in JOINED[block]]
     if args.ids:
         chosen = [row for row in chosen if row["id"] in args.ids]
     for row in rows:
         if row not in chosen and not args.ids:
             print(f"{row['id']} {row['unit']}: not run, unit has not joined")
     waived = [row for row in rows if row["note"].startswith("waived:")]
-    os.makedirs(args.out, exist_ok=True)
+    os.makedirs(out, exist_ok=True)
     start = time.time()
 
     # Check each testbench unmutated first, so that a kill means the fault
     benches = sorted({row["test"] for row in chosen})
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_baseline, bench, args, source): bench for bench in benches}
+        futures = {pool.submit(run_baseline, bench, args, source, out): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             baseline[bench] = future.result()
@@ -163,7 +161,7 @@ def main():
             if baseline[row["test"]][0] != "survived":
                 outcome[row["id"]] = ("error", f"{row['test']} fails unmutated")
                 continue
-            futures[pool.submit(run_row, row, args, source)] = row
+            futures[pool.submit(run_row, row, args, source, out)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome[row["id"]] = future.result()
@@ -188,15 +186,43 @@ def main():
         row["result"] = result
 
     if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+        print(f"mutants: {len(waived)} rows of {block} waived, at most {MAX_WAIVED} allowed")
         failed += 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary} in {time.time() - start:.0f} s")
-    print(f"{passed} passed, {failed} failed")
+    print(f"mutants {block}: {summary} in {time.time() - start:.0f} s")
 
     if args.record:
-        table.save(rows)
-        print(f"mutants: results written to {table.table_path()}")
+        table.save(rows, block=block)
+        print(f"mutants: results written to {table.table_path(block)}")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
+    parser.add_argument("--build", required=True, help="build command, given the file list and top")
+    parser.add_argument("--unit-run", required=True, help="unit test runner script")
+    parser.add_argument("--seeds", default="1 2 3")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--time-limit", type=int, default=300, help="seconds for one seed")
+    parser.add_argument("--out", default=os.path.join(root_dir(), "build", "mutants"))
+    parser.add_argument("--tree", default=root_dir(), help="tree whose rtl/ is copied")
+    parser.add_argument("--block", choices=sorted(table.BLOCKS), action="append",
+                        help="run this block's table only; every table by default")
+    parser.add_argument("--ids", nargs="*", help="run these rows only")
+    parser.add_argument("--record", action="store_true", help="write results into the table")
+    args = parser.parse_args()
+    args.unit_run = os.path.abspath(args.unit_run)
+    args.out = os.path.abspath(args.out)
+    source = os.path.abspath(args.tree)
+
+    # Run the tables one after the other
+    passed = failed = 0
+    for block in args.block or list(table.BLOCKS):
+        print(f"mutants: {block} table {table.BLOCKS[block]['table']}", flush=True)
+        block_passed, block_failed = run_block(block, args, source)
+        passed += block_passed
+        failed += block_failed
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 

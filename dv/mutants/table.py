@@ -4,11 +4,17 @@ import os
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "result", "note"]
 
+# Tables of the blocks: file, row id prefix, RTL folder of the units and folder of the copies
+BLOCKS = {
+    "imc": {"table": "mutants.tsv", "prefix": "M", "rtl": "rtl", "copies": "build/mutants"},
+    "mee": {"table": "mee_mutants.tsv", "prefix": "E", "rtl": "rtl/mee", "copies": "build/mutants/mee"},
+}
+
 HEAD = """\
 # Mutation table
 #
 # Every row below is a deliberate bug for measuring the tests. It is applied only to a
-# copy of the RTL tree under build/mutants/<id>/ and never to rtl/ or to the product.
+# copy of the RTL tree under {copies}/<id>/ and never to rtl/ or to the product.
 #
 # Rows are drawn by dv/mutants/draw.py from a fixed seed and were committed before any
 # mutant ran. The result and note columns are filled in by dv/mutants/run.py --record.
@@ -22,12 +28,12 @@ HEAD = """\
 """
 
 
-def table_path():
-    return os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
+def table_path(block="imc"):
+    return os.path.join(os.path.dirname(os.path.abspath(__file__)), BLOCKS[block]["table"])
 
 
-def load(path=None):
-    path = path or table_path()
+def load(path=None, block="imc"):
+    path = path or table_path(block)
     rows = []
     if not os.path.exists(path):
         return rows
@@ -51,10 +57,10 @@ def load(path=None):
     return rows
 
 
-def save(rows, path=None):
-    path = path or table_path()
+def save(rows, path=None, block="imc"):
+    path = path or table_path(block)
     with open(path, "w", encoding="utf-8") as handle:
-        handle.write(HEAD)
+        handle.write(HEAD.format(copies=BLOCKS[block]["copies"]))
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             fields = [str(row[column]) for column in COLUMNS]
