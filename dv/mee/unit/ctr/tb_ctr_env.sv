@@ -530,14 +530,20 @@ module tb_ctr_env
   // Send one request, holding it until it is taken
   task automatic send(longint page, int line, bit inc);
     int id;
-    while (free_ops.size() == 0 || in_flight >= OPS_IN_FLIGHT) @(negedge clk);
+    longint limit;
+    limit = cycle + WATCHDOG_CYCLES;
+    while ((free_ops.size() == 0 || in_flight >= OPS_IN_FLIGHT) && cycle < limit) @(negedge clk);
+    if (free_ops.size() == 0 || in_flight >= OPS_IN_FLIGHT)
+      $fatal(1, "[%s %0d] no room for a request, %0d in flight", NAME, cycle, in_flight);
     id = free_ops.pop_front();
     req_valid = 1'b1;
     req.op = op_t'(id);
     req.kind = inc ? CTR_INC : CTR_LOOKUP;
     req.page = page_t'(page);
     req.line = line_t'(line);
-    while (!req_ready) @(negedge clk);
+    limit = cycle + WATCHDOG_CYCLES;
+    while (!req_ready && cycle < limit) @(negedge clk);
+    if (!req_ready) $fatal(1, "[%s %0d] request for page %0d never taken", NAME, cycle, page);
     @(posedge clk);
     predict(id, page, line, inc);
     in_flight++;
@@ -590,12 +596,16 @@ module tb_ctr_env
 
   // Send a leaf request, holding it until it is taken
   task automatic leaf_send(bit slot, ctr_leaf_kind_e kind, longint page);
+    longint limit;
     leaf_answered[slot] = 0;
     leaf_req_valid = 1'b1;
     leaf_req.slot = slot;
     leaf_req.kind = kind;
     leaf_req.page = page_t'(page);
-    while (!leaf_req_ready) @(negedge clk);
+    limit = cycle + WATCHDOG_CYCLES;
+    while (!leaf_req_ready && cycle < limit) @(negedge clk);
+    if (!leaf_req_ready)
+      $fatal(1, "[%s %0d] leaf request for page %0d never taken", NAME, cycle, page);
     @(negedge clk);
     leaf_req_valid = 1'b0;
   endtask
@@ -632,7 +642,10 @@ module tb_ctr_env
     if (!flush_done) fail("FLUSH never done");
     else if (flush_error != expect_error) fail($sformatf("FLUSH error flag %0d", flush_error));
     @(negedge clk);
-    while (writes.size() != 0) @(negedge clk);
+    limit = cycle + WATCHDOG_CYCLES;
+    while (writes.size() != 0 && cycle < limit) @(negedge clk);
+    if (writes.size() != 0)
+      $fatal(1, "[%s %0d] %0d writes never answered", NAME, cycle, writes.size());
   endtask
 
   // Counter that a node's parent in DRAM, or the root, holds for it
@@ -1170,6 +1183,7 @@ module tb_ctr_env
   // dirty leaves are evicted and their write-backs are queued when a FLUSH starts
   task automatic test_flush_under_increments();
     longint hot[6];
+    longint limit;
     int found;
     restart(4096);
     $display("[%s %0d] FLUSH under back-to-back increments", NAME, cycle);
@@ -1204,7 +1218,10 @@ module tb_ctr_env
     if (u_dut.entry_dirty != '0) fail("dirty entries left after the lookups");
     if (u_dut.wb_empty) fail("no write-back queued at the last FLUSH start");
     flush_at_done(1'b1);
-    while (writes.size() != 0) @(negedge clk);
+    limit = cycle + WATCHDOG_CYCLES;
+    while (writes.size() != 0 && cycle < limit) @(negedge clk);
+    if (writes.size() != 0)
+      $fatal(1, "[%s %0d] %0d writes never answered", NAME, cycle, writes.size());
     write_latency_min = 10;
     write_latency_max = 60;
     drain();
