@@ -333,6 +333,31 @@ module tb_rekey;
     end
   end
 
+  // Read data and data tags of other sources, which the slots must ignore
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dn_rsp_valid <= 1'b0;
+      dn_rsp <= '0;
+      dn_sig_valid <= 1'b0;
+      dn_sig <= '0;
+    end else begin
+      dn_rsp_valid <= $urandom_range(0, 99) < foreign_pct;
+      dn_rsp <= '{
+          src: dn_src_e'($urandom_range(0, 2)),
+          tag: 8'($urandom()),
+          data: {16{$urandom()}},
+          hash: '0,
+          error: 1'($urandom())
+      };
+      dn_sig_valid <= $urandom_range(0, 99) < foreign_pct;
+      dn_sig <= '{
+          src: dn_src_e'($urandom_range(0, 2)),
+          tag: 8'($urandom()),
+          mac: {$urandom(), $urandom()}
+      };
+    end
+  end
+
   // Write error reports: one for each error B, with its address
   int reports;
 
@@ -501,10 +526,6 @@ module tb_rekey;
     leaf_rsp = '0;
     tag_rsp_valid = 1'b0;
     tag_rsp = '0;
-    dn_rsp_valid = 1'b0;
-    dn_rsp = '0;
-    dn_sig_valid = 1'b0;
-    dn_sig = '0;
     aes_req_ready = 1'b0;
     error_bs = 0;
     reports = 0;
