@@ -25,6 +25,17 @@ PROOFS = {
             "nomatch": ["ltail_r", "ltail_nxt", "valid_r", "valid_nxt"]},
     "M30": {"top": "imc_alloc_reader_view", "engine": "miter",
             "harness": ["dv/mutants/harness/imc_alloc_reader_view.sv"]},
+    "E06": {"top": "imc_mee_rekey_pick_view", "engine": "miter",
+            "harness": ["dv/mutants/harness/imc_mee_rekey_pick_view.sv"]},
+    "E17": {"top": "imc_mee_ctr_pipe", "engine": "induction", "depth": 2},
+    "E21": {"top": "imc_mee_regs_geometry_view", "engine": "pdr",
+            "harness": ["dv/mutants/harness/imc_mee_regs_geometry_view.sv"],
+            "nomatch": ["u_geometry.pages_ok_r", "u_geometry.o_pages_ok", "pages_ok",
+                        "u_geometry.layout_ok_r", "u_geometry.o_layout_ok", "layout_ok"]},
+    "E27": {"top": "imc_mee_regs_view", "engine": "pdr",
+            "harness": ["dv/mutants/harness/imc_mee_regs_view.sv"],
+            "nomatch": ["u_regs.prdata_r", "u_regs.o_apb_prdata", "prdata", "u_regs.ready_r",
+                        "u_regs.commit", "u_regs.o_apb_pready", "o_apb_pready"]},
 }
 
 
