@@ -19,6 +19,12 @@ JOINED = {
     "mee": ["ctr", "tag", "aes", "hash", "rekey", "dn", "regs"],
 }
 
+# Data that a block's testbenches read from outside their own folder
+BENCH_DATA = {
+    "imc": [],
+    "mee": ["dv/mee/tests/fixtures"],
+}
+
 MAX_WAIVED = 2
 
 
@@ -26,13 +32,14 @@ def root_dir():
     return os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
 
-def make_copy(source, folder, bench):
-    """Copy the RTL tree and one testbench folder, in the project layout."""
+def make_copy(source, folder, bench, data=()):
+    """Copy the RTL tree, one testbench folder and its data, in the project layout."""
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     shutil.copytree(os.path.join(source, "rtl"), os.path.join(folder, "rtl"))
-    shutil.copytree(os.path.join(source, bench), os.path.join(folder, bench))
+    for part in [bench] + list(data):
+        shutil.copytree(os.path.join(source, part), os.path.join(folder, part))
 
 
 def locate(lines, number, old):
@@ -98,11 +105,11 @@ def run_bench(folder, bench, args):
     return "survived", f"seeds {args.seeds}"
 
 
-def run_row(row, args, source, out):
+def run_row(row, args, source, out, data):
     folder = os.path.join(out, row["id"])
     if not row["test"].startswith(("dv/unit/", "dv/mee/unit/")):
         return "error", f"no runner for test {row['test']}"
-    make_copy(source, folder, row["test"])
+    make_copy(source, folder, row["test"], data)
     placed = apply(folder, row)
     if placed is None:
         return "gone", "line not found"
@@ -112,9 +119,9 @@ def run_row(row, args, source, out):
     return result, detail
 
 
-def run_baseline(bench, args, source, out):
+def run_baseline(bench, args, source, out, data):
     folder = os.path.join(out, "base-" + bench_name(bench))
-    make_copy(source, folder, bench)
+    make_copy(source, folder, bench, data)
     return run_bench(folder, bench, args)
 
 
@@ -145,7 +152,7 @@ def run_block(block, args, source):
     benches = sorted({row["test"] for row in chosen})
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_baseline, bench, args, source, out): bench for bench in benches}
+        futures = {pool.submit(run_baseline, bench, args, source, out, BENCH_DATA[block]): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             baseline[bench] = future.result()
@@ -161,7 +168,7 @@ def run_block(block, args, source):
             if baseline[row["test"]][0] != "survived":
                 outcome[row["id"]] = ("error", f"{row['test']} fails unmutated")
                 continue
-            futures[pool.submit(run_row, row, args, source, out)] = row
+            futures[pool.submit(run_row, row, args, source, out, BENCH_DATA[block])] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome[row["id"]] = future.result()
