@@ -1,7 +1,7 @@
 // Request arbiters as the re-encryption engine drives them
 
 module imc_mee_rekey_pick_view #(
-  parameter  int unsigned WIDTH = 8,
+  parameter int unsigned WIDTH = 8,
   localparam int unsigned SLOTS = 2,
   localparam int unsigned REQUESTERS = SLOTS + 1
 ) (
