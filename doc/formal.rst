@@ -400,16 +400,14 @@ The whole cache was too large for the PDR run, which had not converged after
 six minutes, so the proof is composed at the interface between the pipeline
 (``imc_mee_ctr_pipe``) and the module that holds the pins
 (``imc_mee_ctr_tags``). A pin is counted for a row that a walk has pinned
-(``walk_pin_r``) or that a re-encryption slot holds. The slot pins are read in
-one block of each harness, which is the only part to remove if the slot pins
-go. The pin grant contract has these parts:
+(``walk_pin_r``). A leaf request of a re-encryption keeps no pin. The pin
+grant contract has these parts:
 
 * The decision stage holds the set that the tag read took in the cycle before,
   and is valid exactly when that read was.
-* A walk pin or a slot pin names a row of that set, in a valid cycle, and is
-  granted only when the row is already pinned or the set's registered pinned
-  ways (``o_way_pinned``) number fewer than three.
-* A walk pin and a slot pin never come in the same cycle.
+* A walk pin names a row of that set, in a valid cycle, and is granted only
+  when the row is already pinned or the set's registered pinned ways
+  (``o_way_pinned``) number fewer than three.
 
 .. list-table:: Tasks of ``formal/mee_pins``
    :header-rows: 1

@@ -162,16 +162,12 @@ module imc_mee_ctr_pins_grant
   // Pin requests at the tags, with the set state the decision stage read
   logic walk_pin;
   logic [ROW_W-1:0] walk_pin_row;
-  logic slot_pin;
-  logic [ROW_W-1:0] slot_row;
   logic tags_valid;
   logic [SET_W-1:0] tags_set;
   logic [WAYS-1:0] way_pinned;
 
   assign walk_pin = u_dut.u_tags.i_walk_pin;
   assign walk_pin_row = u_dut.u_tags.i_walk_pin_row;
-  assign slot_pin = u_dut.u_tags.i_slot_pin;
-  assign slot_row = u_dut.u_tags.i_slot_row;
   assign tags_valid = u_dut.u_tags.i_valid;
   assign tags_set = u_dut.u_tags.i_set;
   assign way_pinned = u_dut.u_tags.o_way_pinned;
@@ -210,11 +206,6 @@ module imc_mee_ctr_pins_grant
       if (walk_pin) begin
         assert (tags_valid && walk_pin_row[ROW_W-1:WAY_W] == tags_set);
         assert (way_pinned[walk_pin_row[WAY_W-1:0]] || set_pins < WAYS - 1);
-      end
-      if (slot_pin) begin
-        assert (tags_valid && slot_row[ROW_W-1:WAY_W] == tags_set);
-        assert (way_pinned[slot_row[WAY_W-1:0]] || set_pins < WAYS - 1);
-        assert (!walk_pin);
       end
     end
   end

@@ -25,11 +25,7 @@ module imc_mee_ctr_pins_tags
   input logic [ROW_W-1:0] i_clear_dirty_row,
   input logic i_walk_pin,
   input logic [ROW_W-1:0] i_walk_pin_row,
-  input logic i_walk_unpin_all,
-  input logic i_slot_pin,
-  input logic i_slot_unpin,
-  input logic i_slot,
-  input logic [ROW_W-1:0] i_slot_row
+  input logic i_walk_unpin_all
 );
 
   logic hit;
@@ -40,7 +36,6 @@ module imc_mee_ctr_pins_tags
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_dirty;
   logic [WAYS-1:0] way_pinned;
-  logic [WAYS-1:0] way_walk_pinned;
   logic victim_found;
   logic [WAY_W-1:0] victim_way;
   logic victim_valid;
@@ -68,7 +63,6 @@ module imc_mee_ctr_pins_tags
     .o_way_valid(way_valid),
     .o_way_dirty(way_dirty),
     .o_way_pinned(way_pinned),
-    .o_way_walk_pinned(way_walk_pinned),
     .o_victim_found(victim_found),
     .o_victim_way(victim_way),
     .o_victim_valid(victim_valid),
@@ -83,10 +77,6 @@ module imc_mee_ctr_pins_tags
     .i_walk_pin(i_walk_pin),
     .i_walk_pin_row(i_walk_pin_row),
     .i_walk_unpin_all(i_walk_unpin_all),
-    .i_slot_pin(i_slot_pin),
-    .i_slot_unpin(i_slot_unpin),
-    .i_slot(i_slot),
-    .i_slot_row(i_slot_row),
     .o_valid(valid),
     .o_dirty(dirty)
   );
@@ -126,23 +116,13 @@ module imc_mee_ctr_pins_tags
         assume (i_valid && i_walk_pin_row[ROW_W-1:WAY_W] == i_set);
         assume (way_pinned[i_walk_pin_row[WAY_W-1:0]] || set_pins < WAYS - 1);
       end
-      if (i_slot_pin) begin
-        assume (i_valid && i_slot_row[ROW_W-1:WAY_W] == i_set);
-        assume (way_pinned[i_slot_row[WAY_W-1:0]] || set_pins < WAYS - 1);
-        assume (!i_walk_pin);
-      end
     end
   end
 
-  // Rows pinned by walks and by re-encryption slots
+  // Rows pinned by walks
   logic [ENTRIES-1:0] pinned;
 
-  always_comb begin
-    pinned = u_dut.walk_pin_r;
-    for (int slot = 0; slot < REKEY_SLOTS; slot++) begin
-      if (u_dut.slot_pin_r[slot]) pinned[u_dut.slot_row_r[slot]] = 1'b1;
-    end
-  end
+  assign pinned = u_dut.walk_pin_r;
 
   // No set has all four ways pinned
   always_comb begin

@@ -664,10 +664,8 @@ module imc_mee_ctr_pipe
   else $error("decision stage holds a set that was not read");
   a_pin_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_walk_pin || b_slot_pin |-> b_valid_r && !(b_walk_pin && b_slot_pin)
-                                 && b_row[ROW_W-1:WAY_W] == b_set_r
-                                 && (b_way_pinned[b_row[WAY_W-1:0]]
-                                     || $countones(b_way_pinned) < WAYS - 1))
+    b_walk_pin |-> b_valid_r && b_row[ROW_W-1:WAY_W] == b_set_r
+                   && (b_way_pinned[b_row[WAY_W-1:0]] || $countones(b_way_pinned) < WAYS - 1))
   else $error("pin granted in a set with three pinned ways");
 
   // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
