@@ -323,6 +323,10 @@ module imc_mee_up_axi
   logic [SLOT_W-1:0] rk_slot;
   logic tw_take;
   logic [SLOT_W-1:0] tw_slot;
+  logic ctr_wait;
+  logic tag_wait;
+  logic dnr_wait;
+  logic rk_wait;
   logic [TW_COUNT_W-1:0] tw_count;
   logic event_valid;
   logic [SLOT_W-1:0] event_slot;
@@ -394,6 +398,10 @@ module imc_mee_up_axi
     .i_dnw_slot(dnw_slot),
     .i_rk_take(rk_take),
     .i_rk_slot(rk_slot),
+    .i_ctr_wait(ctr_wait),
+    .i_tag_wait(tag_wait),
+    .i_dnr_wait(dnr_wait),
+    .i_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
     .i_ctr_rsp_status(i_ctr_rsp.status),
@@ -483,6 +491,10 @@ module imc_mee_up_axi
     .o_tw_take(tw_take),
     .o_tw_slot(tw_slot),
     .o_tw_count(tw_count),
+    .o_ctr_wait(ctr_wait),
+    .o_tag_wait(tag_wait),
+    .o_dnr_wait(dnr_wait),
+    .o_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
     .i_ctr_rsp_status(i_ctr_rsp.status),

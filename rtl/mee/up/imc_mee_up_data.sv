@@ -494,6 +494,7 @@ module imc_mee_up_data
   logic [SIG_W-1:0] sig_owed_r;
   logic out_room;
   logic tag_room;
+  logic out_offered_r;
 
   assign dnw_req = i_need_dnw;
 
@@ -508,7 +509,7 @@ module imc_mee_up_data
     .o_index(dnw_index)
   );
 
-  assign out_pop = !out_empty && (i_dn_wr_ready || i_lockdown);
+  assign out_pop = (o_dn_wr_valid && i_dn_wr_ready) || (!out_empty && i_lockdown && !out_offered_r);
   assign out_room = (32'(out_count) + 32'(e1_valid_r) - 32'(out_pop)) < OUT_DEPTH;
   assign tag_room = (32'(i_tw_count) + 32'(sig_owed_r) + 32'(e1_valid_r) + 32'(out_count))
                     < TW_DEPTH - 1;
@@ -556,8 +557,15 @@ module imc_mee_up_data
     .o_count(out_count)
   );
 
-  // After lockdown the queued writes are dropped, and no W leaves the engine
-  assign o_dn_wr_valid = !out_empty && !i_lockdown;
+  // Drop queued writes after lockdown, except one already offered, which must stay valid
+  // until it is taken
+  assign o_dn_wr_valid = !out_empty && (!i_lockdown || out_offered_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_offered_r <= 1'b0;
+    else out_offered_r <= o_dn_wr_valid && !i_dn_wr_ready;
+  end
+
   assign o_dn_wr = out_head;
   assign o_dnw_acc = o_dn_wr_valid && i_dn_wr_ready;
   assign o_dnw_acc_slot = (out_head.tag[OP_IDX_W]) ? (SLOT_W'(out_head.tag[OP_IDX_W-1:0]) + SLOT_W'(READ_TRACKERS))
@@ -585,9 +593,9 @@ module imc_mee_up_data
   else $error("line write queue overflow");
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready && !i_lockdown |=> $stable(
+    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
       o_dn_wr
-  ) || i_lockdown)
+  ))
   else $error("line write changed while stalled");
   a_sig_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> sig_owed_r != '0)

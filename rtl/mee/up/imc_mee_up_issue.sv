@@ -39,6 +39,12 @@ module imc_mee_up_issue
   output logic [SLOT_W-1:0] o_tw_slot,
   output logic [TW_COUNT_W-1:0] o_tw_count,
 
+  // Requests offered and not taken this cycle, at the grant slots
+  output logic o_ctr_wait,
+  output logic o_tag_wait,
+  output logic o_dnr_wait,
+  output logic o_rk_wait,
+
   // Counter answers, kept for the keystream request
   input logic i_ctr_rsp_valid,
   input logic [SLOT_W-1:0] i_ctr_rsp_slot,
@@ -122,6 +128,7 @@ module imc_mee_up_issue
   assign o_ctr_req.line = rline_pad[ctr_slot][LINE_W-1:0];
   assign o_ctr_take = ctr_valid && i_ctr_req_ready;
   assign o_ctr_slot = ctr_slot;
+  assign o_ctr_wait = ctr_valid && !i_ctr_req_ready;
 
   // Tag writes wait in arrival order and go ahead of tag reads
   logic tw_empty;
@@ -180,6 +187,7 @@ module imc_mee_up_issue
   assign tag_read_take = !send_write && tag_valid && i_tag_req_ready;
   assign o_tag_take = tag_read_take;
   assign o_tag_slot = tag_slot;
+  assign o_tag_wait = !send_write && tag_valid && !i_tag_req_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) read_stalled_r <= 1'b0;
@@ -207,6 +215,7 @@ module imc_mee_up_issue
   assign o_dn_rd.addr = {line_pad[dnr_slot], 6'b0};
   assign o_dnr_take = dnr_valid && i_dn_rd_ready;
   assign o_dnr_slot = dnr_slot;
+  assign o_dnr_wait = dnr_valid && !i_dn_rd_ready;
 
   // Keystream requests read their counter a cycle after the grant
   logic aes_valid;
@@ -303,6 +312,7 @@ module imc_mee_up_issue
   assign o_rekey_req.page = rline_pad[rk_slot][RLINE_W-1:LINE_W];
   assign o_rk_take = rk_valid && i_rekey_req_ready;
   assign o_rk_slot = rk_slot;
+  assign o_rk_wait = rk_valid && !i_rekey_req_ready;
 
   assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r;
 
@@ -323,20 +333,28 @@ module imc_mee_up_issue
   // lockdown or a failure
   a_dnr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> (o_dn_rd_valid && $stable(
+    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(
       o_dn_rd
-  )) || !i_need_dnr[$past(
-      dnr_slot
-  )])
+  ))
   else $error("downstream read withdrawn while stalled");
   a_ctr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ctr_req_valid && !i_ctr_req_ready |=> (o_ctr_req_valid && $stable(
+    o_ctr_req_valid && !i_ctr_req_ready |=> o_ctr_req_valid && $stable(
       o_ctr_req
-  )) || !i_need_ctr[$past(
-      ctr_slot
-  )])
+  ))
   else $error("counter request withdrawn while stalled");
+  a_tag_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tag_req_valid && !i_tag_req_ready |=> o_tag_req_valid && $stable(
+      o_tag_req
+  ))
+  else $error("tag request withdrawn while stalled");
+  a_rk_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rekey_req_valid && !i_rekey_req_ready |=> o_rekey_req_valid && $stable(
+      o_rekey_req
+  ))
+  else $error("re-encryption request withdrawn while stalled");
 `endif
 
 endmodule

@@ -57,6 +57,12 @@ module imc_mee_up_track
   input logic i_rk_take,
   input logic [SLOT_W-1:0] i_rk_slot,
 
+  // Requests offered and not yet taken, at the grant slots
+  input logic i_ctr_wait,
+  input logic i_tag_wait,
+  input logic i_dnr_wait,
+  input logic i_rk_wait,
+
   // Answers
   input logic i_ctr_rsp_valid,
   input logic [SLOT_W-1:0] i_ctr_rsp_slot,
@@ -233,6 +239,12 @@ module imc_mee_up_track
     logic out_tag_r;
     logic out_aes_r;
     logic out_dnr_r;
+    logic wait_ctr_r;
+    logic wait_ctr_inc_r;
+    logic wait_tag_r;
+    logic wait_dnr_r;
+    logic wait_rk_r;
+    logic ctr_inc;
 
     logic new_op;
     logic [1:0] settle_class;
@@ -332,14 +344,32 @@ module imc_mee_up_track
     assign ctr_rsp = i_ctr_rsp_valid && (i_ctr_rsp_slot == SLOT_W'(j));
     assign event_hit = i_event_valid && (i_event_slot == SLOT_W'(j));
 
+    // Keep a request that was offered on its channel until it is taken, even when the
+    // operation no longer needs it; its answer is then taken and ignored
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || new_op) begin
+        wait_ctr_r <= 1'b0;
+        wait_ctr_inc_r <= 1'b0;
+        wait_tag_r <= 1'b0;
+        wait_dnr_r <= 1'b0;
+        wait_rk_r <= 1'b0;
+      end else begin
+        wait_ctr_r <= i_ctr_wait && (i_ctr_slot == SLOT_W'(j));
+        wait_ctr_inc_r <= ctr_inc;
+        wait_tag_r <= i_tag_wait && (i_tag_slot == SLOT_W'(j));
+        wait_dnr_r <= i_dnr_wait && (i_dnr_slot == SLOT_W'(j));
+        wait_rk_r <= i_rk_wait && (i_rk_slot == SLOT_W'(j));
+      end
+    end
+
     // Requests
-    // A lockdown fails the operation in the next cycle, which drops its requests
-    assign o_need_ctr[j] = live_r && !held && (
+    assign o_need_ctr[j] = wait_ctr_r || (live_r && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
-        || (start_now && !held && (settle_class == CLASS_PROT))
+        || (start_now && (settle_class == CLASS_PROT))
         || (phase_r == PH_INC && settled_r && !inc_done_r && !out_ctr_r && !overflow_r
-            && pred_ctr));
-    assign o_ctr_inc[j] = IS_WRITE && (phase_r == PH_INC);
+            && pred_ctr)));
+    assign ctr_inc = wait_ctr_r ? wait_ctr_inc_r : (IS_WRITE && (phase_r == PH_INC));
+    assign o_ctr_inc[j] = ctr_inc;
     // The tag read follows the counter lookup, so that both see the same side of a
     // re-encryption of the page
     logic need_tag_r;
@@ -363,9 +393,9 @@ module imc_mee_up_track
       end
     end
 
-    assign o_need_tag[j] = need_tag_r && !tag_done_r;
-    assign o_need_dnr[j] = live_r && (phase_r == PH_READ) && !dnr_done_r
-                           && (bypass_r || ctr_miss_r || (ctr_known_r && !ctr_zero_r));
+    assign o_need_tag[j] = wait_tag_r || (need_tag_r && !tag_done_r);
+    assign o_need_dnr[j] = wait_dnr_r || (live_r && (phase_r == PH_READ) && !dnr_done_r
+                           && (bypass_r || ctr_miss_r || (ctr_known_r && !ctr_zero_r)));
     assign o_need_aes[j] = need_aes_r && !aes_done_r;
     // Moves are requested from a register, a cycle after their conditions hold
     logic need_move_r;
@@ -413,7 +443,7 @@ module imc_mee_up_track
 
       assign o_need_dnw[j-READ_TRACKERS] = need_dnw_r && !dnw_pick_r && (phase_r == PH_ENC);
     end
-    assign o_need_rk[j] = need_rk_r && overflow_r && !rk_sent_r;
+    assign o_need_rk[j] = wait_rk_r || (need_rk_r && overflow_r && !rk_sent_r);
 
     // Mode of a downstream answer, decided where its RAM reads start
     always_comb begin
@@ -458,13 +488,14 @@ module imc_mee_up_track
     assign own_end[j] = !IS_WRITE || (phase_r == PH_END);
 
     // Past the counter access and still lacking data or B
-    assign o_busy[j] = live_r && !bypass_r && (
-        ((phase_r == PH_READ) && lookup_done_r) || ((phase_r == PH_INC) && inc_done_r)
+    assign o_busy[j] = live_r && !bypass_r && (wait_ctr_r
+        || ((phase_r == PH_READ) && lookup_done_r) || ((phase_r == PH_INC) && inc_done_r)
         || (phase_r == PH_ENC) || ((phase_r == PH_END) && (out_dnr_r || (dnw_acc_r && !b_have_r))));
     assign o_ctr_passed[j] = live_r && accessed_r;
 
     // Wait for every answer before the tracker is reused
     assign outstanding = out_ctr_r || out_tag_r || out_aes_r || out_dnr_r || move_out_r
+                         || wait_ctr_r || wait_tag_r || wait_dnr_r || wait_rk_r
                          || (dnw_acc_r && !b_have_r) || (sig_r && !tag_written_r);
     assign finished = live_r && (phase_r == PH_END) && answered_r && !outstanding
                       && (!IS_WRITE || data_in_r);
@@ -566,7 +597,7 @@ module imc_mee_up_track
         // Counter and tag requests
         if (take_ctr) begin
           out_ctr_r <= 1'b1;
-          if (phase_r == PH_INC) begin
+          if (ctr_inc) begin
             inc_done_r <= 1'b1;
           end else begin
             lookup_done_r <= 1'b1;
@@ -587,12 +618,12 @@ module imc_mee_up_track
           // An answer to the increment, told apart from a lookup's answer by its flag
           if (inc_done_r) begin
             inc_done_r <= 1'b0;
-            if (i_ctr_rsp_status == CTR_OK) begin
+            if ((i_ctr_rsp_status == CTR_OK) && !fail_r) begin
               phase_r <= PH_ENC;
               accessed_r <= 1'b1;
               aes_done_r <= 1'b0;
               aes_have_r <= 1'b0;
-            end else if (i_ctr_rsp_status == CTR_OVERFLOW) begin
+            end else if ((i_ctr_rsp_status == CTR_OVERFLOW) && !fail_r) begin
               overflow_r <= 1'b1;
               rk_sent_r  <= 1'b0;
             end

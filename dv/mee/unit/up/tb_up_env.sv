@@ -658,6 +658,54 @@ module tb_up_env
     else if (b_offered < 0) b_offered <= cyc;
   end
 
+  // Cycle in which the counter request and the line write on the channel were first offered
+  longint ctr_offered = -1;
+  longint dn_wr_offered = -1;
+
+  always @(posedge clk) begin
+    if (!ctr_req_valid || ctr_req_ready) ctr_offered <= -1;
+    else if (ctr_offered < 0) ctr_offered <= cyc;
+    if (!dn_wr_valid || dn_wr_ready) dn_wr_offered <= -1;
+    else if (dn_wr_offered < 0) dn_wr_offered <= cyc;
+  end
+
+  // Check that every request channel holds an offered request, unchanged, until it is taken
+  bit ctr_waiting = 1'b0;
+  bit tag_waiting = 1'b0;
+  bit dn_rd_waiting = 1'b0;
+  bit dn_wr_waiting = 1'b0;
+  bit rekey_waiting = 1'b0;
+  ctr_req_t ctr_req_held;
+  tag_req_t tag_req_held;
+  dn_rd_req_t dn_rd_held;
+  dn_wr_req_t dn_wr_held;
+  rekey_req_t rekey_req_held;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctr_waiting && !(ctr_req_valid && ctr_req === ctr_req_held))
+        fail("counter request changed while waiting");
+      if (tag_waiting && !(tag_req_valid && tag_req === tag_req_held))
+        fail("tag request changed while waiting");
+      if (dn_rd_waiting && !(dn_rd_valid && dn_rd === dn_rd_held))
+        fail("DRAM read changed while waiting");
+      if (dn_wr_waiting && !(dn_wr_valid && dn_wr === dn_wr_held))
+        fail("line write changed while waiting");
+      if (rekey_waiting && !(rekey_req_valid && rekey_req === rekey_req_held))
+        fail("re-encryption request changed while waiting");
+    end
+    ctr_waiting <= rst_n && ctr_req_valid && !ctr_req_ready;
+    tag_waiting <= rst_n && tag_req_valid && !tag_req_ready;
+    dn_rd_waiting <= rst_n && dn_rd_valid && !dn_rd_ready;
+    dn_wr_waiting <= rst_n && dn_wr_valid && !dn_wr_ready;
+    rekey_waiting <= rst_n && rekey_req_valid && !rekey_req_ready;
+    ctr_req_held <= ctr_req;
+    tag_req_held <= tag_req;
+    dn_rd_held <= dn_rd;
+    dn_wr_held <= dn_wr;
+    rekey_req_held <= rekey_req;
+  end
+
   // An answer first offered two cycles after lockdown must be an error
   function automatic bit after_lockdown(longint offered);
     return lockdown_cycle >= 0 && ((offered < 0 ? cyc : offered) >= lockdown_cycle + 2);
@@ -753,7 +801,9 @@ module tb_up_env
         ctr_rsp_t r;
         longint   due;
         line = line_of_rline({ctr_req.page, ctr_req.line});
-        if (rk_state != 0 && longint'(ctr_req.page) == rk_page && cyc > rk_lock_cycle) begin
+        // A request offered before the lock stays on the channel until it is taken
+        if (rk_state != 0 && longint'(ctr_req.page) == rk_page
+            && (ctr_offered < 0 ? cyc : ctr_offered) > rk_lock_cycle) begin
           fail($sformatf("counter access to page %0d under re-encryption", rk_page));
         end
         r.op = ctr_req.op;
@@ -857,7 +907,8 @@ module tb_up_env
         line = longint'(dn_wr.addr) >> 6;
         dn_writes_total++;
         dn_writes_line[line] = count_of(dn_writes_line, line) + 1;
-        if (lockdown_cycle >= 0) fail("line write leaves after lockdown");
+        if (lockdown_cycle >= 0 && (dn_wr_offered < 0 ? cyc : dn_wr_offered) > lockdown_cycle)
+          fail("line write leaves after lockdown");
         if (dn_wr.addr[5:0] != '0) fail("unaligned DRAM write");
         if (count_of(dn_rd_open, line) != 0)
           fail($sformatf("DRAM write of line %0h passes a read", line));
@@ -1536,7 +1587,8 @@ module tb_up_env
     set_stress();
     random_bursts(300, 40, 30, 80, 5, 4, 16);
     repeat (50) @(posedge clk);
-    cfg.lockdown   = 1'b1;
+    // Drive the lockdown like a register output, clear of the clock edge
+    cfg.lockdown <= 1'b1;
     lockdown_cycle = cyc;
     random_bursts(40, 40, 30, 80, 5, 4, 16);
     wait_idle("lockdown");
