@@ -487,10 +487,13 @@ module imc_mee_up_track
     assign own_issue[j] = !IS_WRITE || (phase_r == PH_END) || ((phase_r == PH_ENC) && dnw_pick_r);
     assign own_end[j] = !IS_WRITE || (phase_r == PH_END);
 
-    // Past the counter access and still lacking data or B
-    assign o_busy[j] = live_r && !bypass_r && (wait_ctr_r
+    // Past the counter request and still lacking data, tag answer, B or tag write. A write
+    // waiting on an overflow has no counter request out and does not count.
+    assign o_busy[j] = live_r && !bypass_r && (wait_ctr_r || wait_tag_r || wait_dnr_r
         || ((phase_r == PH_READ) && lookup_done_r) || ((phase_r == PH_INC) && inc_done_r)
-        || (phase_r == PH_ENC) || ((phase_r == PH_END) && (out_dnr_r || (dnw_acc_r && !b_have_r))));
+        || (phase_r == PH_ENC)
+        || ((phase_r == PH_END) && (out_dnr_r || out_tag_r || (dnw_acc_r && !b_have_r)
+                                    || (sig_r && !tag_written_r))));
     assign o_ctr_passed[j] = live_r && accessed_r;
 
     // Wait for every answer before the tracker is reused

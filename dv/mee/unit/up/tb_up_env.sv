@@ -581,6 +581,9 @@ module tb_up_env
   longint rk_lock_cycle;
   longint rk_wait;
   longint rk_pending[$];
+
+  // Tag writes owed by the unit for line writes that have left
+  int tw_owed[longint];
   int rk_count = 0;
 
   // W bursts completed and B answers seen
@@ -842,6 +845,7 @@ module tb_up_env
             fail($sformatf("tag write of line %0h before an older read holds its tag", line));
           end
           tag_m[line] = tag_req.mac;
+          tw_owed[line] = count_of(tw_owed, line) - 1;
         end else begin
           longint due;
           tag_rsp_t r;
@@ -949,6 +953,7 @@ module tb_up_env
           s.tag = dn_wr.tag;
           s.mac = hash_of(dn_wr.data) ^ dn_wr.mask;
           sig_at[sig_due] = s;
+          tw_owed[line] = count_of(tw_owed, line) + 1;
           if (strict_writes) begin
             if (!wexp.exists(
                     line
@@ -1143,6 +1148,9 @@ module tb_up_env
               line = DATA_LINE0 + rk_page * 64 + m;
               if (count_of(dn_rd_open, line) != 0 || count_of(dn_wr_open, line) != 0) begin
                 fail($sformatf("drained with DRAM access of line %0h open", line));
+              end
+              if (count_of(tag_rd_open, line) != 0 || count_of(tw_owed, line) != 0) begin
+                fail($sformatf("drained with a tag read or tag write of line %0h owed", line));
               end
             end
             rk_wait  = nxt + $urandom_range(20, 4);
