@@ -1454,6 +1454,18 @@ module tb_up_env
     wait_idle("merge into zeros");
     if (count_of(dn_reads_line, hot) != 0) fail("never-written line read from DRAM");
 
+    // WRAP bursts whose window ends on a 16-line boundary stay inside the window
+    $display("[%s] wrap bursts", NAME);
+    set_clean(30);
+    hot = DATA_LINE0 + 64 * 40;
+    queue_burst(1'b1, 1, (hot + 15) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b0, 1, (hot + 15) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b1, 2, (hot + 31) * 64 + 32, 15, 5, 2, 30, 1'b0);
+    queue_burst(1'b0, 2, (hot + 16) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b1, 3, (hot + 47) * 64, 7, 6, 2, 30, 1'b0);
+    queue_burst(1'b0, 3, (hot + 47) * 64, 7, 6, 2, 0, 1'b0);
+    wait_idle("wrap bursts");
+
     // A read that misses its tag block, then a write of its line at once
     $display("[%s] tag write order", NAME);
     for (int lat = 10; lat <= 70; lat += 20) begin
