@@ -582,6 +582,9 @@ module tb_up_env
   longint rk_wait;
   longint rk_pending[$];
 
+  // Operations whose counter lookup was taken and whose tag read was not
+  bit lookup_taken[longint];
+
   // Tag writes owed by the unit for line writes that have left
   int tw_owed[longint];
   int rk_count = 0;
@@ -809,6 +812,7 @@ module tb_up_env
             && (ctr_offered < 0 ? cyc : ctr_offered) > rk_lock_cycle) begin
           fail($sformatf("counter access to page %0d under re-encryption", rk_page));
         end
+        if (ctr_req.kind == CTR_LOOKUP) lookup_taken[longint'(ctr_req.op)] = 1'b1;
         r.op = ctr_req.op;
         r.ctr = ctr_line(line);
         r.status = CTR_OK;
@@ -850,6 +854,9 @@ module tb_up_env
           longint due;
           tag_rsp_t r;
           bit hit;
+          if (!lookup_taken.exists(longint'(op_t'(tag_req.tag))))
+            fail($sformatf("tag read of line %0h ahead of its counter lookup", line));
+          lookup_taken.delete(longint'(op_t'(tag_req.tag)));
           hit = ($urandom_range(99) >= tag_miss_pct);
           due = free_slot_tag(hit ? cyc + 2 : cyc + $urandom_range(80, 10));
           r.tag = tag_req.tag;
