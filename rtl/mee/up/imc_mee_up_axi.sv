@@ -323,8 +323,8 @@ module imc_mee_up_axi
   logic [SLOT_W-1:0] rk_slot;
   logic tw_take;
   logic [SLOT_W-1:0] tw_slot;
-  logic ctr_wait;
-  logic tag_wait;
+  logic ctr_acc;
+  logic [SLOT_W-1:0] ctr_acc_slot;
   logic dnr_wait;
   logic rk_wait;
   logic [TW_COUNT_W-1:0] tw_count;
@@ -398,8 +398,8 @@ module imc_mee_up_axi
     .i_dnw_slot(dnw_slot),
     .i_rk_take(rk_take),
     .i_rk_slot(rk_slot),
-    .i_ctr_wait(ctr_wait),
-    .i_tag_wait(tag_wait),
+    .i_ctr_acc(ctr_acc),
+    .i_ctr_acc_slot(ctr_acc_slot),
     .i_dnr_wait(dnr_wait),
     .i_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
@@ -491,8 +491,8 @@ module imc_mee_up_axi
     .o_tw_take(tw_take),
     .o_tw_slot(tw_slot),
     .o_tw_count(tw_count),
-    .o_ctr_wait(ctr_wait),
-    .o_tag_wait(tag_wait),
+    .o_ctr_acc(ctr_acc),
+    .o_ctr_acc_slot(ctr_acc_slot),
     .o_dnr_wait(dnr_wait),
     .o_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),

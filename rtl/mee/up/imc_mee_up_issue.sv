@@ -39,9 +39,11 @@ module imc_mee_up_issue
   output logic [SLOT_W-1:0] o_tw_slot,
   output logic [TW_COUNT_W-1:0] o_tw_count,
 
+  // Counter request accepted from the output register
+  output logic o_ctr_acc,
+  output logic [SLOT_W-1:0] o_ctr_acc_slot,
+
   // Requests offered and not taken this cycle, at the grant slots
-  output logic o_ctr_wait,
-  output logic o_tag_wait,
   output logic o_dnr_wait,
   output logic o_rk_wait,
 
@@ -121,14 +123,38 @@ module imc_mee_up_issue
     .o_index(ctr_slot)
   );
 
-  assign o_ctr_req_valid = ctr_valid;
-  assign o_ctr_req.op = slot_op(ctr_slot);
-  assign o_ctr_req.kind = ctr_inc_pad[ctr_slot] ? CTR_INC : CTR_LOOKUP;
-  assign o_ctr_req.page = rline_pad[ctr_slot][RLINE_W-1:LINE_W];
-  assign o_ctr_req.line = rline_pad[ctr_slot][LINE_W-1:0];
-  assign o_ctr_take = ctr_valid && i_ctr_req_ready;
+  // Register the counter request, off the path into the counter cache's set lookup
+  logic ctr_out_valid_r;
+  ctr_req_t ctr_out_r;
+  logic [SLOT_W-1:0] ctr_out_slot_r;
+  logic ctr_load;
+
+  assign ctr_load = !ctr_out_valid_r || i_ctr_req_ready;
+  assign o_ctr_take = ctr_valid && ctr_load;
   assign o_ctr_slot = ctr_slot;
-  assign o_ctr_wait = ctr_valid && !i_ctr_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctr_out_valid_r <= 1'b0;
+    end else if (ctr_load) begin
+      ctr_out_valid_r <= ctr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ctr_take) begin
+      ctr_out_r.op <= slot_op(ctr_slot);
+      ctr_out_r.kind <= ctr_inc_pad[ctr_slot] ? CTR_INC : CTR_LOOKUP;
+      ctr_out_r.page <= rline_pad[ctr_slot][RLINE_W-1:LINE_W];
+      ctr_out_r.line <= rline_pad[ctr_slot][LINE_W-1:0];
+      ctr_out_slot_r <= ctr_slot;
+    end
+  end
+
+  assign o_ctr_req_valid = ctr_out_valid_r;
+  assign o_ctr_req = ctr_out_r;
+  assign o_ctr_acc = ctr_out_valid_r && i_ctr_req_ready;
+  assign o_ctr_acc_slot = ctr_out_slot_r;
 
   // Tag writes wait in arrival order and go ahead of tag reads
   logic tw_empty;
@@ -140,8 +166,8 @@ module imc_mee_up_issue
   logic tag_valid;
   logic [SLOT_W-1:0] tag_slot;
   logic tag_read_take;
-  logic read_stalled_r;
   logic send_write;
+  logic tw_pop;
 
   imc_fifo #(
     .WIDTH(TW_W),
@@ -152,7 +178,7 @@ module imc_mee_up_issue
     .i_push (i_sig_valid),
     .i_data ({i_sig_slot, rline_pad[i_sig_slot], i_sig_mac}),
     .o_full (tw_full),
-    .i_pop  (o_tw_take),
+    .i_pop  (tw_pop),
     .o_data (tw_head),
     .o_empty(tw_empty),
     .o_count(o_tw_count)
@@ -171,28 +197,50 @@ module imc_mee_up_issue
     .o_index(tag_slot)
   );
 
-  // Keep a stalled tag read on the channel until it is taken
-  assign send_write = !tw_empty && !read_stalled_r;
-  assign o_tag_req_valid = send_write || tag_valid;
-  assign o_tag_req.tag = send_write ? req_tag_t'(slot_op(
-      tw_head_slot
-  )) : req_tag_t'(slot_op(
-      tag_slot
-  ));
-  assign o_tag_req.kind = send_write ? TAG_WRITE : TAG_READ;
-  assign o_tag_req.line = send_write ? tw_head_rline : rline_pad[tag_slot];
-  assign o_tag_req.mac = send_write ? tw_head_mac : '0;
-  assign o_tw_take = send_write && i_tag_req_ready;
-  assign o_tw_slot = tw_head_slot;
-  assign tag_read_take = !send_write && tag_valid && i_tag_req_ready;
+  // Register the tag request; a tag write counts as sent once the register is taken
+  logic tag_out_valid_r;
+  tag_req_t tag_out_r;
+  logic tag_out_write_r;
+  logic [SLOT_W-1:0] tag_out_slot_r;
+  logic tag_load;
+
+  assign tag_load = !tag_out_valid_r || i_tag_req_ready;
+  assign send_write = !tw_empty;
+  assign tw_pop = tag_load && send_write;
+  assign tag_read_take = tag_load && !send_write && tag_valid;
   assign o_tag_take = tag_read_take;
   assign o_tag_slot = tag_slot;
-  assign o_tag_wait = !send_write && tag_valid && !i_tag_req_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read_stalled_r <= 1'b0;
-    else read_stalled_r <= !send_write && tag_valid && !i_tag_req_ready;
+    if (!i_rst_n) begin
+      tag_out_valid_r <= 1'b0;
+    end else if (tag_load) begin
+      tag_out_valid_r <= send_write || tag_valid;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (tw_pop) begin
+      tag_out_r.tag <= req_tag_t'(slot_op(tw_head_slot));
+      tag_out_r.kind <= TAG_WRITE;
+      tag_out_r.line <= tw_head_rline;
+      tag_out_r.mac <= tw_head_mac;
+      tag_out_write_r <= 1'b1;
+      tag_out_slot_r <= tw_head_slot;
+    end else if (tag_read_take) begin
+      tag_out_r.tag <= req_tag_t'(slot_op(tag_slot));
+      tag_out_r.kind <= TAG_READ;
+      tag_out_r.line <= rline_pad[tag_slot];
+      tag_out_r.mac <= '0;
+      tag_out_write_r <= 1'b0;
+      tag_out_slot_r <= tag_slot;
+    end
+  end
+
+  assign o_tag_req_valid = tag_out_valid_r;
+  assign o_tag_req = tag_out_r;
+  assign o_tw_take = tag_out_valid_r && tag_out_write_r && i_tag_req_ready;
+  assign o_tw_slot = tag_out_slot_r;
 
   // Downstream reads
   logic dnr_valid;
@@ -314,7 +362,7 @@ module imc_mee_up_issue
   assign o_rk_slot = rk_slot;
   assign o_rk_wait = rk_valid && !i_rekey_req_ready;
 
-  assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r;
+  assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r || ctr_out_valid_r || tag_out_valid_r;
 
 `ifndef SYNTHESIS
   a_tw_room :

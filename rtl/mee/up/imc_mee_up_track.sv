@@ -57,9 +57,11 @@ module imc_mee_up_track
   input logic i_rk_take,
   input logic [SLOT_W-1:0] i_rk_slot,
 
+  // Counter request accepted from the output register
+  input logic i_ctr_acc,
+  input logic [SLOT_W-1:0] i_ctr_acc_slot,
+
   // Requests offered and not yet taken, at the grant slots
-  input logic i_ctr_wait,
-  input logic i_tag_wait,
   input logic i_dnr_wait,
   input logic i_rk_wait,
 
@@ -239,9 +241,7 @@ module imc_mee_up_track
     logic out_tag_r;
     logic out_aes_r;
     logic out_dnr_r;
-    logic wait_ctr_r;
-    logic wait_ctr_inc_r;
-    logic wait_tag_r;
+    logic lookup_acc_r;
     logic wait_dnr_r;
     logic wait_rk_r;
     logic ctr_inc;
@@ -314,17 +314,13 @@ module imc_mee_up_track
     end
     assign src_lost = src_valid_r && (free_pad[src_r] || fail_pad[src_r]);
 
-    // Hold a page under re-encryption before its counter access, from the cycle after the
-    // lock is first seen
-    page_t held_page;
-
-    assign held_page = new_op ? new_rline[RLINE_W-1:LINE_W] : rline_r[RLINE_W-1:LINE_W];
-
-    always_ff @(posedge i_clk) begin
-      held <= 1'b0;
+    // Hold a page under re-encryption before its counter request. The compare uses the
+    // stored line, which is valid from the settle cycle, to keep the address channel off it.
+    always_comb begin
+      held = 1'b0;
       for (int s = 0; s < REKEY_SLOTS; s++) begin
-        if (i_rekey_lock[s].valid && (i_rekey_lock[s].page == held_page)) begin
-          held <= 1'b1;
+        if (i_rekey_lock[s].valid && (i_rekey_lock[s].page == rline_r[RLINE_W-1:LINE_W])) begin
+          held = 1'b1;
         end
       end
     end
@@ -345,30 +341,25 @@ module imc_mee_up_track
     assign event_hit = i_event_valid && (i_event_slot == SLOT_W'(j));
 
     // Keep a request that was offered on its channel until it is taken, even when the
-    // operation no longer needs it; its answer is then taken and ignored
+    // operation no longer needs it; its answer is then taken and ignored. Counter and tag
+    // requests leave through output registers and need no such hold.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || new_op) begin
-        wait_ctr_r <= 1'b0;
-        wait_ctr_inc_r <= 1'b0;
-        wait_tag_r <= 1'b0;
         wait_dnr_r <= 1'b0;
         wait_rk_r <= 1'b0;
       end else begin
-        wait_ctr_r <= i_ctr_wait && (i_ctr_slot == SLOT_W'(j));
-        wait_ctr_inc_r <= ctr_inc;
-        wait_tag_r <= i_tag_wait && (i_tag_slot == SLOT_W'(j));
         wait_dnr_r <= i_dnr_wait && (i_dnr_slot == SLOT_W'(j));
         wait_rk_r <= i_rk_wait && (i_rk_slot == SLOT_W'(j));
       end
     end
 
     // Requests
-    assign o_need_ctr[j] = wait_ctr_r || (live_r && !held && (
+    assign o_need_ctr[j] = live_r && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
         || (start_now && (settle_class == CLASS_PROT))
         || (phase_r == PH_INC && settled_r && !inc_done_r && !out_ctr_r && !overflow_r
-            && pred_ctr)));
-    assign ctr_inc = wait_ctr_r ? wait_ctr_inc_r : (IS_WRITE && (phase_r == PH_INC));
+            && pred_ctr));
+    assign ctr_inc = IS_WRITE && (phase_r == PH_INC);
     assign o_ctr_inc[j] = ctr_inc;
     // The tag read follows the counter lookup, so that both see the same side of a
     // re-encryption of the page
@@ -385,7 +376,7 @@ module imc_mee_up_track
         need_rk_r  <= 1'b0;
       end else begin
         need_tag_r <= live_r && !bypass_r && !tag_done_r && !take_tag && (phase_r == PH_READ)
-                      && lookup_done_r;
+                      && lookup_acc_r;
         need_aes_r <= live_r && !bypass_r && !aes_done_r && !take_aes
                       && (((phase_r == PH_READ) && ctr_known_r && !ctr_zero_r)
                           || (phase_r == PH_ENC));
@@ -393,7 +384,7 @@ module imc_mee_up_track
       end
     end
 
-    assign o_need_tag[j] = wait_tag_r || (need_tag_r && !tag_done_r);
+    assign o_need_tag[j] = need_tag_r && !tag_done_r;
     assign o_need_dnr[j] = wait_dnr_r || (live_r && (phase_r == PH_READ) && !dnr_done_r
                            && (bypass_r || ctr_miss_r || (ctr_known_r && !ctr_zero_r)));
     assign o_need_aes[j] = need_aes_r && !aes_done_r;
@@ -489,7 +480,7 @@ module imc_mee_up_track
 
     // Past the counter request and still lacking data, tag answer, B or tag write. A write
     // waiting on an overflow has no counter request out and does not count.
-    assign o_busy[j] = live_r && !bypass_r && (wait_ctr_r || wait_tag_r || wait_dnr_r
+    assign o_busy[j] = live_r && !bypass_r && (wait_dnr_r
         || ((phase_r == PH_READ) && lookup_done_r) || ((phase_r == PH_INC) && inc_done_r)
         || (phase_r == PH_ENC)
         || ((phase_r == PH_END) && (out_dnr_r || out_tag_r || (dnw_acc_r && !b_have_r)
@@ -498,7 +489,7 @@ module imc_mee_up_track
 
     // Wait for every answer before the tracker is reused
     assign outstanding = out_ctr_r || out_tag_r || out_aes_r || out_dnr_r || move_out_r
-                         || wait_ctr_r || wait_tag_r || wait_dnr_r || wait_rk_r
+                         || wait_dnr_r || wait_rk_r
                          || (dnw_acc_r && !b_have_r) || (sig_r && !tag_written_r);
     assign finished = live_r && (phase_r == PH_END) && answered_r && !outstanding
                       && (!IS_WRITE || data_in_r);
@@ -536,6 +527,7 @@ module imc_mee_up_track
         src_valid_r <= 1'b0;
         phase_r <= IS_WRITE ? PH_DATA : PH_ORDER;
         lookup_done_r <= 1'b0;
+        lookup_acc_r <= 1'b0;
         tag_done_r <= 1'b0;
         ctr_miss_r <= 1'b0;
         ctr_known_r <= 1'b0;
@@ -608,6 +600,7 @@ module imc_mee_up_track
           end
           if (start_now) phase_r <= PH_READ;
         end
+        if (i_ctr_acc && (i_ctr_acc_slot == SLOT_W'(j)) && lookup_done_r) lookup_acc_r <= 1'b1;
         if (take_tag) begin
           out_tag_r  <= 1'b1;
           tag_done_r <= 1'b1;
