@@ -323,6 +323,10 @@ module imc_mee_up_axi
   logic [SLOT_W-1:0] rk_slot;
   logic tw_take;
   logic [SLOT_W-1:0] tw_slot;
+  logic ctr_acc;
+  logic [SLOT_W-1:0] ctr_acc_slot;
+  logic dnr_wait;
+  logic rk_wait;
   logic [TW_COUNT_W-1:0] tw_count;
   logic event_valid;
   logic [SLOT_W-1:0] event_slot;
@@ -394,6 +398,10 @@ module imc_mee_up_axi
     .i_dnw_slot(dnw_slot),
     .i_rk_take(rk_take),
     .i_rk_slot(rk_slot),
+    .i_ctr_acc(ctr_acc),
+    .i_ctr_acc_slot(ctr_acc_slot),
+    .i_dnr_wait(dnr_wait),
+    .i_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
     .i_ctr_rsp_status(i_ctr_rsp.status),
@@ -483,6 +491,10 @@ module imc_mee_up_axi
     .o_tw_take(tw_take),
     .o_tw_slot(tw_slot),
     .o_tw_count(tw_count),
+    .o_ctr_acc(ctr_acc),
+    .o_ctr_acc_slot(ctr_acc_slot),
+    .o_dnr_wait(dnr_wait),
+    .o_rk_wait(rk_wait),
     .i_ctr_rsp_valid(i_ctr_rsp_valid),
     .i_ctr_rsp_slot(op_slot(i_ctr_rsp.op)),
     .i_ctr_rsp_status(i_ctr_rsp.status),

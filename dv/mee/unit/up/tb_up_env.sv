@@ -581,6 +581,12 @@ module tb_up_env
   longint rk_lock_cycle;
   longint rk_wait;
   longint rk_pending[$];
+
+  // Operations whose counter lookup was taken and whose tag read was not
+  bit lookup_taken[longint];
+
+  // Tag writes owed by the unit for line writes that have left
+  int tw_owed[longint];
   int rk_count = 0;
 
   // W bursts completed and B answers seen
@@ -656,6 +662,54 @@ module tb_up_env
     else if (r_offered < 0) r_offered <= cyc;
     if (!bvalid || bready) b_offered <= -1;
     else if (b_offered < 0) b_offered <= cyc;
+  end
+
+  // Cycle in which the counter request and the line write on the channel were first offered
+  longint ctr_offered = -1;
+  longint dn_wr_offered = -1;
+
+  always @(posedge clk) begin
+    if (!ctr_req_valid || ctr_req_ready) ctr_offered <= -1;
+    else if (ctr_offered < 0) ctr_offered <= cyc;
+    if (!dn_wr_valid || dn_wr_ready) dn_wr_offered <= -1;
+    else if (dn_wr_offered < 0) dn_wr_offered <= cyc;
+  end
+
+  // Check that every request channel holds an offered request, unchanged, until it is taken
+  bit ctr_waiting = 1'b0;
+  bit tag_waiting = 1'b0;
+  bit dn_rd_waiting = 1'b0;
+  bit dn_wr_waiting = 1'b0;
+  bit rekey_waiting = 1'b0;
+  ctr_req_t ctr_req_held;
+  tag_req_t tag_req_held;
+  dn_rd_req_t dn_rd_held;
+  dn_wr_req_t dn_wr_held;
+  rekey_req_t rekey_req_held;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctr_waiting && !(ctr_req_valid && ctr_req === ctr_req_held))
+        fail("counter request changed while waiting");
+      if (tag_waiting && !(tag_req_valid && tag_req === tag_req_held))
+        fail("tag request changed while waiting");
+      if (dn_rd_waiting && !(dn_rd_valid && dn_rd === dn_rd_held))
+        fail("DRAM read changed while waiting");
+      if (dn_wr_waiting && !(dn_wr_valid && dn_wr === dn_wr_held))
+        fail("line write changed while waiting");
+      if (rekey_waiting && !(rekey_req_valid && rekey_req === rekey_req_held))
+        fail("re-encryption request changed while waiting");
+    end
+    ctr_waiting <= rst_n && ctr_req_valid && !ctr_req_ready;
+    tag_waiting <= rst_n && tag_req_valid && !tag_req_ready;
+    dn_rd_waiting <= rst_n && dn_rd_valid && !dn_rd_ready;
+    dn_wr_waiting <= rst_n && dn_wr_valid && !dn_wr_ready;
+    rekey_waiting <= rst_n && rekey_req_valid && !rekey_req_ready;
+    ctr_req_held <= ctr_req;
+    tag_req_held <= tag_req;
+    dn_rd_held <= dn_rd;
+    dn_wr_held <= dn_wr;
+    rekey_req_held <= rekey_req;
   end
 
   // An answer first offered two cycles after lockdown must be an error
@@ -753,9 +807,12 @@ module tb_up_env
         ctr_rsp_t r;
         longint   due;
         line = line_of_rline({ctr_req.page, ctr_req.line});
-        if (rk_state != 0 && longint'(ctr_req.page) == rk_page && cyc > rk_lock_cycle) begin
+        // A request offered before the lock stays on the channel until it is taken
+        if (rk_state != 0 && longint'(ctr_req.page) == rk_page
+            && (ctr_offered < 0 ? cyc : ctr_offered) > rk_lock_cycle) begin
           fail($sformatf("counter access to page %0d under re-encryption", rk_page));
         end
+        if (ctr_req.kind == CTR_LOOKUP) lookup_taken[longint'(ctr_req.op)] = 1'b1;
         r.op = ctr_req.op;
         r.ctr = ctr_line(line);
         r.status = CTR_OK;
@@ -792,10 +849,14 @@ module tb_up_env
             fail($sformatf("tag write of line %0h before an older read holds its tag", line));
           end
           tag_m[line] = tag_req.mac;
+          tw_owed[line] = count_of(tw_owed, line) - 1;
         end else begin
           longint due;
           tag_rsp_t r;
           bit hit;
+          if (!lookup_taken.exists(longint'(op_t'(tag_req.tag))))
+            fail($sformatf("tag read of line %0h ahead of its counter lookup", line));
+          lookup_taken.delete(longint'(op_t'(tag_req.tag)));
           hit = ($urandom_range(99) >= tag_miss_pct);
           due = free_slot_tag(hit ? cyc + 2 : cyc + $urandom_range(80, 10));
           r.tag = tag_req.tag;
@@ -857,7 +918,8 @@ module tb_up_env
         line = longint'(dn_wr.addr) >> 6;
         dn_writes_total++;
         dn_writes_line[line] = count_of(dn_writes_line, line) + 1;
-        if (lockdown_cycle >= 0) fail("line write leaves after lockdown");
+        if (lockdown_cycle >= 0 && (dn_wr_offered < 0 ? cyc : dn_wr_offered) > lockdown_cycle)
+          fail("line write leaves after lockdown");
         if (dn_wr.addr[5:0] != '0) fail("unaligned DRAM write");
         if (count_of(dn_rd_open, line) != 0)
           fail($sformatf("DRAM write of line %0h passes a read", line));
@@ -898,6 +960,7 @@ module tb_up_env
           s.tag = dn_wr.tag;
           s.mac = hash_of(dn_wr.data) ^ dn_wr.mask;
           sig_at[sig_due] = s;
+          tw_owed[line] = count_of(tw_owed, line) + 1;
           if (strict_writes) begin
             if (!wexp.exists(
                     line
@@ -1092,6 +1155,9 @@ module tb_up_env
               line = DATA_LINE0 + rk_page * 64 + m;
               if (count_of(dn_rd_open, line) != 0 || count_of(dn_wr_open, line) != 0) begin
                 fail($sformatf("drained with DRAM access of line %0h open", line));
+              end
+              if (count_of(tag_rd_open, line) != 0 || count_of(tw_owed, line) != 0) begin
+                fail($sformatf("drained with a tag read or tag write of line %0h owed", line));
               end
             end
             rk_wait  = nxt + $urandom_range(20, 4);
@@ -1395,6 +1461,18 @@ module tb_up_env
     wait_idle("merge into zeros");
     if (count_of(dn_reads_line, hot) != 0) fail("never-written line read from DRAM");
 
+    // WRAP bursts whose window ends on a 16-line boundary stay inside the window
+    $display("[%s] wrap bursts", NAME);
+    set_clean(30);
+    hot = DATA_LINE0 + 64 * 40;
+    queue_burst(1'b1, 1, (hot + 15) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b0, 1, (hot + 15) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b1, 2, (hot + 31) * 64 + 32, 15, 5, 2, 30, 1'b0);
+    queue_burst(1'b0, 2, (hot + 16) * 64, 15, 6, 2, 0, 1'b0);
+    queue_burst(1'b1, 3, (hot + 47) * 64, 7, 6, 2, 30, 1'b0);
+    queue_burst(1'b0, 3, (hot + 47) * 64, 7, 6, 2, 0, 1'b0);
+    wait_idle("wrap bursts");
+
     // A read that misses its tag block, then a write of its line at once
     $display("[%s] tag write order", NAME);
     for (int lat = 10; lat <= 70; lat += 20) begin
@@ -1536,7 +1614,8 @@ module tb_up_env
     set_stress();
     random_bursts(300, 40, 30, 80, 5, 4, 16);
     repeat (50) @(posedge clk);
-    cfg.lockdown   = 1'b1;
+    // Drive the lockdown like a register output, clear of the clock edge
+    cfg.lockdown <= 1'b1;
     lockdown_cycle = cyc;
     random_bursts(40, 40, 30, 80, 5, 4, 16);
     wait_idle("lockdown");
