@@ -16,7 +16,7 @@ import table
 # Units of each block whose own testbench passes, and so whose rows run
 JOINED = {
     "imc": ["alloc", "mig", "dn", "regs", "codec", "meta", "up"],
-    "mee": ["ctr", "tag", "aes", "hash", "rekey", "dn", "regs"],
+    "mee": ["ctr", "tag", "aes", "hash", "rekey", "dn", "regs", "up"],
 }
 
 # Data that a block's testbenches read from outside their own folder
