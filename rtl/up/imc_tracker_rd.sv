@@ -131,19 +131,21 @@ module imc_tracker_rd
   logic lk_any;
   logic lk_replay;
   logic [RIDX_W-1:0] lk_idx;
-  logic [LINE_ADDR_W-1:0] lk_line_addr;
   logic lk_load;
   logic lk_pick_valid_r;
   logic [READ_TRACKERS-1:0] lk_pick_grant_r;
   logic [RIDX_W-1:0] lk_pick_tag_r;
   logic lk_pick_replay_r;
-  logic [LINE_ADDR_W-1:0] lk_pick_line_addr_r;
   logic [READ_TRACKERS-1:0] wake_hit;
   logic [READ_TRACKERS-1:0] wake_fail;
   logic [READ_TRACKERS-1:0] lk_req;
   logic [READ_TRACKERS-1:0] lk_req_r;
   logic [READ_TRACKERS-1:0] lk_req_nxt;
   logic [READ_TRACKERS-1:0] lk_replay_req;
+  logic [RIDX_W-1:0] lk_replay_idx;
+  logic [READ_TRACKERS-1:0] lk_replay_grant;
+  logic [RIDX_W-1:0] lk_all_idx;
+  logic [READ_TRACKERS-1:0] lk_all_grant;
   logic [READ_TRACKERS-1:0] ready;
   logic [READ_TRACKERS-1:0] fwd_waiting;
   logic [READ_TRACKERS-1:0] fwd_taken;
@@ -281,32 +283,39 @@ module imc_tracker_rd
     end
   end
 
-  assign lk_replay = |lk_replay_req;
+  // Search the replays and all requests side by side, so the replay flag selects a grant
+  // rather than the request vector
+  imc_up_arb #(
+    .N(READ_TRACKERS)
+  ) u_lk_replay_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(lk_replay_req),
+    .i_advance(lk_load && lk_replay),
+    .o_any(lk_replay),
+    .o_idx(lk_replay_idx),
+    .o_grant(lk_replay_grant)
+  );
 
   imc_up_arb #(
     .N(READ_TRACKERS)
   ) u_lk_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(lk_replay ? lk_replay_req : lk_req),
-    .i_advance(lk_load),
+    .i_req(lk_req),
+    .i_advance(lk_load && !lk_replay),
     .o_any(lk_any),
-    .o_idx(lk_idx),
-    .o_grant(lk_grant)
+    .o_idx(lk_all_idx),
+    .o_grant(lk_all_grant)
   );
 
-  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
-  always_comb begin
-    lk_line_addr = '0;
-    for (int r = 0; r < READ_TRACKERS; r++) begin
-      if (lk_grant[r]) lk_line_addr = lk_line_addr | line_addr_r[r];
-    end
-  end
+  assign lk_idx   = lk_replay ? lk_replay_idx : lk_all_idx;
+  assign lk_grant = lk_replay ? lk_replay_grant : lk_all_grant;
 
   // Reload the pick whenever it frees, and replace a held new lookup when a replay waits,
   // since replays go first. An empty pick holds an all-zero grant, which the request mask
   // above relies on instead of the wide fan-out of the valid flag.
-  assign lk_load = !lk_pick_valid_r || i_lk_grant || (!lk_pick_replay_r && lk_replay);
+  assign lk_load  = !lk_pick_valid_r || i_lk_grant || (!lk_pick_replay_r && lk_replay);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,7 +330,6 @@ module imc_tracker_rd
       lk_pick_grant_r <= lk_grant;
       lk_pick_tag_r <= lk_idx;
       lk_pick_replay_r <= lk_replay;
-      lk_pick_line_addr_r <= lk_line_addr;
     end
   end
 
@@ -329,7 +337,15 @@ module imc_tracker_rd
   assign o_lk_busy = |lk_req_r;
   assign o_lk_replay = lk_pick_valid_r && lk_pick_replay_r;
   assign o_lk_tag = lk_pick_tag_r;
-  assign o_lk_line_addr = lk_pick_line_addr_r;
+
+  // Select the line address with the held grant, so the select runs after the pick. The
+  // picked entry is valid, so its address holds while the pick does.
+  always_comb begin
+    o_lk_line_addr = '0;
+    for (int r = 0; r < READ_TRACKERS; r++) begin
+      if (lk_pick_grant_r[r]) o_lk_line_addr = o_lk_line_addr | line_addr_r[r];
+    end
+  end
 
   // Pick reads whose forward source is merged
   always_comb begin

@@ -144,17 +144,36 @@ module imc_tracker_wr
   logic [WRITE_TRACKERS-1:0] wake_fail;
   logic [WRITE_TRACKERS-1:0] prior_write_vec;
   logic [WRITE_TRACKERS-1:0] lk_req;
+  logic [WRITE_TRACKERS-1:0] lk_req_r;
+  logic [WRITE_TRACKERS-1:0] lk_req_nxt;
   logic [WRITE_TRACKERS-1:0] lk_replay_req;
+  logic lk_replay;
+  logic [WIDX_W-1:0] lk_replay_idx;
+  logic [WRITE_TRACKERS-1:0] lk_replay_grant;
+  logic [WIDX_W-1:0] lk_all_idx;
+  logic [WRITE_TRACKERS-1:0] lk_all_grant;
+  logic lk_any;
+  logic [WIDX_W-1:0] lk_idx;
+  logic lk_load;
+  logic lk_pick_valid_r;
+  logic [WRITE_TRACKERS-1:0] lk_pick_grant_r;
+  logic [WIDX_W-1:0] lk_pick_tag_r;
+  logic lk_pick_replay_r;
   logic [WRITE_TRACKERS-1:0] comp_req;
+  logic [WRITE_TRACKERS-1:0] comp_req_r;
+  logic [WRITE_TRACKERS-1:0] comp_req_nxt;
   logic [WRITE_TRACKERS-1:0] comp_replay_req;
   logic comp_replay;
+  logic [WIDX_W-1:0] comp_replay_idx;
+  logic [WRITE_TRACKERS-1:0] comp_replay_grant;
+  logic [WIDX_W-1:0] comp_all_idx;
+  logic [WRITE_TRACKERS-1:0] comp_all_grant;
   logic comp_any;
   logic [WIDX_W-1:0] comp_idx;
   logic comp_load;
   logic comp_pick_valid_r;
+  logic [WRITE_TRACKERS-1:0] comp_pick_grant_r;
   logic [WIDX_W-1:0] comp_pick_tag_r;
-  logic [LINE_ADDR_W-1:0] comp_pick_line_addr_r;
-  logic [LINE_ADDR_W-1:0] comp_line_addr;
   logic mrsp_rmw;
   logic mrsp_wr;
   logic [WIDX_W-1:0] mrsp_tag;
@@ -262,83 +281,139 @@ module imc_tracker_wr
   assign wdone_tag = i_wdone.wtag[WIDX_W-1:0];
   assign wdone_ok  = i_wdone_valid && valid_r[wdone_tag] && (state_r[wdone_tag] == WR_WDONE);
 
-  // Arbitrate lookup requests, replays first
+  // Arbitrate lookup and compressor requests, replays first, into held picks that the ports
+  // take. The requests are flops written beside the state, and each pick runs a cycle ahead
+  // of its port, so the state update sees only the held grant.
   always_comb begin
     for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      lk_req[w] = valid_r[w] && (state_r[w] == WR_LOOKUP);
+      lk_req[w] = lk_req_r[w] && !lk_pick_grant_r[w];
       lk_replay_req[w] = lk_req[w] && replay_r[w];
-      comp_req[w] = valid_r[w] && (state_r[w] == WR_COMP);
+      comp_req[w] = comp_req_r[w] && !comp_pick_grant_r[w];
       comp_replay_req[w] = comp_req[w] && replay_r[w];
     end
   end
 
-  assign o_lk_replay = |lk_replay_req;
+  // Search the replays and all requests side by side, so the replay flag selects a grant
+  // rather than the request vector
+  imc_up_arb #(
+    .N(WRITE_TRACKERS)
+  ) u_lk_replay_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(lk_replay_req),
+    .i_advance(lk_load && lk_replay),
+    .o_any(lk_replay),
+    .o_idx(lk_replay_idx),
+    .o_grant(lk_replay_grant)
+  );
 
   imc_up_arb #(
     .N(WRITE_TRACKERS)
   ) u_lk_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(o_lk_replay ? lk_replay_req : lk_req),
-    .i_advance(i_lk_grant),
-    .o_any(o_lk_any),
-    .o_idx(o_lk_tag),
-    .o_grant(lk_grant)
+    .i_req(lk_req),
+    .i_advance(lk_load && !lk_replay),
+    .o_any(lk_any),
+    .o_idx(lk_all_idx),
+    .o_grant(lk_all_grant)
   );
 
-  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
-  always_comb begin
-    o_lk_line_addr = '0;
-    for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      if (lk_grant[w]) o_lk_line_addr = o_lk_line_addr | line_addr_r[w];
+  assign lk_idx   = lk_replay ? lk_replay_idx : lk_all_idx;
+  assign lk_grant = lk_replay ? lk_replay_grant : lk_all_grant;
+
+  // Reload the lookup pick whenever it frees, and replace a held new lookup when a replay
+  // waits. An empty pick holds an all-zero grant, which the request mask above relies on.
+  assign lk_load  = !lk_pick_valid_r || i_lk_grant || (!lk_pick_replay_r && lk_replay);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk_pick_valid_r <= 1'b0;
+      lk_pick_grant_r <= '0;
+    end else if (lk_load) begin
+      lk_pick_valid_r <= lk_any;
+      lk_pick_grant_r <= lk_grant;
     end
   end
 
-  // Arbitrate compressor requests, replays first
-  assign comp_replay = |comp_replay_req;
+  always_ff @(posedge i_clk) begin
+    if (lk_load) begin
+      lk_pick_tag_r <= lk_idx;
+      lk_pick_replay_r <= lk_replay;
+    end
+  end
+
+  assign o_lk_any = lk_pick_valid_r;
+  assign o_lk_replay = lk_pick_valid_r && lk_pick_replay_r;
+  assign o_lk_tag = lk_pick_tag_r;
+
+  // Select the line address with the held grant, so the select runs after the pick. The
+  // picked entry is valid, so its address holds while the pick does.
+  always_comb begin
+    o_lk_line_addr = '0;
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      if (lk_pick_grant_r[w]) o_lk_line_addr = o_lk_line_addr | line_addr_r[w];
+    end
+  end
+
+  // Arbitrate compressor requests the same way
+  imc_up_arb #(
+    .N(WRITE_TRACKERS)
+  ) u_comp_replay_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(comp_replay_req),
+    .i_advance(comp_load && comp_replay),
+    .o_any(comp_replay),
+    .o_idx(comp_replay_idx),
+    .o_grant(comp_replay_grant)
+  );
 
   imc_up_arb #(
     .N(WRITE_TRACKERS)
   ) u_comp_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(comp_replay ? comp_replay_req : comp_req),
-    .i_advance(comp_load),
+    .i_req(comp_req),
+    .i_advance(comp_load && !comp_replay),
     .o_any(comp_any),
-    .o_idx(comp_idx),
-    .o_grant(comp_grant)
+    .o_idx(comp_all_idx),
+    .o_grant(comp_all_grant)
   );
+
+  assign comp_idx   = comp_replay ? comp_replay_idx : comp_all_idx;
+  assign comp_grant = comp_replay ? comp_replay_grant : comp_all_grant;
 
   // Hold the picked write, so the write buffer read starts from flops; the slot reloads
   // whenever it frees, empty when nothing requests
-  assign comp_load = !comp_pick_valid_r || i_comp_grant;
+  assign comp_load  = !comp_pick_valid_r || i_comp_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_pick_valid_r <= 1'b0;
+      comp_pick_grant_r <= '0;
     end else if (comp_load) begin
       comp_pick_valid_r <= comp_any;
-    end
-  end
-
-  // Select the line address with the one-hot grant, so it need not wait for the encoded tag
-  always_comb begin
-    comp_line_addr = '0;
-    for (int w = 0; w < WRITE_TRACKERS; w++) begin
-      if (comp_grant[w]) comp_line_addr = comp_line_addr | line_addr_r[w];
+      comp_pick_grant_r <= comp_grant;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (comp_load) begin
       comp_pick_tag_r <= comp_idx;
-      comp_pick_line_addr_r <= comp_line_addr;
     end
   end
 
   assign o_comp_any = comp_pick_valid_r;
   assign o_comp_tag = comp_pick_tag_r;
-  assign o_comp_line_addr = comp_pick_line_addr_r;
+
+  // Select the line address with the held grant, as for lookups
+  always_comb begin
+    o_comp_line_addr = '0;
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      if (comp_pick_grant_r[w]) o_comp_line_addr = o_comp_line_addr | line_addr_r[w];
+    end
+  end
 
   // Retire finished writes in ID order and queue their burst responses
   always_comb begin
@@ -414,12 +489,12 @@ module imc_tracker_wr
         state_nxt[w] = partial_r[w] ? WR_LOOKUP : WR_COMP;
       end
 
-      // Take grants
-      if (i_lk_grant && lk_grant[w]) begin
+      // Take grants of the held picks
+      if (i_lk_grant && lk_pick_grant_r[w]) begin
         state_nxt[w]  = WR_SENT;
         replay_nxt[w] = 1'b0;
       end
-      if (comp_load && comp_grant[w]) begin
+      if (i_comp_grant && comp_pick_grant_r[w]) begin
         state_nxt[w]  = WR_CBUSY;
         replay_nxt[w] = 1'b0;
       end
@@ -545,10 +620,20 @@ module imc_tracker_wr
     end
   end
 
+  // Derive the request flags from the next state
+  always_comb begin
+    for (int w = 0; w < WRITE_TRACKERS; w++) begin
+      lk_req_nxt[w]   = valid_nxt[w] && (state_nxt[w] == WR_LOOKUP);
+      comp_req_nxt[w] = valid_nxt[w] && (state_nxt[w] == WR_COMP);
+    end
+  end
+
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      lk_req_r <= '0;
+      comp_req_r <= '0;
       ltail_r <= '0;
       prior_write_valid_r <= '0;
       replay_r <= '0;
@@ -561,6 +646,8 @@ module imc_tracker_wr
       end
     end else begin
       valid_r <= valid_nxt;
+      lk_req_r <= lk_req_nxt;
+      comp_req_r <= comp_req_nxt;
       ltail_r <= ltail_nxt;
       prior_write_valid_r <= prior_write_valid_nxt;
       replay_r <= replay_nxt;
@@ -592,6 +679,34 @@ module imc_tracker_wr
   end
 
 `ifndef SYNTHESIS
+  for (genvar w = 0; w < WRITE_TRACKERS; w++) begin : g_assert
+    a_lk_req :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lk_req_r[w] == (valid_r[w] && (state_r[w] == WR_LOOKUP)))
+    else $error("lookup request flag out of step with the state");
+    a_comp_req :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      comp_req_r[w] == (valid_r[w] && (state_r[w] == WR_COMP)))
+    else $error("compressor request flag out of step with the state");
+  end
+  a_lk_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lk_pick_valid_r |-> lk_req_r[lk_pick_tag_r]
+                        && (lk_pick_grant_r == (WRITE_TRACKERS'(1) << lk_pick_tag_r)))
+  else $error("held lookup pick for a write that does not request one");
+  a_lk_pick_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !lk_pick_valid_r |-> lk_pick_grant_r == '0)
+  else $error("empty lookup pick holds a grant");
+  a_comp_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp_pick_valid_r |-> comp_req_r[comp_pick_tag_r]
+                          && (comp_pick_grant_r == (WRITE_TRACKERS'(1) << comp_pick_tag_r)))
+  else $error("held compressor pick for a write that does not request one");
+  a_comp_pick_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !comp_pick_valid_r |-> comp_pick_grant_r == '0)
+  else $error("empty compressor pick holds a grant");
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> o_free_avail && !valid_r[o_free_tag])
