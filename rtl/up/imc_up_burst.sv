@@ -31,6 +31,7 @@ module imc_up_burst
   localparam int unsigned WRAP_W = 12;
   localparam int unsigned LINE_STEP_W = 6;
   localparam int unsigned SPACE_BITS = 12 + PAGE_BITS;
+  localparam int unsigned COMPARE_GROUPS = 8;
 
   // Beat register
   logic active_r;
@@ -117,9 +118,30 @@ module imc_up_burst
                  && (&addr[ADDR_W-1:LINE_STEP_W]);
   endfunction
 
+  // Compare a page number with a count by nibbles, each greater or equal, and combine the
+  // nibbles as sums of products. Synthesis keeps this flat, where a plain compare ripples
+  // through every bit, and the address comes late from the channel.
+  function automatic logic page_at_least(logic [31:0] page, logic [31:0] count);
+    logic [COMPARE_GROUPS-1:0] greater;
+    logic [COMPARE_GROUPS-1:0] equal;
+    logic above;
+    for (int group = 0; group < COMPARE_GROUPS; group++) begin
+      greater[group] = page[group*4+:4] > count[group*4+:4];
+      equal[group]   = page[group*4+:4] == count[group*4+:4];
+    end
+    page_at_least = &equal;
+    for (int group = 0; group < COMPARE_GROUPS; group++) begin
+      above = greater[group];
+      for (int higher = group + 1; higher < COMPARE_GROUPS; higher++) begin
+        above = above & equal[higher];
+      end
+      page_at_least = page_at_least | above;
+    end
+  endfunction
+
   // Flag an address above the pages in use
   function automatic logic outside(logic [ADDR_W-1:0] addr, logic [31:0] page_count);
-    outside = ((addr >> SPACE_BITS) != '0) || (32'(addr[12+:PAGE_W]) >= page_count);
+    outside = ((addr >> SPACE_BITS) != '0) || page_at_least(32'(addr[12+:PAGE_W]), page_count);
   endfunction
 
   // Flag a step that leaves the last page in use; with the flag of the current address this
