@@ -142,8 +142,10 @@ module imc_up_axi
   logic direct_taken;
   logic lk_load;
   logic pick_wr;
-  logic lk_out_valid_r;
-  meta_rd_req_t lk_out_r;
+  logic lk_room;
+  logic lk_out_valid;
+  meta_rd_req_t lk_pick;
+  meta_rd_req_t lk_out;
   meta_rd_req_t direct_req;
 
   // Write buffer and forwarding
@@ -391,33 +393,36 @@ module imc_up_axi
     .o_wr_line(o_wr_line)
   );
 
-  // Drive the lookup port from a held request, else from a settled read
+  // Drive the lookup port from a two-entry buffer of held requests, else from a settled
+  // read. The buffer takes a pick while it has room, so the trackers' picks reload from
+  // flops and not from the lookup port's ready, which comes late from the cache.
   assign pick_wr = wr_lk_any && (wr_lk_replay || !rd_lk_replay);
-  assign lk_load = (!lk_out_valid_r || i_lk_ready) && (rd_lk_any || wr_lk_any);
+  assign lk_load = lk_room && (rd_lk_any || wr_lk_any);
   assign rd_lk_grant = lk_load && !pick_wr;
   assign wr_lk_grant = lk_load && pick_wr;
-  assign direct_ok = !lk_out_valid_r && !rd_lk_busy && !wr_lk_any;
+  assign direct_ok = !lk_out_valid && !rd_lk_busy && !wr_lk_any;
   assign direct_taken = direct_valid && direct_ok && i_lk_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lk_out_valid_r <= 1'b0;
-    end else if (lk_load) begin
-      lk_out_valid_r <= 1'b1;
-    end else if (i_lk_ready) begin
-      lk_out_valid_r <= 1'b0;
-    end
+  always_comb begin
+    lk_pick.kind = pick_wr ? LK_RMW : LK_READ;
+    lk_pick.tag = pick_wr ? tag_t'(wr_lk_tag) : tag_t'(rd_lk_tag);
+    lk_pick.page = pick_wr ? page_t'(wr_lk_line_addr[LINE_ADDR_W-1:LINE_W])
+                           : page_t'(rd_lk_line_addr[LINE_ADDR_W-1:LINE_W]);
+    lk_pick.line = pick_wr ? wr_lk_line_addr[LINE_W-1:0] : rd_lk_line_addr[LINE_W-1:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (lk_load) begin
-      lk_out_r.kind <= pick_wr ? LK_RMW : LK_READ;
-      lk_out_r.tag <= pick_wr ? tag_t'(wr_lk_tag) : tag_t'(rd_lk_tag);
-      lk_out_r.page <= pick_wr ? page_t'(wr_lk_line_addr[LINE_ADDR_W-1:LINE_W])
-                               : page_t'(rd_lk_line_addr[LINE_ADDR_W-1:LINE_W]);
-      lk_out_r.line <= pick_wr ? wr_lk_line_addr[LINE_W-1:0] : rd_lk_line_addr[LINE_W-1:0];
-    end
-  end
+  imc_skid #(
+    .WIDTH($bits(meta_rd_req_t))
+  ) u_lk_skid (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(lk_load),
+    .i_data (lk_pick),
+    .o_ready(lk_room),
+    .o_valid(lk_out_valid),
+    .o_data (lk_out),
+    .i_ready(i_lk_ready)
+  );
 
   always_comb begin
     direct_req.kind = LK_READ;
@@ -426,8 +431,8 @@ module imc_up_axi
     direct_req.line = direct_line_addr[LINE_W-1:0];
   end
 
-  assign o_lk_valid = i_rst_n && (lk_out_valid_r || (direct_valid && direct_ok));
-  assign o_lk = lk_out_valid_r ? lk_out_r : direct_req;
+  assign o_lk_valid = i_rst_n && (lk_out_valid || (direct_valid && direct_ok));
+  assign o_lk = lk_out_valid ? lk_out : direct_req;
 
   // Buffer and merge write data
   imc_up_wbuf #(
@@ -541,8 +546,8 @@ module imc_up_axi
   else $error("WLAST does not match the burst length");
   a_lk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lk_out_valid_r && !i_lk_ready |=> lk_out_valid_r && $stable(
-      lk_out_r
+    lk_out_valid && !i_lk_ready |=> lk_out_valid && $stable(
+      lk_out
   ))
   else $error("held lookup changed while stalled");
   a_ar_stable :

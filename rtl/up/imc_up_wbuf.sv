@@ -72,7 +72,12 @@ module imc_up_wbuf
   logic [WIDX_W-1:0] s2_wtag_r;
   logic [LINE_ADDR_W-1:0] s2_line_addr_r;
   logic [DATA_W-1:0] s2_data_r;
+  logic spare_valid_r;
+  logic [WIDX_W-1:0] spare_wtag_r;
+  logic [LINE_ADDR_W-1:0] spare_line_addr_r;
+  logic [DATA_W-1:0] spare_data_r;
   logic s2_load;
+  logic s2_refill;
   logic issue;
   logic ram_read;
   logic [WIDX_W-1:0] issue_wtag;
@@ -126,7 +131,7 @@ module imc_up_wbuf
   );
 
   // Issue forwards first; the RAM output holds while the merge stage waits
-  assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : (!s2_valid_r || i_comp_ready));
+  assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : !spare_valid_r);
   assign issue = (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
   // Keep the reset on the RAM read enable alone, where it is off the grant paths
   assign ram_read = i_rst_n && issue;
@@ -166,24 +171,38 @@ module imc_up_wbuf
     end
   end
 
-  // Hold a stalled compressor request aside, so forwards can pass it
-  assign s2_load = s1_advance && !s1_fwd_r;
+  // Hold a stalled compressor request aside, so forwards can pass it. A second request waits
+  // in a spare slot, so a merged line moves on while the slots have room, and the grants do
+  // not wait for the compressor's ready, which comes late from the cache.
+  assign s2_load   = s1_advance && !s1_fwd_r;
+  assign s2_refill = !s2_valid_r || i_comp_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else if (s2_refill) begin
+      s2_valid_r <= spare_valid_r || s2_load;
+      spare_valid_r <= 1'b0;
     end else if (s2_load) begin
-      s2_valid_r <= 1'b1;
-    end else if (i_comp_ready) begin
-      s2_valid_r <= 1'b0;
+      spare_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_load) begin
+    if (s2_refill && spare_valid_r) begin
+      s2_wtag_r <= spare_wtag_r;
+      s2_line_addr_r <= spare_line_addr_r;
+      s2_data_r <= spare_data_r;
+    end else if (s2_refill && s2_load) begin
       s2_wtag_r <= s1_wtag_r;
       s2_line_addr_r <= s1_line_addr_r;
       s2_data_r <= merged;
+    end
+    if (!s2_refill && s2_load) begin
+      spare_wtag_r <= s1_wtag_r;
+      spare_line_addr_r <= s1_line_addr_r;
+      spare_data_r <= merged;
     end
   end
 
@@ -196,7 +215,7 @@ module imc_up_wbuf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       base_held_r <= 1'b0;
-    end else if (s2_load) begin
+    end else if (s2_refill) begin
       base_held_r <= 1'b0;
     end else if (o_comp_valid && !i_comp_ready) begin
       base_held_r <= 1'b1;
@@ -243,6 +262,9 @@ module imc_up_wbuf
       o_comp.base_idx
   ))
   else $error("compressor request changed while stalled");
+  a_spare_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> s2_valid_r)
+  else $error("spare compressor request held with the request slot empty");
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_comp_grant && o_fwd_grant))
   else $error("two grants for one buffer read");
