@@ -71,13 +71,14 @@ module imc_up_rd_fwd #(
     .o_grant(grant)
   );
 
-  // Register the arbiter's winner as a candidate, and check next cycle that it still forwards
+  // Register the arbiter's winner as a candidate, and check next cycle that it still forwards.
+  // Its ready flag alone says so, since the flag is cleared whenever a read leaves the wait.
   always_comb begin
     cand_live = 1'b0;
     cand_wtag = '0;
     for (int r = 0; r < READ_TRACKERS; r++) begin
       if (cand_grant_r[r]) begin
-        cand_live = cand_live | (i_waiting[r] && ready_r[r]);
+        cand_live = cand_live | ready_r[r];
         cand_wtag = cand_wtag | i_wtag[r];
       end
     end

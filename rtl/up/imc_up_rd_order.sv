@@ -202,11 +202,11 @@ module imc_up_rd_order
       if (o_leaving[r]) tail_nxt[r] = 1'b0;
       if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
 
-      // Link the old tail forward to the new operation
-      if (i_alloc && pred_hit && tail_hit[r]) begin
-        succ_valid_nxt[r] = 1'b1;
-        succ_tag_nxt[r]   = i_alloc_tag;
-      end
+      // Link the old tail forward to the new operation. The tag is written even when the tail
+      // leaves this cycle and no link is made, since it is read only with the valid flag, and
+      // so the wide tag enable does not wait for the returning lines.
+      if (i_alloc && pred_hit && tail_hit[r]) succ_valid_nxt[r] = 1'b1;
+      if (i_alloc && tail_hit[r]) succ_tag_nxt[r] = i_alloc_tag;
 
       // Allocate
       if (i_alloc && i_alloc_onehot[r]) begin
