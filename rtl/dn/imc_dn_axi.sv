@@ -117,6 +117,8 @@ module imc_dn_axi
   logic arvalid;
   logic awvalid;
   logic wvalid;
+  logic epoch_inc_r;
+  logic epoch_inc_epoch_r;
 
   // Quiet period after reset
   always_ff @(posedge i_clk) begin
@@ -251,10 +253,25 @@ module imc_dn_axi
     .o_err(o_err)
   );
 
+  // Register the count event at the boundary, with the epoch its read was issued in, because
+  // it comes late from the metadata cache's lookup through the read grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_inc_r <= 1'b0;
+    end else begin
+      epoch_inc_r <= i_epoch_inc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    epoch_inc_epoch_r <= o_epoch;
+  end
+
   imc_dn_epoch u_epoch (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_inc(i_epoch_inc),
+    .i_inc(epoch_inc_r),
+    .i_inc_epoch(epoch_inc_epoch_r),
     .i_dec(i_epoch_dec),
     .i_dec_epoch(i_epoch_dec_epoch),
     .o_epoch(o_epoch),
