@@ -58,6 +58,9 @@ module imc_dn_resp
   data_t r_data_r;
   logic [1:0] r_resp_r;
   logic r_last_r;
+  logic r_busy_r;
+  logic r_busy_nxt;
+  dn_class_e r_class_r;
   rd_entry_t r_entry;
   logic b_valid_r;
   id_t b_id_r;
@@ -76,6 +79,7 @@ module imc_dn_resp
   logic [DN_ERR_REPORTS-1:0] dropped_r;
   err_report_t [DN_ERR_REPORTS-1:0] err_r;
   logic [6:0] b_slot;
+  logic [WR_IDS-1:0] b_slot_hit;
   logic [6:0] sent_slot;
   logic aw_sent_r;
   id_t aw_sent_id_r;
@@ -91,12 +95,22 @@ module imc_dn_resp
     end
   end
 
+  // Look the ID's outstanding flag and class up as the beat is registered, with this cycle's
+  // updates of the flag, so the registered beat is routed from flops
+  always_comb begin
+    r_busy_nxt = rd_busy_r[i_rid];
+    if (r_hit && r_last_r && (r_id_r == i_rid)) r_busy_nxt = 1'b0;
+    if (i_ar_sent && (i_ar_sent_id == i_rid)) r_busy_nxt = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_rvalid) begin
-      r_id_r   <= i_rid;
+      r_id_r <= i_rid;
       r_data_r <= i_rdata;
       r_resp_r <= i_rresp;
       r_last_r <= i_rlast;
+      r_busy_r <= r_busy_nxt;
+      r_class_r <= dn_rd_class(i_rid);
     end
     if (i_bvalid) begin
       b_id_r   <= i_bid;
@@ -119,11 +133,11 @@ module imc_dn_resp
   );
 
   // Match responses
-  assign r_class = dn_rd_class(r_id_r);
+  assign r_class = r_class_r;
   assign b_class = dn_wr_class(b_id_r);
   assign b_slot = b_id_r[6:0];
   assign sent_slot = aw_sent_id_r[6:0];
-  assign r_hit = r_valid_r && rd_busy_r[r_id_r] && (r_class != DNC_NONE);
+  assign r_hit = r_valid_r && r_busy_r && (r_class != DNC_NONE);
   assign r_drop = r_valid_r && !r_hit;
   assign b_hit = b_valid_r && b_id_r[ID_W-1] && (wr_count_r[b_slot] != '0) && (b_class != DNC_NONE);
   assign b_drop = b_valid_r && !b_hit;
@@ -193,6 +207,15 @@ module imc_dn_resp
     aw_sent_id_r <= i_aw_sent_id;
   end
 
+  // Match a write response against the count of its own slot, which is the count that b_hit
+  // selects, so the count update does not wait for the select over every ID
+  always_comb begin
+    for (int slot = 0; slot < WR_IDS; slot++) begin
+      b_slot_hit[slot] = b_valid_r && b_id_r[ID_W-1] && (b_slot == 7'(slot))
+                         && (wr_count_r[slot] != '0) && (b_class != DNC_NONE);
+    end
+  end
+
   // Count writes outstanding per ID
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,7 +223,7 @@ module imc_dn_resp
     end else begin
       for (int slot = 0; slot < WR_IDS; slot++) begin
         case ({
-          aw_sent_r && (sent_slot == 7'(slot)), b_hit && (b_slot == 7'(slot))
+          aw_sent_r && (sent_slot == 7'(slot)), b_slot_hit[slot]
         })
           2'b10:   wr_count_r[slot] <= wr_count_r[slot] + 1'b1;
           2'b01:   wr_count_r[slot] <= wr_count_r[slot] - 1'b1;

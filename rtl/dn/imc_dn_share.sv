@@ -16,30 +16,50 @@ module imc_dn_share (
 
   logic [SLOT_W-1:0] slot_r;
   logic [SHARE_W-1:0] mig_used_r;
+  logic [SHARE_W-1:0] mig_used;
   logic [SHARE_W-1:0] share;
-  logic take;
+  logic take_r;
+  logic mig_over_fg_r;
 
   // Clamp the share to the window
   assign share = (i_mig_share > SHARE_W'(WINDOW)) ? SHARE_W'(WINDOW) : i_mig_share;
-  assign take = i_fg_take || i_mig_take;
 
-  // Migration wins a contended grant while its share of this window lasts
-  assign o_mig_first = (mig_used_r < share);
+  // Register the grants and count them a cycle later, because they come late from the
+  // write port's ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= 1'b0;
+      mig_over_fg_r <= 1'b0;
+    end else begin
+      take_r <= i_fg_take || i_mig_take;
+      mig_over_fg_r <= i_mig_take && i_fg_valid;
+    end
+  end
 
   // Count grants of the window and the migration grants taken over waiting foreground
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
       mig_used_r <= '0;
-    end else if (take) begin
+    end else if (take_r) begin
       slot_r <= slot_r + 1'b1;
       if (slot_r == SLOT_W'(WINDOW - 1)) begin
         mig_used_r <= '0;
-      end else if (i_mig_take && i_fg_valid) begin
+      end else if (mig_over_fg_r) begin
         mig_used_r <= mig_used_r + 1'b1;
       end
     end
   end
+
+  // Add the grant still being counted
+  always_comb begin
+    mig_used = mig_used_r;
+    if (take_r && (slot_r == SLOT_W'(WINDOW - 1))) mig_used = '0;
+    else if (take_r && mig_over_fg_r) mig_used = mig_used_r + 1'b1;
+  end
+
+  // Migration wins a contended grant while its share of this window lasts
+  assign o_mig_first = (mig_used < share);
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -47,7 +67,7 @@ module imc_dn_share (
     !(i_fg_take && i_mig_take))
     else $error("foreground and migration granted together");
   a_share_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mig_take && i_fg_valid |-> mig_used_r < share)
+    i_mig_take && i_fg_valid |-> mig_used < share)
     else $error("migration took more than its share");
 
   // Migration grants while one foreground request waits, from the last change of the share
