@@ -106,6 +106,8 @@ module imc_meta_update
   queued_t bq_push;
   queued_t bq_data;
   logic [QUEUE_CNT_W-1:0] bq_count;
+  logic zq_stage_valid_r;
+  queued_t zq_stage_r;
   logic zq_empty;
   logic zq_full;
   queued_t zq_push;
@@ -143,6 +145,19 @@ module imc_meta_update
           wtag: i_place_wtag
       };
 
+  // Stage a zero-code placement for a cycle, because the lookup decides it late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zq_stage_valid_r <= 1'b0;
+    end else begin
+      zq_stage_valid_r <= i_place_valid && i_place_zero;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    zq_stage_r <= zq_push;
+  end
+
   // Responses and zero-code placements wait in arrival order
   imc_fifo #(
     .WIDTH($bits(queued_t)),
@@ -165,8 +180,8 @@ module imc_meta_update
   ) u_zero_queue (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_place_valid && i_place_zero),
-    .i_data (zq_push),
+    .i_push (zq_stage_valid_r),
+    .i_data (zq_stage_r),
     .o_full (zq_full),
     .i_pop  (load && load_zero_queue),
     .o_data (zq_data),
@@ -315,7 +330,8 @@ module imc_meta_update
   assign o_commit_page = cur_r.page;
   assign o_commit_line = cur_r.line;
 
-  assign o_busy = !bq_empty || !zq_empty || head_valid_r || (state_r != ST_IDLE);
+  assign o_busy = !bq_empty || zq_stage_valid_r || !zq_empty || head_valid_r
+                  || (state_r != ST_IDLE);
   assign o_urgent = (wait_r >= 3'(WAIT_LIMIT));
 
 `ifndef SYNTHESIS
@@ -323,8 +339,7 @@ module imc_meta_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !bq_full)
   else $error("field update queue overflow");
   a_zero_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_place_valid && i_place_zero |-> !zq_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zq_stage_valid_r |-> !zq_full)
   else $error("zero update queue overflow");
   a_commit_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> outstanding_r[cur_wtag_r])
