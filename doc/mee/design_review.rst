@@ -68,7 +68,9 @@ Review of the plan
      - missed target
      - Masks are requested as each node arrives, from its fetched parent,
        and the data read goes out with the path fetch.
-     - ``test_mee_cold_path``
+     - ``test_mee_cold_path`` (``make mee-top LONG=1``, about 90 minutes,
+       not yet run to its end), and the counter cache unit testbench's cold
+       path at T = 6
 
 Review of the specification and unit design
 -------------------------------------------
