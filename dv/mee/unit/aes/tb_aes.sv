@@ -61,6 +61,21 @@ module tb_aes;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  // Count key done pulses against the loads started
+  int unsigned loads_started;
+  int unsigned loads_done;
+
+  always @(posedge clk) begin
+    if (rst_n && key_done) begin
+      if (loads_done >= loads_started) begin
+        $error("cycle %0d: key done without a KEY_LOAD", cycle);
+        errors++;
+      end else begin
+        loads_done++;
+      end
+    end
+  end
+
   // Reference AES-256, written from the standard: S-box from the field inverse and the
   // affine map, byte k of a block at bits 127-8k to 120-8k
   logic [7:0] model_sbox_table[256];
@@ -320,6 +335,7 @@ module tb_aes;
     mac_t power;
     key = new_key;
     key_load = 1'b1;
+    loads_started++;
     step();
     key_load = 1'b0;
     start = cycle;
@@ -340,6 +356,10 @@ module tb_aes;
     step();
     if (key_busy || key_done) begin
       $error("key busy %b or done %b after the done pulse", key_busy, key_done);
+      errors++;
+    end
+    if (loads_done != loads_started) begin
+      $error("%0d key done pulses for %0d loads", loads_done, loads_started);
       errors++;
     end
     current_key = new_key;
@@ -381,6 +401,8 @@ module tb_aes;
     all_data = 0;
     key = '0;
     key_load = 1'b0;
+    loads_started = 0;
+    loads_done = 0;
     req_valid = '0;
     req = '0;
     for (int value = 0; value < 256; value++) model_sbox_table[value] = model_sbox_entry(8'(value));
@@ -445,6 +467,11 @@ module tb_aes;
     $display("answered %0d requests: %0d data, %0d node; by source %0d %0d %0d", answered,
              answered_kind[AES_DATA], answered_kind[AES_NODE], accepted_by_source[0],
              accepted_by_source[1], accepted_by_source[2]);
+    $display("%0d key loads, %0d key done pulses", loads_started, loads_done);
+    if (loads_started == 0 || loads_done != loads_started) begin
+      $error("%0d key done pulses for %0d loads", loads_done, loads_started);
+      errors++;
+    end
     if (answered == 0) begin
       $error("no request was answered");
       errors++;

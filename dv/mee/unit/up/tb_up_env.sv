@@ -1205,6 +1205,26 @@ module tb_up_env
     cyc <= cyc + 1;
   end
 
+  // Stop the run when no R or B completes for a long time while bursts are owed. The bound
+  // is far above the slowest answer under stress and re-encryption, and far below the
+  // runner's wall-clock limit.
+  localparam int unsigned STALL_CYCLES = 20000;
+  int unsigned stall_cycles = 0;
+
+  always @(posedge clk) begin
+    bit owed;
+    owed = ar_q.size() != 0 || aw_q.size() != 0;
+    for (int id = 0; id < IDS; id++) owed |= rexp[id].size() != 0 || bexp[id].size() != 0;
+    if (!rst_n || !owed || (rvalid && rready) || (bvalid && bready)) begin
+      stall_cycles <= 0;
+    end else if (stall_cycles >= STALL_CYCLES) begin
+      fail($sformatf("no R or B for %0d cycles with bursts owed", STALL_CYCLES));
+      $fatal(1, "[%s] cycle watchdog expired at cycle %0d", NAME, cyc);
+    end else begin
+      stall_cycles <= stall_cycles + 1;
+    end
+  end
+
   // Wait until every queue and answer has drained
   task automatic wait_idle(string what);
     longint start;
