@@ -36,6 +36,7 @@ PROOFS = {
             "harness": ["dv/mutants/harness/imc_mee_regs_view.sv"],
             "nomatch": ["u_regs.prdata_r", "u_regs.o_apb_prdata", "prdata", "u_regs.ready_r",
                         "u_regs.commit", "u_regs.o_apb_pready", "o_apb_pready"]},
+    "E29": {"top": "imc_mee_up_axi", "engine": "induction", "depth": 2, "no_asserts": True},
 }
 
 
@@ -62,9 +63,11 @@ def design_files(tree, bench):
     return files
 
 
-def read_script(tree, files, top, common_start, harness=()):
+def read_script(tree, files, top, common_start, harness=(), no_asserts=False):
     paths = " ".join([os.path.join(tree, name) for name in files] + list(harness))
-    lines = [f"read_slang -DSYNTHESIS --best-effort-hierarchy --top {top} {paths}"]
+    # Drop the RAM wrappers' range checks, which sit outside the SYNTHESIS guard
+    ignore = " --ignore-assertions" if no_asserts else ""
+    lines = [f"read_slang -DSYNTHESIS --best-effort-hierarchy{ignore} --top {top} {paths}"]
     # Keep the RAM macros as black boxes, matched by instance, because no mutant lies in them
     if any(name.startswith("rtl/macros/") for name in files):
         lines.append("blackbox fakeram7_* fakeregfile_*")
@@ -78,9 +81,10 @@ def read_script(tree, files, top, common_start, harness=()):
 def write_config(path, tree, mutant, files, proof):
     pdr = proof["engine"] == "pdr"
     harness = [os.path.join(tree, name) for name in proof.get("harness", [])]
+    no_asserts = proof.get("no_asserts", False)
     config = [
-        "[gold]", read_script(tree, files, proof["top"], pdr, harness), "",
-        "[gate]", read_script(mutant, files, proof["top"], pdr, harness), "",
+        "[gold]", read_script(tree, files, proof["top"], pdr, harness, no_asserts), "",
+        "[gate]", read_script(mutant, files, proof["top"], pdr, harness, no_asserts), "",
         "[collect *]", "", "[match *]",
     ]
     for pattern in proof.get("nomatch", []):
