@@ -398,6 +398,7 @@ Registers
 
 The APB port takes 32-bit accesses at word addresses. PSTRB must be all ones
 on a write, and PPROT is ignored. Every access completes in one wait state.
+PRDATA is zero in every cycle except the one in which a read completes.
 An access to an address that is not listed reads as zero, ignores a write and
 gets PSLVERR. Writes to read-only fields are ignored. Reset values are zero
 unless given.

@@ -206,6 +206,12 @@ module tb_regs;
     end
   end
 
+  // Check PRDATA is zero outside the completing cycle of a read
+  always @(negedge clk) begin
+    if (rst_n && !(psel && penable && pready && !pwrite) && prdata !== '0)
+      fail($sformatf("PRDATA %08h outside the completion of a read", prdata));
+  end
+
   // Let registered outputs follow a change
   task automatic settle();
     repeat (2) @(negedge clk);
