@@ -178,6 +178,20 @@ Tests
      - A working set beyond both caches with the DRAM image check, and twice
        READ_TRACKERS reads at once, in the small and large builds
      - Parameters
+   * - ``test_mee_reencrypt``
+     - Re-encryption of a page with written, never-written and forwarded
+       lines, a write to a page under re-encryption, an overflow on a partial
+       write, a hot line under reads and writes of its page, tampering and a
+       read error in the middle of a re-encryption, the time of a
+       re-encryption alone and foreground throughput beside a hot line
+     - Re-encryption, review findings E1 and E3, performance
+   * - ``test_mee_review2``
+     - One test for each finding of the review of the specification: the
+       KEY_LOAD, FLUSH and geometry rules, two overflows of one page, write
+       order across an overflow, the drain and tag order, FLUSH under hot
+       increments, a failed leaf bump, two re-encryptions in one counter
+       cache set, and forwarding from an abandoned write
+     - Review findings 6 to 16
 
 Every test without tampering or injected errors also checks that ERR_STATUS
 and ERR_COUNT stay zero, so a false integrity failure fails it.
