@@ -21,7 +21,7 @@ JOINED = {
 
 # Data that a block's testbenches read from outside their own folder
 BENCH_DATA = {
-    "imc": [],
+    "imc": ["dv/tests/cases"],
     "mee": ["dv/mee/tests/fixtures"],
 }
 

@@ -1257,6 +1257,13 @@ module tb_up_env
         fail($sformatf("%s: line write of %0h missing", what, line));
       end
     end
+
+    // Check every line write that got its B without error also wrote its tag
+    foreach (tw_owed[line]) begin
+      if (tw_owed[line] != 0 && lockdown_cycle < 0 && !b_error_line.exists(line)) begin
+        fail($sformatf("%s: %0d tag writes of line %0h missing", what, tw_owed[line], line));
+      end
+    end
     wexp.delete();
     inc_q.delete();
   endtask
@@ -1441,6 +1448,14 @@ module tb_up_env
     $display("[%s] re-encryptions so far: %0d", NAME, rk_count);
     if (rk_count == 0) fail("hot lines caused no re-encryption");
     check_events("hot lines");
+
+    // Hot lines again with tag writes held back, so a drain meets owed tag writes
+    $display("[%s] hot lines with slow tag writes", NAME);
+    tag_ready_pct = 10;
+    random_bursts(400, 60, 30, 100, 0, 1, 4);
+    wait_idle("hot lines with slow tag writes");
+    tag_ready_pct = 75;
+    check_events("hot lines with slow tag writes");
 
     // Added read latency on a hit in both caches
     $display("[%s] hit latency", NAME);
