@@ -183,6 +183,9 @@ async def test_victim_with_reads_in_flight(dut):
     page = 3
     for line in range(8):
         await env.up.write(line_address(page, line), random_line(rng))
+
+    # Write the entry back first, so that its way can be taken while the reads are out
+    await env.flush()
     misses = await env.regs.counter(reg.META_MISS)
 
     # Slow reads of that page, then misses to pages that map to the same set under any index of low page bits
