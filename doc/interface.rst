@@ -18,7 +18,9 @@ Clock, reset and parameters
 
 The block has one clock, ``i_clk`` (425 MHz in the default build), and one
 synchronous active-low reset, ``i_rst_n``. Every output is a function of state
-clocked by ``i_clk``.
+clocked by ``i_clk``, with two exceptions: ``i_rst_n`` low forces every ready
+and valid low within the cycle (see Reset), and ``o_apb_prdata`` and
+``o_apb_pslverr`` follow ``i_apb_psel`` and ``i_apb_penable``.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -165,7 +167,9 @@ The outcome wherever operations meet on one line is as follows.
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The block accepts one line operation per cycle. With a metadata hit, the read
+The block accepts one full-line operation per cycle. A partial write holds its
+write tracker through a DRAM read and a write, and partial writes to one line
+run one after another. With a metadata hit, the read
 latency from the AR handshake to the first R beat is the downstream latency
 plus at most 6 cycles for a RAW line and 10 for a compressed line. A ZERO line
 is answered without a DRAM access, still in AXI order.
@@ -530,6 +534,10 @@ every region get none.
      - COMPRESSED or ADAPTIVE
      - REPACK
 
+An access is one foreground line operation served from the cached entry. A
+page's count starts at 0 when its entry is filled or rewritten by a page
+operation, and saturates at 65,535.
+
 The walker visits a page range in increasing page order, and leaves out
 pages at or above PAGE_COUNT. Each visit locks the page as an operation
 does, so a visit to a locked page waits for the lock. Visits can overlap
@@ -633,7 +641,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - STATUS
      - RO
      - 0x6
-     - 0 enabled, 1 pool low, 2 downstream quiet period running. After
+     - 0 enabled, 1 pool low (FREE_CHUNKS is at or below RESERVE),
+       2 downstream quiet period running. After
        reset the pool is empty, so bit 1 is set, and bit 2 is set until the
        quiet period ends.
    * - 0x020
@@ -676,11 +685,13 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - RW
      - 2
      - 3:0 grants of every eight that page operations may take, 0 to 8
+       (larger values store 8)
    * - 0x040
      - HOT_THRESHOLD
      - RW
      - 64
      - 15:0 accesses that make a packed page of an adaptive region hot
+       (see Policy triggers for what an access is)
    * - 0x044
      - COLD_THRESHOLD
      - RW
@@ -695,7 +706,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - CMD
      - WO
      - 0
-     - Command bits (table below). Writing 1 starts the command.
+     - Command bits (table below). Writing 1 starts the command. Reads
+       zero.
    * - 0x064
      - CMD_BUSY
      - RO
@@ -760,7 +772,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - BASE_DATA0 to BASE_DATA15
      - RW
      - 0
-     - Base line for BASE_LOAD, word k holds bytes 4k to 4k+3
+     - Base line for BASE_LOAD, word k holds bytes 4k to 4k+3, byte 4k in
+       bits 7:0
    * - 0x100
      - ERR_STATUS
      - W1C
@@ -790,7 +803,7 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
    * - 0x114
      - IRQ_STATUS
      - W1C
-     - 0
+     - 0x8
      - 0 a command completed, 1 a command failed, 2 an error was recorded,
        3 pool low (follows the pool-low state, not cleared by writing)
    * - 0x180 + 4i
@@ -802,8 +815,8 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
      - Shadow region r
      - RW
      - 0
-     - +0 FIRST_PAGE, +4 PAGE_COUNT, +8 MODE (1:0), +12 BASE (5:0 index,
-       8 enable)
+     - +0 FIRST_PAGE, +4 PAGE_COUNT, +8 MODE (1:0, value 3 is reserved
+       and must not be written), +12 BASE (5:0 index, 8 enable)
    * - 0x300 + 16r
      - Active region r
      - RO
@@ -859,9 +872,9 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
    * - 6
      - BASE_LOAD
      - Load BASE_DATA into base entry BASE_INDEX. It completes in the cycle
-       it starts. It is refused when the entry is valid, retiring, or still
-       in the grace period of its last retirement, or when BASE_INDEX is at
-       or above BASE_ENTRIES.
+       it starts. It is refused when the entry is valid or retiring, or when
+       BASE_INDEX is at or above BASE_ENTRIES. An entry can be loaded again
+       once its BASE_RETIRE has set CMD_DONE.
    * - 7
      - BASE_RETIRE
      - Retire base entry BASE_INDEX. From the start no new PACK or REPACK
@@ -872,8 +885,10 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
        off it. It is refused when the entry is not valid or already retiring,
        and while another retirement runs.
 
-A command started while it is busy is refused. A refused command sets its
-CMD_ERROR bit and does nothing else. A command that completes sets its
+Each bit written as 1 starts its command as if it were written alone. A
+command started while it is busy is refused, so WALK written together with
+REGION_COMMIT is refused. A refused command sets its CMD_ERROR bit at once,
+so the next APB read shows it, and does nothing else. A command that completes sets its
 CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
 REGION_COMMIT of which a page operation could not lock its page (see Page
 operations), and a FLUSH that leaves a metadata entry unwritten, end with
@@ -926,9 +941,9 @@ bits.
    * - 1
      - WR_LINES: write line operations completed
    * - 2
-     - META_HIT: metadata lookups that hit
+     - META_HIT: foreground metadata lookups that hit
    * - 3
-     - META_MISS: metadata lookups that missed
+     - META_MISS: foreground metadata lookups that missed
    * - 4
      - GROW: chunks taken by foreground writes
    * - 5
@@ -949,6 +964,8 @@ bits.
      - DN_DROPPED: downstream responses dropped
 
 Event counters count up from zero and wrap. Writes to counters are ignored.
+META_HIT and META_MISS count a replay of a waiting operation again, and do not
+count the lookups of page operations.
 RD_LINES and WR_LINES are for monitoring, and whether a beat that ends in an
 error is counted is not specified.
 
@@ -1080,7 +1097,9 @@ neither completed nor answered after it.
 Reset clears the metadata cache, the allocator, the base lines, the
 registers and every command, and leaves the block disabled. While
 ``i_rst_n`` is low no port accepts a transfer and no valid is driven. Every
-port accepts a transfer in the first cycle after reset ends. Upstream
+port accepts a transfer in the first cycle after reset ends, which is the
+first cycle in which ``i_rst_n`` is high. The quiet period counts from that
+cycle. Upstream
 accesses are answered with SLVERR until firmware sets ENABLE.
 
 The content of the flat space is lost with the reset. Firmware starts again
