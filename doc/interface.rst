@@ -886,10 +886,11 @@ writes nothing. Registers marked W1C are cleared bit by bit by writing 1.
        and while another retirement runs.
 
 Each bit written as 1 starts its command as if it were written alone. A
-command started while it is busy is refused, so WALK written together with
-REGION_COMMIT is refused. A refused command sets its CMD_ERROR bit at once,
-so the next APB read shows it, and does nothing else. A command that completes sets its
-CMD_DONE bit, even if lines failed on the way. A PAGE_OP, WALK or
+command started while it is busy is refused. WALK written together with
+REGION_COMMIT is refused, because REGION_COMMIT makes it busy. A refused
+command sets its CMD_ERROR bit at once, so the next APB read shows it, and
+does nothing else. A command that completes sets its CMD_DONE bit, even if
+lines failed on the way. A PAGE_OP, WALK or
 REGION_COMMIT of which a page operation could not lock its page (see Page
 operations), and a FLUSH that leaves a metadata entry unwritten, end with
 their CMD_ERROR bit instead. Every command ends with exactly one of the two
