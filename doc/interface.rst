@@ -890,11 +890,10 @@ command started while it is busy is refused. WALK written together with
 REGION_COMMIT is refused, because REGION_COMMIT makes it busy. A refused
 command sets its CMD_ERROR bit at once, so the next APB read shows it, and
 does nothing else. A command that completes sets its CMD_DONE bit, even if
-lines failed on the way. A PAGE_OP, WALK or
-REGION_COMMIT of which a page operation could not lock its page (see Page
-operations), and a FLUSH that leaves a metadata entry unwritten, end with
-their CMD_ERROR bit instead. Every command ends with exactly one of the two
-bits.
+lines failed on the way. A PAGE_OP, WALK or REGION_COMMIT of which a page
+operation could not lock its page (see Page operations), and a FLUSH that
+leaves a metadata entry unwritten, end with their CMD_ERROR bit instead. Every
+command ends with exactly one of the two bits.
 
 .. list-table:: Error kinds in ERR_STATUS
    :header-rows: 1
