@@ -90,7 +90,9 @@ The upstream port takes INCR, WRAP and FIXED bursts of every size and length
 that AXI4 allows. An exclusive access is treated as a normal one and gets OKAY,
 never EXOKAY. AxCACHE, AxPROT and AxQOS are ignored. Each burst is split into
 line operations, one for every 64-byte line that a beat touches, in beat
-order. A burst that crosses from one region into another is split the same
+order. Consecutive beats of a burst that fall in one line form one line
+operation, and a merged write carries the union of their strobes. A burst
+that crosses from one region into another is split the same
 way, and each line gets the answer of its own region. An INCR burst that runs
 past a 4 KiB boundary is treated at the addresses that AXI4's formula gives.
 
@@ -390,8 +392,9 @@ one of its writes has its B, and the waiting write continues.
 
 A line that fails verification, or a downstream read error, abandons the
 re-encryption. Nothing is written and no counter changes, so the page reads
-as before. The failure is reported (a data tag mismatch or a read error, and
-the REKEY bit), and the waiting write gets SLVERR.
+as before. The failure makes two reports, one for its cause (a data tag
+mismatch or a read error) and one for REKEY, so ERR_COUNT grows by two. The
+waiting write gets SLVERR.
 
 Registers
 ---------
@@ -559,8 +562,10 @@ clears it, and reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
 every check below passes. Otherwise ENABLE stays clear and
-CMD_STATUS.ENABLE_ERROR is set. Clearing ENABLE is always taken. Operations
-already accepted finish under the state they were accepted in, and new ones
+CMD_STATUS.ENABLE_ERROR is set. Clearing ENABLE is always taken. ENABLE is
+checked as each line operation is split off its burst. Line operations split
+before ENABLE is cleared finish under the state they were split in, and later
+ones get SLVERR, so the later beats of a burst accepted before the write can
 get SLVERR.
 
 * INIT has completed since the last KEY_LOAD (STATUS.INIT_DONE).
@@ -618,7 +623,9 @@ the last KEY_LOAD.
 INIT writes the nodes of every level, from the leaf blocks up, each node
 once. It needs about one cycle per node and ends within
 1.25 × (DATA_PAGES + TREE_BYTES / 64) + 1,000 cycles when the DRAM controller
-takes one write per cycle.
+takes one write per cycle. You must not start INIT with a region that runs
+past the top of the 40-bit address space. ENABLE refuses such regions, but
+INIT writes at the wrapped addresses.
 
 Errors
 ------
@@ -701,12 +708,13 @@ beat or B.
    * - Throughput, random 2:1 reads to full-line writes over 64 pages whose
        counters and tags are resident, L = 80, random backpressure
      - at least 0.9 lines per cycle
-   * - Throughput, random partial-strobe writes over resident pages
+   * - Throughput, random partial-strobe writes over 64 resident pages,
+       L = 80, no backpressure
      - at least 0.45 lines per cycle
    * - Added read latency on a hit in both caches (AR handshake to first R
        beat, less L), L of 32 or more
      - at most 6 cycles
-   * - Read whose leaf block and every internal level miss, T = 6
+   * - Read whose leaf block and every internal level miss, any T up to 6
      - at most 2L + 100 cycles
    * - Page re-encryption alone, L = 80
      - at most 600 cycles
