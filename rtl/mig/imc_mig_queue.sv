@@ -4,7 +4,8 @@ module imc_mig_queue
   import imc_pkg::*;
   import imc_mig_pkg::*;
 #(
-  parameter int unsigned DEPTH = 8
+  parameter int unsigned DEPTH = 8,
+  parameter int unsigned UNPACK_DEPTH = 4
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -50,7 +51,9 @@ module imc_mig_queue
   localparam int unsigned QUEUE_DEPTH = DEPTH;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned UNPACK_IDX_W = (UNPACK_DEPTH > 1) ? $clog2(UNPACK_DEPTH) : 1;
 
+  // Ordered queue of PAGE_OP and walker requests
   mig_req_t queue_r[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] queue_valid_r;
   logic [QUEUE_PTR_W-1:0] queue_head_r;
@@ -62,7 +65,6 @@ module imc_mig_queue
   mig_req_t in_req_r;
   logic in_load;
   mig_req_t in_next;
-  logic in_from_unpack;
   logic in_from_op;
   logic in_from_walk;
   logic [QUEUE_DEPTH-1:0] match_queue;
@@ -77,27 +79,102 @@ module imc_mig_queue
   logic policy_start;
   logic slot_free;
   logic dispatch_slot;
-  logic [QUEUE_DEPTH-1:0] full_ready;
-  logic full_go;
-  logic [QUEUE_PTR_W-1:0] full_entry;
-  mig_req_t full_req;
   logic head_go;
-  logic head_hole;
   logic claim_waits;
 
-  // Requests: a write's unpack first, then PAGE_OP, then the walker. The request is
-  // registered before the merge compares, which are too deep to follow an input port.
+  // Pages that writes wait to have unpacked
+  logic [UNPACK_DEPTH-1:0] unpack_valid_r;
+  page_t unpack_page_r[UNPACK_DEPTH];
+  logic unpack_take;
+  logic [UNPACK_DEPTH-1:0] unpack_match;
+  logic [SLOTS-1:0] unpack_match_slot;
+  logic unpack_merge;
+  logic unpack_push;
+  logic [UNPACK_IDX_W-1:0] unpack_free_idx;
+  logic [UNPACK_DEPTH-1:0] unpack_ready;
+  logic [UNPACK_IDX_W-1:0] unpack_start_idx;
+  logic unpack_go;
+  mig_req_t unpack_req;
+
+  //--------------------------------------------------------------------------
+  // Unpacks for writes
+
+  // Take a write's request whenever an entry is free. PAGE_OP and walker requests have their own
+  // queue, so this never waits for them, and the metadata cache's lookups never wait for it.
+  assign o_unpack_ready = i_rst_n && (unpack_valid_r != '1);
+  assign unpack_take = i_unpack_valid && o_unpack_ready;
+
+  // Join a waiting request for the page, or a slot that will unpack it and has not yet decided
+  always_comb begin
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      unpack_match[entry] = unpack_valid_r[entry] && (unpack_page_r[entry] == i_unpack_page);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unpack_match_slot[slot] = i_slot_mergeable[slot] && (i_slot_req[slot].page == i_unpack_page)
+                                && (i_slot_req[slot].kind == OP_UNPACK);
+    end
+  end
+
+  assign unpack_merge = (unpack_match != '0) || (unpack_match_slot != '0);
+  assign unpack_push  = unpack_take && !unpack_merge;
+
+  always_comb begin
+    unpack_free_idx = '0;
+    for (int entry = UNPACK_DEPTH - 1; entry >= 0; entry--) begin
+      if (!unpack_valid_r[entry]) unpack_free_idx = UNPACK_IDX_W'(entry);
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge_full
+    assign o_merge_full[slot] = unpack_take && (unpack_match == '0) && unpack_match_slot[slot];
+  end
+
+  // Start a waiting unpack on an idle slot once no slot works on its page
+  always_comb begin
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      unpack_ready[entry] = unpack_valid_r[entry];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_slot_active[slot] && (i_slot_req[slot].page == unpack_page_r[entry])) begin
+          unpack_ready[entry] = 1'b0;
+        end
+      end
+    end
+    unpack_start_idx = '0;
+    for (int entry = UNPACK_DEPTH - 1; entry >= 0; entry--) begin
+      if (unpack_ready[entry]) unpack_start_idx = UNPACK_IDX_W'(entry);
+    end
+    unpack_req = '0;
+    unpack_req.page = unpack_page_r[unpack_start_idx];
+    unpack_req.kind = OP_UNPACK;
+    unpack_req.full = 1'b1;
+  end
+
+  assign unpack_go = (unpack_ready != '0) && slot_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unpack_valid_r <= '0;
+    end else begin
+      if (unpack_go) unpack_valid_r[unpack_start_idx] <= 1'b0;
+      if (unpack_push) unpack_valid_r[unpack_free_idx] <= 1'b1;
+    end
+  end
+
+  // Pages need no reset
+  always_ff @(posedge i_clk) begin
+    if (unpack_push) unpack_page_r[unpack_free_idx] <= i_unpack_page;
+  end
+
+  //--------------------------------------------------------------------------
+  // PAGE_OP and walker requests
+
+  // PAGE_OP goes ahead of the walker. The request is registered before the merge compares,
+  // which are too deep to follow an input port.
   always_comb begin
     in_next = '0;
-    in_from_unpack = 1'b0;
     in_from_op = 1'b0;
     in_from_walk = 1'b0;
-    if (i_unpack_valid) begin
-      in_from_unpack = 1'b1;
-      in_next.page   = i_unpack_page;
-      in_next.kind   = OP_UNPACK;
-      in_next.full   = 1'b1;
-    end else if (i_op_valid) begin
+    if (i_op_valid) begin
       in_from_op   = 1'b1;
       in_next.page = i_op_page;
       in_next.kind = i_op_kind;
@@ -110,8 +187,7 @@ module imc_mig_queue
     end
   end
 
-  assign in_load = !in_valid_r && (in_from_unpack || in_from_op || in_from_walk);
-  assign o_unpack_ready = i_rst_n && !in_valid_r;
+  assign in_load = !in_valid_r && (in_from_op || in_from_walk);
   assign o_op_taken = in_from_op && in_load;
   assign o_walk_taken = in_from_walk && in_load;
 
@@ -147,7 +223,6 @@ module imc_mig_queue
   assign queue_push = in_accept && !in_merge;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_merge
-    assign o_merge_full[slot] = in_accept && match_slot[slot] && in_req_r.full;
     assign o_merge_cmd[slot]  = in_accept && match_slot[slot] && in_req_r.cmd;
     assign o_merge_walk[slot] = in_accept && match_slot[slot] && in_req_r.walk;
   end
@@ -156,7 +231,6 @@ module imc_mig_queue
   always_comb begin
     head_req = queue_r[queue_head_r];
     if (in_accept && match_queue[queue_head_r]) begin
-      head_req.full = head_req.full || in_req_r.full;
       head_req.cmd  = head_req.cmd || in_req_r.cmd;
       head_req.walk = head_req.walk || in_req_r.walk;
     end
@@ -169,46 +243,25 @@ module imc_mig_queue
     end
   end
 
-  // A write's unpack of a full page goes ahead of the queue order, and leaves a hole
-  always_comb begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      full_ready[entry] = queue_valid_r[entry] && queue_r[entry].full;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (i_slot_active[slot] && (i_slot_req[slot].page == queue_r[entry].page)) begin
-          full_ready[entry] = 1'b0;
-        end
-      end
-    end
-    full_entry = '0;
-    for (int entry = QUEUE_DEPTH - 1; entry >= 0; entry--) begin
-      if (full_ready[entry]) full_entry = QUEUE_PTR_W'(entry);
-    end
-    full_req = queue_r[full_entry];
-    if (in_accept && match_queue[full_entry]) begin
-      full_req.cmd  = full_req.cmd || in_req_r.cmd;
-      full_req.walk = full_req.walk || in_req_r.walk;
-    end
-  end
+  //--------------------------------------------------------------------------
+  // Starts
 
   // While one claim waits above the reserve, no other request that needs the reserve
   // kept starts, so a slot is always left for a write's unpack
   assign slot_free = (i_slot_active != '1) && !i_hold;
   assign dispatch_slot = i_slot_active[0];
   assign claim_waits = (i_slot_claim_wait != '0);
-  assign full_go = (full_ready != '0) && slot_free;
-  assign head_hole = !queue_empty && !queue_valid_r[queue_head_r];
-  assign head_go = !full_go && !queue_empty && !head_hole && !head_blocked && slot_free
-                   && (head_req.full || !claim_waits);
-  assign queue_pop = head_go || head_hole;
+  assign head_go = !unpack_go && !queue_empty && !head_blocked && slot_free && !claim_waits;
+  assign queue_pop = head_go;
 
-  // Policy requests run only when the queue is empty; discarded ones are dropped here
-  assign policy_start = queue_empty && !in_valid_r && i_policy_valid && i_policy_live
-                        && !policy_blocked && slot_free && !claim_waits;
+  // Policy requests run only when nothing else waits; discarded ones are dropped here
+  assign policy_start = queue_empty && !in_valid_r && (unpack_valid_r == '0) && i_policy_valid
+                        && i_policy_live && !policy_blocked && slot_free && !claim_waits;
   assign o_policy_pop = policy_start || (i_policy_valid && !i_policy_live);
 
   always_comb begin
-    if (full_go) begin
-      o_start_req = full_req;
+    if (unpack_go) begin
+      o_start_req = unpack_req;
     end else if (head_go) begin
       o_start_req = head_req;
     end else begin
@@ -219,7 +272,7 @@ module imc_mig_queue
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_start
-    assign o_start[slot] = (full_go || head_go || policy_start) && (dispatch_slot == 1'(slot));
+    assign o_start[slot] = (unpack_go || head_go || policy_start) && (dispatch_slot == 1'(slot));
   end
 
   always_ff @(posedge i_clk) begin
@@ -233,7 +286,6 @@ module imc_mig_queue
         queue_valid_r[queue_tail_r] <= 1'b1;
         queue_tail_r <= queue_tail_r + 1'b1;
       end
-      if (full_go) queue_valid_r[full_entry] <= 1'b0;
       if (queue_pop) begin
         queue_valid_r[queue_head_r] <= 1'b0;
         queue_head_r <= queue_head_r + 1'b1;
@@ -246,7 +298,6 @@ module imc_mig_queue
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (in_accept && match_queue[entry]) begin
-        queue_r[entry].full <= queue_r[entry].full || in_req_r.full;
         queue_r[entry].cmd  <= queue_r[entry].cmd || in_req_r.cmd;
         queue_r[entry].walk <= queue_r[entry].walk || in_req_r.walk;
       end
@@ -265,7 +316,7 @@ module imc_mig_queue
     end
   end
 
-  assign o_empty = queue_empty && !in_valid_r;
+  assign o_empty = queue_empty && !in_valid_r && (unpack_valid_r == '0);
 
 `ifndef SYNTHESIS
   initial begin
@@ -276,15 +327,53 @@ module imc_mig_queue
   a_queue_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
   else $error("push into a full request queue");
+  a_queue_dense :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !queue_empty |-> queue_valid_r[queue_head_r])
+  else $error("request queue head is empty");
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_unpack_valid && !o_unpack_ready |=> i_unpack_valid && $stable(
       i_unpack_page
   ))
   else $error("unpack request changed while stalled");
+  a_unpack_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (unpack_valid_r != '1) |-> o_unpack_ready)
+  else $error("unpack request refused with a free entry");
+  a_unpack_push_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unpack_push |-> !unpack_valid_r[unpack_free_idx])
+  else $error("unpack request written over a waiting one");
+  a_unpack_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpack_pages_distinct(
+      unpack_valid_r, unpack_page_r
+  ))
+  else $error("two waiting unpacks of one page");
+  a_unpack_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (unpack_ready != '0) && slot_free |-> (o_start != '0) && o_start_req.full)
+  else $error("request started ahead of a write's unpack");
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_start & i_slot_active) == '0)
   else $error("request started on a busy slot");
+  a_start_page_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_start != '0) |-> !((i_slot_active[0] && (i_slot_req[0].page == o_start_req.page))
+                          || (i_slot_active[1] && (i_slot_req[1].page == o_start_req.page))))
+  else $error("request started on a page that a slot works on");
+
+  function automatic logic unpack_pages_distinct(logic [UNPACK_DEPTH-1:0] valid,
+                                                 page_t pages[UNPACK_DEPTH]);
+    unpack_pages_distinct = 1'b1;
+    for (int first = 0; first < UNPACK_DEPTH; first++) begin
+      for (int second = first + 1; second < UNPACK_DEPTH; second++) begin
+        if (valid[first] && valid[second] && (pages[first] == pages[second])) begin
+          unpack_pages_distinct = 1'b0;
+        end
+      end
+    end
+  endfunction
 `endif
 
 endmodule

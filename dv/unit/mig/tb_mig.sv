@@ -267,6 +267,7 @@ module tb_mig;
     if (u_dut.slot_active == 2'b11) both_slots++;
     if (r_valid == 2'b11) both_ports++;
     if (u_dut.u_queue.in_accept && u_dut.u_queue.in_merge) merges++;
+    if (u_dut.u_queue.unpack_take && u_dut.u_queue.unpack_merge) merges++;
     if (comp_rsp_valid && !comp_rsp_ready) comp_stalls++;
     if (rst_n && unpack_pulse) unpack_pulses++;
     if (rst_n && pack_pulse) pack_pulses++;
@@ -1133,6 +1134,27 @@ module tb_mig;
     unpack_page  = page_t'(page);
     @(posedge clk);
     while (!unpack_ready) @(posedge clk);
+    @(negedge clk);
+    unpack_valid = 1'b0;
+  endtask
+
+  // Request an unpack that must be taken within a bound; a late one is still handed over
+  task automatic request_unpack_within(int page, int limit, string name);
+    int waited;
+    @(negedge clk);
+    unpack_valid = 1'b1;
+    unpack_page = page_t'(page);
+    waited = 0;
+    @(posedge clk);
+    while (!unpack_ready && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!unpack_ready) begin
+      fail($sformatf("%s: unpack of page %0d not taken within %0d cycles", name, page, limit));
+      hold_locks = 0;
+      while (!unpack_ready) @(posedge clk);
+    end
     @(negedge clk);
     unpack_valid = 1'b0;
   endtask
@@ -2132,6 +2154,39 @@ module tb_mig;
     align_errors = 0;
     inject_write_faults = 0;
     if (held_reports == earlier) fail("no failed line met a failed write's report");
+
+    // A write's unpack is taken while walker visits fill the queue and its input register, and
+    // starts on the first slot to free, ahead of the visits
+    $display("[%0d] write unpacks behind a queue full of walker visits", cycle);
+    clear_visits();
+    for (int page = 0; page < 16; page++) make_page(page, 0);
+    for (int page = 20; page < 22; page++) make_page(page, 1);
+    hold_locks = 1;
+    cmd_args.walk_first = '0;
+    cmd_args.walk_count = 16;
+    earlier = walk_dones;
+    pulse(walk_start);
+    start_cycle = cycle;
+    while (!(u_dut.u_queue.queue_full && u_dut.u_queue.in_valid_r) && cycle < start_cycle + 2000) begin
+      @(negedge clk);
+    end
+    if (!u_dut.u_queue.queue_full || !u_dut.u_queue.in_valid_r || u_dut.slot_active != 2'b11) begin
+      fail("walker visits did not fill both slots, the queue and its input register");
+    end
+    request_unpack_within(20, 4, "full visit queue");
+    request_unpack_within(21, 4, "full visit queue");
+    repeat (20) @(negedge clk);
+    hold_locks = 0;
+    while (u_dut.slot_start == '0) @(posedge clk);
+    if (!u_dut.start_req.full || !(u_dut.start_req.page inside {20, 21})) begin
+      fail($sformatf("page %0d started before the waiting write unpacks", u_dut.start_req.page));
+    end
+    while (walk_dones == earlier) @(negedge clk);
+    wait_idle();
+    for (int page = 20; page < 22; page++) expect_state(page, PAGE_UNPACKED, 1, "write unpack");
+    for (int page = 0; page < 16; page++) begin
+      if (visits[page] != 1) fail($sformatf("walk locked page %0d %0d times", page, visits[page]));
+    end
 
     $display("[%0d] checks", cycle);
     check_refs();
