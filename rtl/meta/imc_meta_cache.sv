@@ -332,7 +332,9 @@ module imc_meta_cache
   logic fl_end;
   logic inval_pend_r;
   logic inval_now;
-  logic unpack_stall;
+  logic unpack_busy;
+  logic unpack_same;
+  place_e answer_place;
 
   assign l1_row = {l1_set_r, l1_way_r};
 
@@ -529,17 +531,21 @@ module imc_meta_cache
   assign alloc_fail = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
                       && set_failed && set_tried;
 
-  // Stall a read hit on a busy read port and a write hit on a full write buffer or a pending
-  // unpack. The conditions leave out the field decode and the placement to keep them off the
-  // ready path. A miss never stalls, because a fill could install its page meanwhile. A write
-  // also waits out the cycle in which its unpack request is taken, so the engine's ready stays
-  // off the lookup arbitration.
-  assign unpack_stall = o_unpack_valid;
+  // Stall a read hit on a busy read port and a write hit on a full write buffer. The conditions
+  // leave out the field decode and the placement to keep them off the ready path. A miss never
+  // stalls, because a fill could install its page meanwhile.
   assign l1_stall = l1_hit_r && (((l1_src_r == LSRC_LK) && !i_fg_ar_ready)
-                                 || ((l1_src_r == LSRC_WR) && (!w_ready || unpack_stall || pw_hold)));
+                                 || ((l1_src_r == LSRC_WR) && (!w_ready || pw_hold)));
   assign l1_fire = l1_valid_r && !l1_stall;
   assign l1_served = l1_fire && l1_hit && !l1_locked && (l1_src_r != LSRC_LOCK);
   assign lock_set = l1_fire && (l1_src_r == LSRC_LOCK) && l1_hit && !l1_locked;
+
+  // A write to a full page never waits in stage 1 for the unpack request port. It parks on
+  // its page's request when that is the one pending, and otherwise replays while the port
+  // holds another page's request, since nothing else would wake it.
+  assign unpack_busy = o_unpack_valid && !i_unpack_ready;
+  assign unpack_same = o_unpack_valid && (o_unpack_page == l1_page_r);
+  assign answer_place = ((place == PL_UNPACK) && unpack_busy && !unpack_same) ? PL_REPLAY : place;
 
   //--------------------------------------------------------------------------
   // Entry state
@@ -982,7 +988,7 @@ module imc_meta_cache
     .i_rd_zero(rd_zero),
     .i_rd_error(rd_error),
     .i_rd_bad_code(rd_bad_code),
-    .i_place(place),
+    .i_place(answer_place),
     .i_place_write(place_write),
     .i_place_gran(place_gran),
     .i_hot_threshold(i_hot_threshold),
@@ -1064,6 +1070,22 @@ module imc_meta_cache
     end
   end
 
+  a_write_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l1_valid_r && (l1_src_r == LSRC_WR) && w_ready && !pw_hold |-> l1_fire)
+  else $error("write held in lookup stage 1 with its write buffer free");
+  a_unpack_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l1_fire && place_write && (answer_place == PL_UNPACK)
+    |=> o_unpack_valid && (o_unpack_page == $past(
+      l1_page_r
+  )))
+  else $error("write parked for an unpack with no request for its page");
+  a_unpack_replayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l1_fire && place_write && (place == PL_UNPACK) && (answer_place != PL_UNPACK)
+    |-> unpack_busy && !unpack_same)
+  else $error("write to a full page replayed while its request could be taken");
   a_fg_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(

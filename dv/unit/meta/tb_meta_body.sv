@@ -316,9 +316,13 @@ module tb_meta_body
       "hot page",
       "lock refused",
       "error reports of one source back to back",
-      "error reports of two sources in one cycle"
+      "error reports of two sources in one cycle",
+      "write to a full page replayed behind another page's unpack"
   };
   bit chunk_avail_prev;
+  bit unpack_busy_prev;
+  page_t unpack_page_prev;
+  bit unpack_hold;
   bit err_valid_prev[META_ERR_REPORTS];
   wake_t wake_prev;
 
@@ -975,10 +979,21 @@ module tb_meta_body
         park(uid, PARK_CHUNK, 0);
       end
       PL_UNPACK: begin
-        check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK), $sformatf(
-              "write to a full page answered %0d/%0d", rsp.status, rsp.reason));
-        unpack_expected[op.page] = 1'b1;
-        park(uid, PARK_LOCK, 0);
+        // The request port holds another page's unpack, so the write looks its line up again
+        if (unpack_busy_prev && (unpack_page_prev != op.page)) begin
+          check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_REPLAY), $sformatf(
+                "write to a full page behind another page's unpack answered %0d/%0d",
+                rsp.status,
+                rsp.reason
+                ));
+          cover_hit("write to a full page replayed behind another page's unpack");
+          park(uid, PARK_REPLAY, 0);
+        end else begin
+          check((rsp.status == MRSP_PARK) && (rsp.reason == PARK_LOCK), $sformatf(
+                "write to a full page answered %0d/%0d", rsp.status, rsp.reason));
+          unpack_expected[op.page] = 1'b1;
+          park(uid, PARK_LOCK, 0);
+        end
       end
       PL_ZERO: begin
         // Answered at once and finished by its field commit
@@ -1488,6 +1503,8 @@ module tb_meta_body
     end
 
     chunk_avail_prev = chunk_avail;
+    unpack_busy_prev = unpack_valid && !unpack_ready;
+    unpack_page_prev = unpack_page;
     wake_prev = wake;
   endtask
 
@@ -1561,7 +1578,7 @@ module tb_meta_body
     fg_w_ready <= ($urandom_range(0, 99) < ready_pct);
     fill_ar_ready <= ($urandom_range(0, 99) < ready_pct);
     wb_w_ready <= ($urandom_range(0, 99) < ready_pct);
-    unpack_ready <= ($urandom_range(0, 99) < 50);
+    unpack_ready <= !unpack_hold && ($urandom_range(0, 99) < 50);
     epoch <= $urandom_range(0, 1);
     probe_page <= (model.num() > 0) ? pick_model_page() : '0;
 
@@ -1853,6 +1870,75 @@ module tb_meta_body
     check(get_model(page).header.state == PAGE_UNPACKED, "full page was not unpacked");
     read_page(page);
     quiesce("full page, read back");
+  endtask
+
+  // A full page whose unpack request is not taken holds up no lookup, write or lock of other
+  // pages, and a write to a second full page looks its line up again until the port is free
+  task automatic scenario_unpack_waits();
+    page_t  full_page   [2];
+    page_t  other;
+    page_t  lock_target;
+    entry_t entry;
+    int     waited;
+    int     replays;
+    bit     pending;
+    $display("%0d entries, cycle %0d: an unpack request left waiting", META_ENTRIES, cycle);
+    for (int index = 0; index < 2; index++) begin
+      full_page[index] = make_page(102 + index, 27 + index);
+      entry = '0;
+      entry.header.state = PAGE_PACKED;
+      entry.header.chunks = 4'd8;
+      entry.header.bump = BUMP_W'(PAGE_GRANULES);
+      entry.header.dead = DEAD_W'(PAGE_GRANULES - PAGE_LINES);
+      for (int chunk = 0; chunk < PAGE_CHUNKS; chunk++) entry.ptr[chunk] = new_chunk_value();
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        entry.field[line] = '{code: CODE_REPEAT, offset: OFFSET_W'(4 * line)};
+      end
+      store_entry(full_page[index], entry);
+      pages.push_back(full_page[index]);
+    end
+    other = pages[3];
+    lock_target = pages[5];
+    chunk_mode = 0;
+    read_page(other);
+    read_page(lock_target);
+    read_page(full_page[1]);
+    quiesce("pages resident");
+
+    // Leave the first full page's request untaken
+    replays = park_count[PARK_REPLAY];
+    unpack_hold = 1'b1;
+    write_line(full_page[0], 6'd0, CODE_RAW);
+    for (waited = 0; (waited < 200) && !unpack_valid; waited++) @(posedge clk);
+    check(unpack_valid && (unpack_page == full_page[0]), "no unpack request for the full page");
+    write_line(full_page[1], 6'd1, CODE_RAW);
+    for (int line = 0; line < 8; line++) write_line(other, line_t'(line), CODE_B8D1);
+
+    // Writes to another page finish, and a lock of a third page is granted
+    pending = 1'b1;
+    for (waited = 0; (waited < 2000) && pending; waited++) begin
+      @(posedge clk);
+      pending = 1'b0;
+      for (int line = 0; line < 8; line++) begin
+        if (line_busy.exists(line_key(other, line_t'(line)))) pending = 1'b1;
+      end
+    end
+    check(!pending, "writes to another page held behind an untaken unpack request");
+    lock_want_slot = 0;
+    lock_want_page = lock_target;
+    lock_want = 1'b1;
+    for (waited = 0; (waited < 2000) && !lock_granted[0]; waited++) @(posedge clk);
+    check(lock_granted[0], "lock held behind an untaken unpack request");
+    check(unpack_valid && (unpack_page == full_page[0]), "unpack request lost while held");
+    check(park_count[PARK_REPLAY] > replays, "write to the second full page was not replayed");
+    unpack_hold = 1'b0;
+    while (!lock_granted[0]) @(posedge clk);
+    unlock_page_task(0, 1'b0, '0);
+    quiesce("unpack request left waiting");
+    for (int index = 0; index < 2; index++) begin
+      check(get_model(full_page[index]).header.state == PAGE_UNPACKED, $sformatf(
+            "full page %0h was not unpacked", full_page[index]));
+    end
   endtask
 
   // Misses to one page merge, and more pages than MSHRs
@@ -2289,6 +2375,7 @@ module tb_meta_body
     ready_pct = 80;
     chunk_mode = 0;
     hold_fg_b = 1'b0;
+    unpack_hold = 1'b0;
     write_err_pct = 0;
     wb_error_next = 1'b0;
     lock_want = 1'b0;
@@ -2324,6 +2411,7 @@ module tb_meta_body
     scenario_stale_base();
     scenario_no_chunk();
     scenario_full_page();
+    scenario_unpack_waits();
     scenario_mshrs();
     scenario_pinned();
     scenario_victims();
