@@ -49,6 +49,7 @@ MODULES = [
     ("test_lock_refusal", 1, "default"),
     ("test_error_reports", 1, "default"),
     ("test_writeback_errors", 1, "default"),
+    ("test_page_op_codes", 1, "default"),
 ]
 
 TOP = "imc_top"
