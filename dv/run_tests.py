@@ -50,6 +50,7 @@ MODULES = [
     ("test_error_reports", 1, "default"),
     ("test_writeback_errors", 1, "default"),
     ("test_page_op_codes", 1, "default"),
+    ("test_ports", 1, "default"),
 ]
 
 TOP = "imc_top"
