@@ -51,6 +51,7 @@ MODULES = [
     ("test_writeback_errors", 1, "default"),
     ("test_page_op_codes", 1, "default"),
     ("test_ports", 1, "default"),
+    ("test_region_switch", 1, "default"),
 ]
 
 TOP = "imc_top"
