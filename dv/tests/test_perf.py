@@ -4,7 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
 
 from model import encoder
 from model.flatmem import OKAY
@@ -266,4 +266,174 @@ async def test_read_latency_on_hit(dut):
             failures.append(f"no {encoder.name(code)} line in the image, so its latency was measured on another code")
     env.finish()
     dut._log.info("measured worst added latency: %s", {encoder.name(code): added for code, added in worst.items()})
+    check(failures)
+
+
+# Throughput run with every read served from DRAM
+DRAM_READ_IN_FLIGHT = 144
+DRAM_READ_WARM_UP = 3000
+DRAM_READ_WINDOW = 10000
+
+
+class SingleBeatTraffic:
+    """Single-beat reads and full-strobe writes of new B8D1 lines to random lines, two reads to every write."""
+
+    def __init__(self, env, rng, pages, lines, ids=IDS):
+        self.env = env
+        self.rng = rng
+        self.pages = list(pages)
+        self.lines = lines
+        self.ids = ids
+        self.stopped = False
+        self.tasks = []
+        self.window = None
+        self.completed = {"read": 0, "write": 0}
+
+    def _count(self, kind):
+        cycle = self.env.cycle()
+        if self.window is not None and self.window[0] <= cycle < self.window[1]:
+            self.completed[kind] += 1
+
+    async def one(self):
+        rng = self.rng
+        address = rng.choice(self.pages) * PAGE_BYTES + rng.randrange(PAGE_BYTES // LINE_BYTES) * LINE_BYTES
+        ident = rng.randrange(self.ids)
+        if rng.random() < 1 / 3:
+            await self.env.up.write(address, rng.choice(self.lines), awid=ident)
+            self._count("write")
+        else:
+            await self.env.up.read(address, LINE_BYTES, arid=ident)
+            self._count("read")
+
+    async def worker(self):
+        while not self.stopped:
+            await self.one()
+
+    def start(self, workers):
+        self.stopped = False
+        self.tasks = [cocotb.start_soon(self.worker()) for _ in range(workers)]
+
+    async def stop(self, limit=60000):
+        self.stopped = True
+
+        async def drain():
+            for task in self.tasks:
+                await task
+
+        try:
+            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs") from None
+        self.tasks = []
+
+
+class ReadyMonitor:
+    """Share of cycles with upstream ARREADY low, and with AR valid and not taken."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = 0
+        self.arready_low = 0
+        self.ar_waiting = 0
+        self.running = False
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        edge = RisingEdge(self.env.clock)
+        while True:
+            await edge
+            if not self.running:
+                continue
+            self.cycles += 1
+            ready = _high(dut.o_up_arready)
+            self.arready_low += not ready
+            self.ar_waiting += _high(dut.i_up_arvalid) and not ready
+
+
+@cocotb.test()
+async def test_throughput_dram_reads(dut):
+    """Throughput of single-beat 2:1 traffic over 64 resident pages of B8D1 lines, in which every read goes to DRAM.
+
+    Every line of the 64 pages is written once with B8D1 data, so later
+    writes of B8D1 data stay in their slots and every entry is cached. Up to
+    144 single-beat reads and writes are in flight on 64 IDs, with RREADY and
+    BREADY always high. The downstream model answers after 80 cycles and
+    holds ARREADY, AWREADY and WREADY each low on one cycle in ten at random.
+    Lines completed over 10,000 cycles after 3,000 of warm-up must reach 0.9
+    per cycle. Every read is checked against the flat memory.
+    """
+    traffic_seed = SEED + 33
+    rng = random.Random(traffic_seed)
+    env = Env(dut, EnvConfig(seed=SEED, page_count=PAGES, pool_count=640, latency=LATENCY,
+                             dn_accept_rate=ACCEPT_RATE, dn_response_rate=1.0))
+    await env.reset()
+    await env.bring_up()
+    failures = []
+    lines = [line_for_code(rng, encoder.B8D1) for _ in range(512)]
+    traffic = SingleBeatTraffic(env, rng, range(PAGES), lines)
+    probe = LatencyProbe(env)
+    offers = OfferMonitor(env)
+    readies = ReadyMonitor(env)
+    env.note(f"traffic seed {traffic_seed}")
+
+    # Write every line once with B8D1 data, four lines a burst
+    jobs = [(page, first) for page in range(PAGES) for first in range(0, PAGE_BYTES // LINE_BYTES, 4)]
+    rng.shuffle(jobs)
+
+    async def filler(index):
+        for page, first in jobs[index::64]:
+            data = b"".join(rng.choice(lines) for _ in range(4))
+            await env.up.write(page * PAGE_BYTES + first * LINE_BYTES, data, awid=index)
+
+    tasks = [cocotb.start_soon(filler(index)) for index in range(64)]
+    for task in tasks:
+        await task
+    env.note(f"every line of the {PAGES} pages written, starting traffic")
+
+    # Warm up, then count lines completed in the window
+    traffic.start(DRAM_READ_IN_FLIGHT)
+    for elapsed in range(0, DRAM_READ_WARM_UP, 1000):
+        await env.cycles(1000)
+        env.note(f"warm-up: {elapsed + 1000} cycles")
+    start = env.cycle()
+    traffic.window = (start, start + DRAM_READ_WINDOW)
+    probe.clear()
+    offers.running = True
+    readies.running = True
+    for elapsed in range(0, DRAM_READ_WINDOW, 2000):
+        await env.cycles(2000)
+        done = traffic.completed["read"] + traffic.completed["write"]
+        env.note(f"window: {elapsed + 2000} cycles, {done} lines completed so far")
+    offers.running = False
+    readies.running = False
+    end = env.cycle()
+    latencies = list(probe.up_done)
+    await traffic.stop()
+
+    # Report the window
+    window = end - start
+    lines_done = traffic.completed["read"] + traffic.completed["write"]
+    rate = lines_done / window
+    mean_latency = sum(latencies) / max(len(latencies), 1)
+    env.note(f"window of {window} cycles: {traffic.completed['read']} reads and {traffic.completed['write']} writes "
+             f"completed, {rate:.3f} lines per cycle (target {THROUGHPUT_TARGET}), traffic seed {traffic_seed}")
+    env.note(f"reads: mean {mean_latency:.1f} cycles from AR handshake to R over {len(latencies)} reads "
+             f"(downstream latency {LATENCY}), upstream ARREADY low on {readies.arready_low / max(readies.cycles, 1):.3f} "
+             f"of cycles, AR waiting on {readies.ar_waiting / max(readies.cycles, 1):.3f}")
+    env.note(f"upstream requests in the window: {offers.summary()}")
+    env.note(f"downstream: {env.dram.stats}")
+    if rate < THROUGHPUT_TARGET:
+        failures.append(f"throughput {rate:.3f} lines per cycle is below the target of {THROUGHPUT_TARGET} "
+                        f"(seed {SEED}, traffic seed {traffic_seed})")
+
+    # Every page kept its B8D1 slots
+    await env.flush()
+    for page, entry in read_entries(env, range(PAGES)).items():
+        if entry.state != PACKED:
+            failures.append(f"page {page} is {describe(entry)} after the run")
+    await env.check_image()
+    env.finish()
+    dut._log.info("measured throughput with every read from DRAM: %.3f lines per cycle (traffic seed %d)",
+                  rate, traffic_seed)
     check(failures)
