@@ -339,7 +339,7 @@ module imc_mig_queue
   else $error("unpack request changed while stalled");
   a_unpack_not_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (unpack_valid_r != '1) |-> o_unpack_ready)
+    i_rst_n && i_unpack_valid && !o_unpack_ready |-> (unpack_valid_r == '1))
   else $error("unpack request refused with a free entry");
   a_unpack_push_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
