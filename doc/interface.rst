@@ -392,7 +392,8 @@ PACKED page
       count.
    3. If the page already holds eight chunks and the slot does not fit, the
       page is unpacked (see Page operations) and the write is then replayed
-      into the unpacked page.
+      into the unpacked page. Other reads, writes and page operations go on
+      while the write waits for the unpack.
 
 A foreground write may not take a chunk when the free count is at or below
 RESERVE. It then waits until chunks are added or freed.
