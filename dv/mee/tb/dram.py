@@ -161,6 +161,7 @@ class DramModel:
         self.ready_low_reported = False
         self.clock_cycle = None
         self.extra_latency = {}
+        self.address_ready_period = 0
         self.touched = set()
         self.full_strobe_required = lambda address: True
         self.addresses_accepted = 0
@@ -367,6 +368,9 @@ class DramModel:
                 self.drive_ar = ready
                 self.arready.value = ready
             ready = 1 if accept >= 1.0 or rng.random() < accept else 0
+            if self.address_ready_period:
+                # AWREADY on every n-th cycle only
+                ready = 1 if cycle % self.address_ready_period == 0 else 0
             if ready != self.drive_aw:
                 self.drive_aw = ready
                 self.awready.value = ready
