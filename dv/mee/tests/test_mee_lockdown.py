@@ -13,7 +13,7 @@ from reencryption import MINOR_LIMIT, page_lines, page_tag_blocks, write_times
 
 HELD_LATENCY = 60
 HELD_ADDRESS_PERIOD = 5
-LOCKDOWN_ROUNDS = 8
+LOCKDOWN_ROUNDS = 12
 
 
 @cocotb.test()
@@ -219,7 +219,7 @@ async def test_lockdown_amid_writes_reported_once(dut):
             env.dram.address_ready_period = 0
             await env.bring_up()
         env.check(await write(env, victim, rng.randbytes(64)) == OKAY, f"round {number}: write of the victim failed")
-        traffic = RandomTraffic(env, rng, range(8, 40), workers=8, read_share=0.2, kinds=NO_WRAP)
+        traffic = RandomTraffic(env, rng, range(8, 40), workers=16, read_share=0.1, kinds=NO_WRAP)
         await traffic.run(40)
 
         # Tamper and read amid writes, with AWREADY on one cycle in a few
