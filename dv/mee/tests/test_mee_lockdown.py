@@ -135,9 +135,11 @@ def check_downstream_clean(env, locked_from):
 async def check_single_report(env, victim, what):
     """ERR_STATUS holds DATA_TAG alone, ERR_ADDR the victim and ERR_COUNT one report.
 
-    Only the mismatch is a report. The errors table gives the SLVERR that
-    lockdown answers with no ERR_STATUS bit, no downstream response was an
-    error, and nothing else was read that could fail its check.
+    Only the mismatch is a report. Lockdown ends every unanswered operation
+    with SLVERR and sends no new AW, and the errors table gives that answer
+    no ERR_STATUS bit. No downstream response was an error, no other line
+    was tampered with, and a re-encryption that has verified its page has
+    no failure to report.
     """
     status, address, count = await env.regs.error_registers()
     env.note(f"{what}: ERR_STATUS {status:#x}, ERR_ADDR {address:#x}, ERR_COUNT {count}")
