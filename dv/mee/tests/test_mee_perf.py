@@ -1,5 +1,6 @@
 # Performance figures: added read latency on a hit, throughput of mixed and of partial traffic
 
+import os
 import random
 
 import cocotb
@@ -14,9 +15,18 @@ HIT_LATENCY_TARGET = 6
 MIXED_TARGET = 0.9
 PARTIAL_TARGET = 0.45
 WARM_UP = 400
-WINDOW = 3000
 IDS = 64
 TARGET_NAME = "make mee-top ONLY=test_mee_perf"
+
+# Throughput windows of the suite are short to keep the module's run time down, so their figures carry about two
+# decimals. MEE_PERF_WINDOW and MEE_PERF_SEEDS set the window in cycles and the traffic seeds of a longer measurement.
+WINDOW = int(os.environ.get("MEE_PERF_WINDOW", "3000"))
+
+
+def traffic_seeds(default):
+    """Traffic seeds of the throughput windows: those MEE_PERF_SEEDS lists (for example "4 5 6"), else default."""
+    listed = os.environ.get("MEE_PERF_SEEDS", "").split()
+    return [int(seed) for seed in listed] if listed else list(default)
 
 
 async def warm(env, rng):
@@ -120,11 +130,12 @@ async def test_hit_latency(dut):
 @cocotb.test()
 async def test_mixed_throughput(dut):
     """Random 2:1 one-line reads to full writes over 64 resident pages, L = 80, with the downstream ready and response
-    signals held low at random on one cycle in ten, for traffic seeds 1 to 3."""
+    signals held low at random on one cycle in ten, for traffic seeds 1 to 3 or those MEE_PERF_SEEDS lists."""
     env = await started_env(dut, pages=PAGES, latency=LATENCY, dn_accept_rate=0.9, dn_response_rate=0.9)
     await warm(env, random.Random(SEED * 73))
+    seeds = traffic_seeds((1, 2, 3))
     rates = []
-    for seed in (1, 2, 3):
+    for seed in seeds:
         env.dram.rng.seed(seed)
         rate, lines, window = await measure(env, random.Random(seed), 2 / 3, partial=False)
         rates.append(rate)
@@ -132,7 +143,7 @@ async def test_mixed_throughput(dut):
                       "(%d lines in %d cycles), target at least %.2f",
                       TARGET_NAME, seed, rate, lines, window, MIXED_TARGET)
     env.note(f"downstream: {env.dram.stats}")
-    for seed, rate in zip((1, 2, 3), rates):
+    for seed, rate in zip(seeds, rates):
         env.check(rate >= MIXED_TARGET, f"seed {seed}: {rate:.3f} lines per cycle, target {MIXED_TARGET}")
     await env.flush()
     await env.check_image()
@@ -142,13 +153,21 @@ async def test_mixed_throughput(dut):
 
 @cocotb.test()
 async def test_partial_write_throughput(dut):
-    """Random partial-strobe one-line writes over 64 resident pages, L = 80."""
+    """Random partial-strobe one-line writes over 64 resident pages, L = 80, without backpressure, for the test's
+    seed as traffic seed or those MEE_PERF_SEEDS lists."""
     env = await started_env(dut, pages=PAGES, latency=LATENCY)
     await warm(env, random.Random(SEED * 79))
-    rate, lines, window = await measure(env, random.Random(SEED * 83), 0.0, partial=True)
-    dut._log.info("figure (%s): throughput of partial-strobe writes: %.3f lines per cycle (%d lines in %d cycles), "
-                  "target at least %.2f", TARGET_NAME, rate, lines, window, PARTIAL_TARGET)
-    env.check(rate >= PARTIAL_TARGET, f"{rate:.3f} lines per cycle of partial writes, target {PARTIAL_TARGET}")
+    seeds = traffic_seeds((SEED,))
+    rates = []
+    for seed in seeds:
+        rate, lines, window = await measure(env, random.Random(seed * 83), 0.0, partial=True)
+        rates.append(rate)
+        dut._log.info("figure (%s): throughput of partial-strobe writes, seed %d: %.3f lines per cycle "
+                      "(%d lines in %d cycles), target at least %.2f",
+                      TARGET_NAME, seed, rate, lines, window, PARTIAL_TARGET)
+    for seed, rate in zip(seeds, rates):
+        env.check(rate >= PARTIAL_TARGET, f"seed {seed}: {rate:.3f} lines per cycle of partial writes, "
+                                          f"target {PARTIAL_TARGET}")
     await env.flush()
     await env.check_image()
     await env.expect_no_errors()
