@@ -598,8 +598,8 @@ them with one.
        internal node with zero counters and its tag under a zero parent
        counter, and clears the root and both caches. The data and tag
        regions are not written. It ends with an error when a write got an
-       error B, and otherwise sets INIT_DONE. A failed INIT therefore needs
-       a new KEY_LOAD.
+       error B or was held back by a lockdown, and otherwise sets INIT_DONE.
+       A failed INIT therefore needs a new KEY_LOAD.
    * - FLUSH
      - any command busy, or INIT_DONE clear
      - Writes back every entry of both caches that is dirty when FLUSH
@@ -607,7 +607,8 @@ them with one.
        already queued at the start, has its B. An entry written back by
        FLUSH is left clean, so its next change moves its parent's counter
        again. It ends with an
-       error when one of them got an error B. It runs under traffic.
+       error when one of them got an error B or was held back by a lockdown.
+       It runs under traffic.
 
 Firmware must write a fresh random key before every KEY_LOAD. The hardware
 cannot check this, and INIT restarts every counter at zero, so reusing a key
@@ -683,8 +684,14 @@ answered ends with SLVERR and zero data, every new upstream access gets SLVERR,
 and no new AW leaves the engine. An AW that was already presented stays valid
 until it is taken, as AXI4 requires, and the W of every AW that has left is
 still sent, so the DRAM controller is never left with an AW and no W. Reads
-already sent downstream are still taken. Only reset clears the lockdown. With FAIL_LOCK clear, a failure
-answers only the operations it concerns.
+already sent downstream are still taken. Only reset clears the lockdown. With
+FAIL_LOCK clear, a failure answers only the operations it concerns.
+
+A write that the lockdown holds back is not a downstream error and is never
+reported. Its line operation ends with SLVERR, a re-encryption that loses one
+of its writes does not complete (its waiting write gets SLVERR and CNT_REKEY
+does not count it), and a FLUSH or INIT that loses one ends with its error
+bit.
 
 Performance
 -----------

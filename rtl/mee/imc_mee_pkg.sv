@@ -259,10 +259,13 @@ package imc_mee_pkg;
     mac_t mac;
   } dn_sig_t;
 
+  // Write answers. A write that lockdown keeps from DRAM is answered as unsent, never as an
+  // error, because its owner must fail it without reporting a DRAM error.
   typedef struct packed {
     dn_src_e src;
     req_tag_t tag;
     logic error;
+    logic unsent;
   } dn_b_t;
 
   // Re-encryption handshakes with the upstream unit

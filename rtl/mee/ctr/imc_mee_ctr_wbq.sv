@@ -179,7 +179,7 @@ module imc_mee_ctr_wbq
   assign o_dn_wr.strb  = '1;
   assign o_dn_wr.mask  = mask_r[out_slot_r];
 
-  // Write-back errors
+  // Write-back errors. A write-back held back by lockdown fails a FLUSH but is not reported.
   always_comb begin
     o_err_wr = '0;
     o_err_wr.valid = b_hit && i_dn_b.error;
@@ -187,7 +187,7 @@ module imc_mee_ctr_wbq
     o_err_wr.addr = node_addr(i_cfg, node_r[b_slot]);
   end
 
-  assign o_flush_error = b_hit && i_dn_b.error && flush_r[b_slot];
+  assign o_flush_error = b_hit && (i_dn_b.error || i_dn_b.unsent) && flush_r[b_slot];
 
   always_comb begin
     o_flush_busy = 1'b0;

@@ -259,10 +259,10 @@ module imc_mee_dn_wr
     if (park) hold_r <= aw_head;
   end
 
-  // After lockdown, answer the oldest write whose AW was never offered, one in each cycle
-  // the B port is free. Its W beat stays queued behind those of the AWs that left and is
-  // dropped when it reaches the head, which is when no AW is ahead or parked and the W queue
-  // is the longer one.
+  // After lockdown, answer the oldest write whose AW was never offered, marked unsent, one in
+  // each cycle the B port is free. Its W beat stays queued behind those of the AWs that left
+  // and is dropped when it reaches the head, which is when no AW is ahead or parked and the W
+  // queue is the longer one.
   assign drain   = i_lockdown && !aw_empty && !head_offer && !dram_b_valid;
   assign discard = i_lockdown && aw_ahead_r == '0 && !hold_valid_r && w_count > aw_count;
   assign w_pop   = w_take || discard;
@@ -318,7 +318,8 @@ module imc_mee_dn_wr
 
   always_ff @(posedge i_clk) begin
     if (dram_b_valid) b_r <= dram_b;
-    else if (drain) b_r <= '{src: aw_head.owner.src, tag: aw_head.owner.tag, error: 1'b1};
+    else if (drain)
+      b_r <= '{src: aw_head.owner.src, tag: aw_head.owner.tag, error: 1'b0, unsent: 1'b1};
   end
 
   assign o_b_valid = b_valid_r;
@@ -352,6 +353,9 @@ module imc_mee_dn_wr
   a_discard_unsent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     discard |-> !w_empty && !o_wvalid)
     else $error("W beat dropped with its AW sent");
+  a_unsent_locked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_b_valid && o_b.unsent |-> i_lockdown && !o_b.error)
+    else $error("write answered as unsent outside lockdown or as a DRAM error");
 `endif
   // verilog_format: on
 

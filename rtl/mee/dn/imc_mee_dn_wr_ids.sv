@@ -112,9 +112,10 @@ module imc_mee_dn_wr_ids
   assign o_b_valid = b_valid_r;
 
   always_comb begin
-    o_b.src   = owner_r[b_slot].src;
-    o_b.tag   = owner_r[b_slot].tag;
+    o_b.src = owner_r[b_slot].src;
+    o_b.tag = owner_r[b_slot].tag;
     o_b.error = b_error_r;
+    o_b.unsent = 1'b0;
   end
 
   // Owner and link of a new slot

@@ -207,7 +207,8 @@ module imc_mee_rekey_init
     end
   end
 
-  // Addresses of the writes in flight, by tag, for the error report
+  // Addresses of the writes in flight, by tag, for the error report. A write held back by
+  // lockdown fails INIT but is not reported.
   imc_ram_1r1w #(
     .WIDTH(LINE_ADDR_W),
     .DEPTH(WRITE_TAGS)
@@ -256,7 +257,7 @@ module imc_mee_rekey_init
       end else if (finish) begin
         busy_r <= 1'b0;
       end
-      if (b_arrive && i_dn_b.error) failed_r <= 1'b1;
+      if (b_arrive && (i_dn_b.error || i_dn_b.unsent)) failed_r <= 1'b1;
     end
   end
 

@@ -176,6 +176,7 @@ module imc_mee_rekey_slot
   line_t tw_line_r;
   logic [COUNT_W-1:0] b_count_r;
   logic [PAGE_LINES-1:0] write_err_r;
+  logic unsent_r;
 
   // Handshakes and answers
   logic take_leaf;
@@ -600,7 +601,7 @@ module imc_mee_rekey_slot
         };
       end
       if (verified) verified_r <= 1'b1;
-      if (state_r == ST_WRITE && state_nxt == ST_DONE) ok_r <= 1'b1;
+      if (state_r == ST_WRITE && state_nxt == ST_DONE) ok_r <= !unsent_r;
     end
   end
 
@@ -696,7 +697,9 @@ module imc_mee_rekey_slot
     end
   end
 
-  // Write phase: keystream requests, sealing, sends, tag writes and B
+  // Write phase: keystream requests, sealing, sends, tag writes and B. A write held back by
+  // lockdown leaves the page half written, so the slot ends without success and without a
+  // write report.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wa_ptr_r     <= '0;
@@ -713,6 +716,7 @@ module imc_mee_rekey_slot
       tw_line_r    <= '0;
       b_count_r    <= '0;
       write_err_r  <= '0;
+      unsent_r     <= 1'b0;
     end else begin
       plain_load_r <= old_arrive;
       send_read_r  <= send_issue;
@@ -728,6 +732,7 @@ module imc_mee_rekey_slot
         signed_r   <= '0;
         tw_ptr_r   <= '0;
         b_count_r  <= '0;
+        unsent_r   <= 1'b0;
       end else if (writing) begin
         if (take_aes) begin
           if (wa_is_new) begin
@@ -746,6 +751,7 @@ module imc_mee_rekey_slot
         if (i_dn_sig_valid) signed_r[sig_line] <= 1'b1;
         if (tw_issue) tw_ptr_r <= tw_ptr_r + 1'b1;
         if (i_dn_b_valid) b_count_r <= b_count_r + 1'b1;
+        if (i_dn_b_valid && i_dn_b.unsent) unsent_r <= 1'b1;
       end
       if (writing && i_dn_b_valid && i_dn_b.error) write_err_r[b_line] <= 1'b1;
       if (o_err_wr_valid && i_err_wr_ready && !rekey_pend_r) begin

@@ -148,7 +148,8 @@ module imc_mee_tag_wbq
     o_wr.strb = '1;
   end
 
-  // Write errors report a cycle after their B
+  // Write errors report a cycle after their B. A write-back held back by lockdown fails a
+  // FLUSH but is not reported.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_fail_r <= 1'b0;
@@ -166,7 +167,7 @@ module imc_mee_tag_wbq
   end
 
   assign o_flush_busy = (flush_r != '0);
-  assign o_flush_fail = b_mine && i_b.error && flush_r[b_index];
+  assign o_flush_fail = b_mine && (i_b.error || i_b.unsent) && flush_r[b_index];
   assign o_err = err_r;
   assign o_empty = (busy_r == '0);
 

@@ -423,7 +423,7 @@ module imc_mee_up_axi
     .i_tw_slot(tw_slot),
     .i_b_valid(b_valid),
     .i_b_slot(op_slot(op_t'(i_dn_b.tag))),
-    .i_b_error(i_dn_b.error),
+    .i_b_error(i_dn_b.error || i_dn_b.unsent),
     .i_rd_answer(rd_answer),
     .i_rd_answer_slot(rd_answer_slot),
     .i_wr_answer(wr_answer),
@@ -709,7 +709,8 @@ module imc_mee_up_axi
     .o_drained(o_rekey_drained)
   );
 
-  // Write errors from DRAM, with the line taken from a table padded for the slot index
+  // Write errors from DRAM, with the line taken from a table padded for the slot index. A
+  // write held back by lockdown fails without a report.
   localparam int unsigned SLOTS = 1 << SLOT_W;
   line_addr_t line_pad[SLOTS];
 

@@ -382,9 +382,10 @@ module tb_ctr_env
       if (writes.size() != 0 && writes[0].due <= cycle) begin
         if (!writes[0].error) dram[writes[0].addr] = writes[0].data;
         dn_b_valid <= 1'b1;
-        dn_b.src   <= DN_SRC_CTR;
-        dn_b.tag   <= writes[0].tag;
+        dn_b.src <= DN_SRC_CTR;
+        dn_b.tag <= writes[0].tag;
         dn_b.error <= writes[0].error;
+        dn_b.unsent <= 1'b0;
         void'(writes.pop_front());
       end
     end

@@ -217,6 +217,7 @@ module tb_dn;
   int rd_answers;
   int wr_answers;
   int drained_answers;
+  int locked_dram_errors;
   longint lockdown_cycle;
 
   // Lines of a small pool, many of them sharing an AWID
@@ -626,10 +627,24 @@ module tb_dn;
           if (write.b_sent) begin
             if (b.error !== write.b_error)
               fail($sformatf("B error flag of source %0d tag %0d", b.src, b.tag));
+            if (b.unsent !== 1'b0)
+              fail($sformatf("DRAM's B of source %0d tag %0d marked as unsent", b.src, b.tag));
+            if (cfg.lockdown && b.error) locked_dram_errors++;
           end else if (!cfg.lockdown) begin
             fail($sformatf("B for source %0d tag %0d before the DRAM answered", b.src, b.tag));
           end else begin
-            if (!b.error) fail("write answered in lockdown without an error");
+            if (b.unsent !== 1'b1)
+              fail($sformatf(
+                   "write of source %0d tag %0d answered in lockdown without the unsent mark",
+                   b.src,
+                   b.tag
+                   ));
+            if (b.error !== 1'b0)
+              fail($sformatf(
+                   "write of source %0d tag %0d held back by lockdown answered as a DRAM error",
+                   b.src,
+                   b.tag
+                   ));
             if (write.aw_sent) fail("write whose AW left answered by the lockdown");
             if (cycle - ((write.accepted > lockdown_cycle) ? write.accepted : lockdown_cycle)
                 > DRAIN_CYCLES)
@@ -801,7 +816,7 @@ module tb_dn;
     quiesce("throughput");
   endtask
 
-  // Lockdown under traffic: nothing more leaves, unsent writes get an error B at once
+  // Lockdown under traffic: nothing more leaves, unsent writes are answered as such at once
   task automatic lockdown_phase();
     restart(2);
     set_traffic(60, 30, 5, 80, 0);
@@ -816,6 +831,27 @@ module tb_dn;
     if (drained_answers == 0) fail("lockdown answered no write");
     if (w_count != aw_count)
       fail($sformatf("lockdown: %0d AWs sent but %0d W beats", aw_count, w_count));
+  endtask
+
+  // Lockdown while DRAM answers many writes with errors: the writes that left keep their DRAM
+  // error flag, and the writes held back are answered as unsent, never as DRAM errors
+  task automatic lockdown_dram_error_phase();
+    restart(2);
+    set_traffic(60, 40, 60, 150, 40);
+    drained_answers = 0;
+    locked_dram_errors = 0;
+    sources_on = 1'b1;
+    repeat (500) @(negedge clk);
+    cfg.lockdown   = 1'b1;
+    lockdown_cycle = cycle;
+    repeat (400) @(negedge clk);
+    quiesce("lockdown with DRAM errors");
+    $display("lockdown with DRAM errors: %0d writes held back, %0d DRAM error Bs after lockdown",
+             drained_answers, locked_dram_errors);
+    if (drained_answers == 0) fail("lockdown with DRAM errors: no write held back");
+    if (locked_dram_errors == 0) fail("lockdown with DRAM errors: no DRAM error B after lockdown");
+    if (w_count != aw_count)
+      fail($sformatf("lockdown with DRAM errors: %0d AWs sent but %0d W beats", aw_count, w_count));
   endtask
 
   // Lockdown with W beats owed and an AW stalled: the stalled AW stays valid until taken, no
@@ -869,6 +905,7 @@ module tb_dn;
     rd_answers = 0;
     wr_answers = 0;
     drained_answers = 0;
+    locked_dram_errors = 0;
     sources_on = 1'b0;
     rd_valid = '0;
     wr_valid = '0;
@@ -911,6 +948,7 @@ module tb_dn;
 
     $display("lockdown");
     lockdown_phase();
+    lockdown_dram_error_phase();
     lockdown_stalled_phase();
 
     restart(2);

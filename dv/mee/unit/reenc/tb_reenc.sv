@@ -561,6 +561,11 @@ module tb_reenc;
   sig_answer_t sig_answers[$];
   b_answer_t b_answers[$];
 
+  // B of a write that reached DRAM
+  function automatic dn_b_t dram_b(req_tag_t tag, logic error);
+    return '{src: DN_SRC_REKEY, tag: tag, error: error, unsent: 1'b0};
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       read_answers.delete();
@@ -616,7 +621,7 @@ module tb_reenc;
               sig: '{src: DN_SRC_REKEY, tag: dn_wr.tag, mac: hash(dn_wr.data) ^ dn_wr.mask}});
           b_answers.push_back(
               '{due: cycle + HASH_LAT + $urandom_range(dn_latency_min, dn_latency_max),
-              b: '{src: DN_SRC_REKEY, tag: dn_wr.tag, error: write_error_at[where]}});
+              b: dram_b(dn_wr.tag, write_error_at[where])});
         end
       end
 
@@ -683,7 +688,12 @@ module tb_reenc;
           b_answers.delete(pick);
         end else if ($urandom_range(0, 99) < foreign_pct) begin
           dn_b_valid <= 1'b1;
-          dn_b <= '{src: dn_src_e'($urandom_range(0, 2)), tag: 8'($urandom()), error: 1'b1};
+          dn_b <= '{
+              src: dn_src_e'($urandom_range(0, 2)),
+              tag: 8'($urandom()),
+              error: 1'b1,
+              unsent: 1'b0
+          };
         end
       end
       dn_rd_ready <= $urandom_range(0, 99) < ready_pct;

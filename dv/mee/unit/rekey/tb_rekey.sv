@@ -317,7 +317,12 @@ module tb_rekey;
         end
         if (pick >= 0) begin
           dn_b_valid <= 1'b1;
-          dn_b <= '{src: DN_SRC_REKEY, tag: pending_b[pick].tag, error: pending_b[pick].error};
+          dn_b <= '{
+              src: DN_SRC_REKEY,
+              tag: pending_b[pick].tag,
+              error: pending_b[pick].error,
+              unsent: 1'b0
+          };
           tag_out[pending_b[pick].tag] = 1'b0;
           if (pending_b[pick].error) begin
             error_addrs.push_back(pending_b[pick].addr);
@@ -326,7 +331,12 @@ module tb_rekey;
           pending_b.delete(pick);
         end else if ($urandom_range(0, 99) < foreign_pct) begin
           dn_b_valid <= 1'b1;
-          dn_b <= '{src: dn_src_e'($urandom_range(0, 2)), tag: 8'($urandom()), error: 1'b1};
+          dn_b <= '{
+              src: dn_src_e'($urandom_range(0, 2)),
+              tag: 8'($urandom()),
+              error: 1'b1,
+              unsent: 1'b0
+          };
         end
       end
       dn_wr_ready <= $urandom_range(0, 99) < wr_ready_pct;

@@ -992,6 +992,7 @@ module tb_up_env
         b.src = DN_SRC_UP;
         b.tag = dn_wr.tag;
         b.error = b_error_line.exists(line);
+        b.unsent = 1'b0;
         b_at[b_due] = b;
         b_line_at[b_due] = line;
         dn_wr_open[line] = count_of(dn_wr_open, line) + 1;
