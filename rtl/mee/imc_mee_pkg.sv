@@ -102,6 +102,7 @@ package imc_mee_pkg;
     logic enable;
     logic bypass_en;
     logic lockdown;
+    logic init_done;
     logic [PAGE_ADDR_W-1:0] data_base;
     logic [PAGES_W-1:0] data_pages;
     line_addr_t ctr_base;

@@ -158,6 +158,7 @@ module imc_mee_ctr_cache
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_tree_levels(i_cfg.tree_levels),
+    .i_init_done(i_cfg.init_done),
     .i_init_clear(i_init_clear),
     .i_walk_valid(walk_valid),
     .i_walk_op(walk_op),

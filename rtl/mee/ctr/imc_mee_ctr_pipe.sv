@@ -15,6 +15,8 @@ module imc_mee_ctr_pipe
   input logic   i_clk,
   input logic   i_rst_n,
   input level_t i_tree_levels,
+  // Only the assertions read INIT_DONE
+  input logic   i_init_done,
   input logic   i_init_clear,
 
   // Sources, highest priority first
@@ -670,6 +672,9 @@ module imc_mee_ctr_pipe
 
   // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
   // cached node's nonce equals the counter that its cached parent, or the root, holds for it.
+  // The rule holds only while INIT_DONE is set, because a new DATA_PAGES written while the
+  // engine is disabled can change TREE_LEVELS under nodes of the old tree, which stay cached
+  // and unused until KEY_LOAD drops them.
   node_id_t c_node_r;
   node_id_t shadow_node[ENTRIES];
   logic [ENTRIES-1:0] shadow_valid;
@@ -739,7 +744,7 @@ module imc_mee_ctr_pipe
 
   a_nonce_parent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_walking && !walking_q && shadow_valid[check_row] && check_known
+    i_init_done && !i_walking && !walking_q && shadow_valid[check_row] && check_known
     |-> check_nonce == check_expected)
   else $error("nonce of a cached node differs from its parent's counter");
 `endif

@@ -575,6 +575,7 @@ module imc_mee_regs
     o_cfg.enable = enable_r;
     o_cfg.bypass_en = bypass_en_r;
     o_cfg.lockdown = lockdown_r;
+    o_cfg.init_done = init_ok_r;
     o_cfg.data_base = data_base_r;
     o_cfg.data_pages = data_pages_r;
     o_cfg.ctr_base = ctr_base_r;

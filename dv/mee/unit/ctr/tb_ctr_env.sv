@@ -160,6 +160,7 @@ module tb_ctr_env
     end
     cfg = '0;
     cfg.enable = 1'b1;
+    cfg.init_done = 1'b1;
     cfg.data_pages = PAGES_W'(data_pages);
     cfg.ctr_base = CTR_BASE;
     cfg.tree_base = TREE_BASE;
@@ -1501,6 +1502,52 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
+  // DATA_PAGES written while disabled clears INIT_DONE and changes the depth under the nodes
+  // of the old tree, which stay cached until KEY_LOAD drops them; then the new tree runs
+  task automatic test_depth_change_while_disabled();
+    longint sizes[4] = '{40, 300, 64'd1 << 24, 0};
+    restart(20000);
+    $display("[%s %0d] depth change while disabled", NAME, cycle);
+    traffic(400, 4096, 60);
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+
+    // Geometry writes, each held long enough for the check to visit every entry
+    foreach (sizes[n]) begin
+      set_geometry(sizes[n]);
+      cfg.enable = 1'b0;
+      cfg.init_done = 1'b0;
+      $display("[%s %0d] %0d pages, depth %0d, with the old nodes cached", NAME, cycle, pages,
+               levels);
+      repeat (2 * ENTRIES) @(negedge clk);
+      if (!idle) fail("cache busy after a geometry write");
+    end
+
+    // KEY_LOAD and INIT of the new tree
+    set_geometry(300);
+    cfg.init_done = 1'b0;
+    init_clear = 1'b1;
+    @(negedge clk);
+    init_clear = 1'b0;
+    cfg.init_done = 1'b1;
+    dram.delete();
+    read_fail.delete();
+    write_fail.delete();
+    reads_of.delete();
+    written.delete();
+    leaf_sent.delete();
+    model.delete();
+    answered.delete();
+    bad_pages.delete();
+    traffic(400, pages, 60);
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
   // Random traffic with backpressure and random latency over a pool larger than the cache
   task automatic test_random(longint data_pages, int count);
     restart(data_pages);
@@ -1553,6 +1600,7 @@ module tb_ctr_env
       test_replay_and_write_error();
       test_bad_node_under_traffic();
       test_init_clear();
+      test_depth_change_while_disabled();
       test_cold_latency();
       test_flush_under_traffic();
     end

@@ -762,6 +762,8 @@ module tb_regs;
                | (model_key_fresh ? ST_KEY_FRESH : 0) | (model_init_done ? ST_INIT_DONE : 0)
                | (cfg.lockdown ? ST_LOCKDOWN : 0) | (busy ? 0 : ST_IDLE),
                step);
+    if (cfg.init_done !== model_init_done)
+      fail($sformatf("%s: INIT_DONE output %b, expected %b", step, cfg.init_done, model_init_done));
   endtask
 
   // Try ENABLE and check the result against the expected one
