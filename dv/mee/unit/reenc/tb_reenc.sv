@@ -279,6 +279,8 @@ module tb_reenc;
   int drain_at[REKEY_SLOTS];
   page_t locked_page[REKEY_SLOTS];
   logic hold_drained;
+  logic hold_unsent;
+  int unsent_writes;
   int both_locked_cycles;
   int events;
 
@@ -615,13 +617,21 @@ module tb_reenc;
             fail($sformatf("write of %h before the answer to its page's bump", dn_wr.addr));
           if (dn_wr.tag[LINE_W-1:0] != where[LINE_W-1:0] || !dn_wr.tag[7])
             fail($sformatf("write of %h with tag %h", dn_wr.addr, dn_wr.tag));
-          dram[where] = dn_wr.data;
           sig_answers.push_back(
               '{due: cycle + HASH_LAT,
               sig: '{src: DN_SRC_REKEY, tag: dn_wr.tag, mac: hash(dn_wr.data) ^ dn_wr.mask}});
-          b_answers.push_back(
-              '{due: cycle + HASH_LAT + $urandom_range(dn_latency_min, dn_latency_max),
-              b: dram_b(dn_wr.tag, write_error_at[where])});
+          // After lockdown the downstream master answers a write it never sends as unsent
+          if (hold_unsent && cfg.lockdown) begin
+            unsent_writes++;
+            b_answers.push_back(
+                '{due: cycle + HASH_LAT + 1,
+                b: '{src: DN_SRC_REKEY, tag: dn_wr.tag, error: 1'b0, unsent: 1'b1}});
+          end else begin
+            dram[where] = dn_wr.data;
+            b_answers.push_back(
+                '{due: cycle + HASH_LAT + $urandom_range(dn_latency_min, dn_latency_max),
+                b: dram_b(dn_wr.tag, write_error_at[where])});
+          end
         end
       end
 
@@ -1035,6 +1045,45 @@ module tb_reenc;
     repeat (3) @(negedge clk);
   endtask
 
+  // Lockdown in the write phase with the lines not yet sent held back: the slot ends without
+  // success and without a write report, and no re-encryption is counted
+  task automatic run_lockdown_unsent(string name);
+    page_t page;
+    longint taken_at;
+    done_t answer;
+    report_t none[$];
+    int events_before;
+    page = 24'($urandom());
+    make_page(page, 64'd9, 10);
+    events_before = events;
+    unsent_writes = 0;
+    hold_unsent   = 1'b1;
+    request(page, taken_at);
+    while (writes_of[line_address(page, 3)] == 0) @(negedge clk);
+    cfg.lockdown = 1'b1;
+    wait_done(page, answer);
+    hold_unsent = 1'b0;
+    if (answer.ok !== 1'b0)
+      fail($sformatf("%s: page answered ok with %0d writes held back", name, unsent_writes));
+    if (unsent_writes == 0) fail($sformatf("%s: no write held back", name));
+    check_reports(name, none);
+    if (events != events_before)
+      fail($sformatf("%s: %0d re-encryption events", name, events - events_before));
+    $display("%s: %0d writes held back, answered ok %0b after %0d cycles", name, unsent_writes,
+             answer.ok, answer.at - taken_at);
+
+    // Lockdown holds until reset
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    cfg.lockdown = 1'b0;
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      writes_of[line_address(page, line)] = 0;
+      tag_writes_of[{page, 6'(line)}] = 0;
+    end
+  endtask
+
   // A write error is reported and the page still completes
   task automatic run_write_error(string name);
     page_t   page;
@@ -1064,6 +1113,8 @@ module tb_reenc;
     rekey_req_valid = 1'b0;
     rekey_req = '0;
     hold_drained = 1'b0;
+    hold_unsent = 1'b0;
+    unsent_writes = 0;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.data_base = 28'h0AB_C000 + 28'($urandom_range(0, 4095));
@@ -1132,6 +1183,7 @@ module tb_reenc;
     run_lockdown("lockdown while draining", "drain");
     run_lockdown("lockdown in the read phase", "read");
     run_lockdown("lockdown in the write phase", "write");
+    run_lockdown_unsent("lockdown with writes held back");
     run_page("clean after lockdown", 24'($urandom()), 64'd1, 0, took);
 
     repeat (10) @(negedge clk);
