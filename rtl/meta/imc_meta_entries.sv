@@ -405,8 +405,10 @@ module imc_meta_entries
     if (!i_rst_n) begin
       reserved_r <= '0;
     end else begin
-      if (i_wb_done && (i_wb_done_error || dirty_r[i_wb_done_row])) begin
-        reserved_r[i_wb_done_row] <= 1'b0;
+      for (int row = 0; row < META_ENTRIES; row++) begin
+        if (i_wb_done && (i_wb_done_row == ROW_W'(row)) && (i_wb_done_error || dirty_r[row])) begin
+          reserved_r[row] <= 1'b0;
+        end
       end
       if (i_wb_take && i_wb_reserve) reserved_r[i_wb_row] <= 1'b1;
       if (i_alloc) begin
@@ -430,12 +432,15 @@ module imc_meta_entries
     end else begin
       if (wb_clear_r) dirty_r[wb_clear_row_r] <= 1'b0;
 
-      // Keep an entry resident while its write-back runs, and dirty again if it failed
+      // Keep an entry resident while its write-back runs, and dirty again if it failed. Each
+      // entry tests its own valid flag, so no flag is read through the row mux.
       if (i_wb_take) wb_busy_r[i_wb_row] <= 1'b1;
-      if (i_wb_done) begin
-        wb_busy_r[i_wb_done_row]   <= 1'b0;
-        wb_failed_r[i_wb_done_row] <= i_wb_done_error && valid_r[i_wb_done_row];
-        if (i_wb_done_error && valid_r[i_wb_done_row]) dirty_r[i_wb_done_row] <= 1'b1;
+      for (int row = 0; row < META_ENTRIES; row++) begin
+        if (i_wb_done && (i_wb_done_row == ROW_W'(row))) begin
+          wb_busy_r[row]   <= 1'b0;
+          wb_failed_r[row] <= i_wb_done_error && valid_r[row];
+          if (i_wb_done_error && valid_r[row]) dirty_r[row] <= 1'b1;
+        end
       end
 
       // Update recency, pins and dirty state; a placement pins its entry a cycle late, with
