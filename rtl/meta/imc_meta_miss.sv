@@ -98,7 +98,6 @@ module imc_meta_miss
   logic [MSHR_W-1:0] addr_idx_r;
   logic [LOW_W:0] addr_low_r;
   logic [PAGE_W-LOW_W-1:0] addr_page_high_r;
-  logic [LOW_W:0] buf_low_r;
   addr_t [WB_SLOTS-1:0] slot_addr_r;
   logic [WB_SLOTS-1:0][ROW_W-1:0] slot_row_r;
   logic clean_valid_r;
@@ -136,7 +135,9 @@ module imc_meta_miss
   logic buf_valid_r;
   logic buf_beat_r;
   logic [MSHR_W-1:0] buf_slot_r;
-  logic [PAGE_W-LOW_W-1:0] buf_page_high_r;
+  page_t buf_page_r;
+  logic [LOW_W:0] buf_low;
+  addr_t buf_addr_nxt;
   logic [ENTRY_BITS-1:0] buf_data_r;
 
   logic [MSHRS-1:0] ready_to_issue;
@@ -151,7 +152,7 @@ module imc_meta_miss
   logic wb_take;
   logic unused_fill;
 
-  // Entry address in the metadata table, added in two halves over two cycles
+  // Entry address in the metadata table, from a low and a high half
   function automatic logic [LOW_W:0] addr_low(logic [LOW_W-1:0] base_low,
                                               logic [LOW_W-1:0] page_low);
     addr_low = {1'b0, base_low} + {1'b0, page_low};
@@ -315,8 +316,13 @@ module imc_meta_miss
   end
 
   assign o_clean_valid = clean_valid_r && o_wb_ready && !clean_stop;
-  assign o_clean_row   = clean_row_r;
+  assign o_clean_row = clean_row_r;
   assign o_clean_retry = clean_retry_r;
+
+  // Add a write-back's address whole in the cycle of its load. The page of the read cycle comes
+  // late through the tag mux and its choice, and leaves no time for the adder there.
+  assign buf_low = addr_low(meta_base_r[LOW_W-1:0], buf_page_r[LOW_W-1:0]);
+  assign buf_addr_nxt = addr_join(meta_base_r[ADDR_W-8:LOW_W], buf_page_r[PAGE_W-1:LOW_W], buf_low);
 
   // Write-back slots and the burst buffer
   always_ff @(posedge i_clk) begin
@@ -350,16 +356,13 @@ module imc_meta_miss
       slot_quiet_r[slot_idx] <= i_clean_grant && clean_retry_r;
       slot_miss_r[slot_idx] <= i_clean_grant && !clean_retry_r;
       load_slot_r <= slot_idx;
-      buf_page_high_r <= i_wb_read_page[PAGE_W-1:LOW_W];
-      buf_low_r <= addr_low(meta_base_r[LOW_W-1:0], i_wb_read_page[LOW_W-1:0]);
+      buf_page_r <= i_wb_read_page;
     end
     if (i_wb_load) begin
       buf_slot_r <= load_slot_r;
       buf_data_r <= i_wb_entry;
-      buf_addr_r <= addr_join(meta_base_r[ADDR_W-8:LOW_W], buf_page_high_r, buf_low_r);
-      slot_addr_r[load_slot_r] <= addr_join(
-          meta_base_r[ADDR_W-8:LOW_W], buf_page_high_r, buf_low_r
-      );
+      buf_addr_r <= buf_addr_nxt;
+      slot_addr_r[load_slot_r] <= buf_addr_nxt;
     end
     err_slot_r <= b_slot;
   end
@@ -456,6 +459,9 @@ module imc_meta_miss
   a_clean_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clean_grant |-> o_clean_valid)
   else $error("write-back read without a request");
+  a_wb_load_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_load == load_pending_r)
+  else $error("write-back load not in the cycle after its read");
   a_b_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_meta |-> slot_busy_r[b_slot])
   else $error("write-back response for an idle slot");
