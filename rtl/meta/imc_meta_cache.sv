@@ -222,6 +222,7 @@ module imc_meta_cache
   logic clean_retry;
   logic [ROW_W-1:0] clean_req_row;
   logic clean_ok;
+  logic clean_gone;
   page_t clean_page;
   logic clean_drop;
   logic retry_valid;
@@ -576,6 +577,7 @@ module imc_meta_cache
     .i_alloc_fail(alloc_fail),
     .i_clean_row(clean_req_row),
     .o_clean_ok(clean_ok),
+    .o_clean_gone(clean_gone),
     .o_clean_page(clean_page),
     .i_wb_take(whole_clean || whole_flush),
     .i_wb_reserve(whole_clean && !clean_retry),
@@ -856,7 +858,7 @@ module imc_meta_cache
   );
 
   // Drop a write-back request whose entry was written back or replaced since
-  assign clean_drop  = clean_valid && !clean_ok;
+  assign clean_drop  = clean_valid && clean_gone;
 
   // Retry failed write-backs only while the block is enabled, with no FLUSH or INIT running
   assign retry_hold  = !i_enable || inval_pend_r || (fl_state_r != FL_IDLE);

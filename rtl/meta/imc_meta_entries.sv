@@ -50,6 +50,7 @@ module imc_meta_entries
   // Write-back requests: checked before their read, taken, and finished
   input logic [ROW_W-1:0] i_clean_row,
   output logic o_clean_ok,
+  output logic o_clean_gone,
   output page_t o_clean_page,
   input logic i_wb_take,
   input logic i_wb_reserve,
@@ -160,6 +161,14 @@ module imc_meta_entries
   logic [ROW_W-1:0] rd_row_r;
   logic wb_clear_r;
   logic [ROW_W-1:0] wb_clear_row_r;
+
+  // Write-back request checked a cycle ahead
+  logic clean_ok_now;
+  logic clean_lose;
+  logic clean_gain;
+  logic clean_ok_r;
+  logic clean_gone_r;
+  logic [ROW_W-1:0] clean_check_row_r;
 
   // Saturating access count
   function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
@@ -311,9 +320,39 @@ module imc_meta_entries
     end
   end
 
-  // A write-back request is still wanted when its entry is dirty and no write-back of it runs
-  assign o_clean_ok = valid_r[i_clean_row] && dirty_r[i_clean_row] && !wb_busy_r[i_clean_row]
-                      && !claim_r[i_clean_row];
+  // A write-back request is still wanted when its entry is dirty and no write-back of it runs.
+  // The flags are checked a cycle ahead and the answer is registered, so the flag mux stays off
+  // the whole-entry access choice. An event on the entry in the check cycle that can change the
+  // answer holds the request for one more check.
+  assign clean_ok_now = valid_r[i_clean_row] && dirty_r[i_clean_row] && !wb_busy_r[i_clean_row]
+                        && !claim_r[i_clean_row];
+
+  // Find events that can end a wanted request: a take, a cleared flag or an invalidate
+  assign clean_lose = i_inval || (i_wb_take && (i_wb_row == i_clean_row))
+                      || (wb_clear_r && (wb_clear_row_r == i_clean_row));
+
+  // Find events that can make a request wanted: a finished write-back or a new write
+  assign clean_gain = (i_wb_done && (i_wb_done_row == i_clean_row))
+                      || (hdr_place_we_r && (hdr_place_row_r == i_clean_row))
+                      || (i_commit && (i_commit_row == i_clean_row))
+                      || (i_unlock_clear && i_unlock_write && (i_unlock_row == i_clean_row));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_ok_r   <= 1'b0;
+      clean_gone_r <= 1'b0;
+    end else begin
+      clean_ok_r   <= clean_ok_now && !clean_lose;
+      clean_gone_r <= !clean_ok_now && !clean_gain;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clean_check_row_r <= i_clean_row;
+  end
+
+  assign o_clean_ok = clean_ok_r && (clean_check_row_r == i_clean_row);
+  assign o_clean_gone = clean_gone_r && (clean_check_row_r == i_clean_row);
   assign o_clean_page = page_t'({tag_r[i_clean_row], i_clean_row[ROW_W-1:2]});
 
   // Step through the entries and stop at one whose write-back failed until it is taken. The
@@ -546,6 +585,12 @@ module imc_meta_entries
     i_alloc |-> !(valid_r[o_victim_row] && dirty_r[o_victim_row]) && !wb_busy_r[o_victim_row]
     && !wb_failed_r[o_victim_row])
   else $error("dirty way or way with a write-back chosen as victim");
+  a_clean_ok_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clean_ok |-> clean_ok_now)
+  else $error("write-back request granted for an entry that no longer needs it");
+  a_clean_gone_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clean_gone |-> !clean_ok_now)
+  else $error("write-back request dropped for an entry that still needs it");
   a_wb_take_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> !wb_busy_r[i_wb_row])
   else $error("second write-back of an entry while one runs");
