@@ -1998,6 +1998,39 @@ module tb_meta_body
     quiesce("invalidate of a failed entry");
   endtask
 
+  // Automatic retries go on while writes keep changing the failed entry, and once the
+  // write-back works the entry in DRAM is the last one written
+  task automatic scenario_retry_under_writes();
+    page_t page;
+    int seen;
+    int start;
+    $display("%0d entries, cycle %0d: automatic retries under writes to the failed entry",
+             META_ENTRIES, cycle);
+    page = make_page(104, 31);
+    store_entry(page, build_packed(1'b0, '0, 30, 1'b0));
+    write_line(page, 6'd9, CODE_RAW);
+    quiesce("page whose retries meet writes");
+    wb_fail_always[page] = 1'b1;
+    run_flush();
+    check(flush_error_seen, "FLUSH with a failing write-back ended without its error");
+
+    // Write the page without a pause over three retry intervals
+    seen  = retries_seen;
+    start = cycle;
+    while (cycle - start < 3 * META_ENTRIES + 40) begin
+      write_line(page, line_t'($urandom), random_code(get_model(page).header.base_valid));
+    end
+    quiesce("writes during automatic retries");
+    check(retries_seen >= seen + 2, $sformatf(
+          "%0d automatic retries in three intervals of writes to the entry", retries_seen - seen));
+
+    // Once the write-back works, FLUSH writes the last entry
+    wb_fail_always.delete(page);
+    run_flush();
+    check(!flush_error_seen, "FLUSH once the write-back works ended with its error");
+    check(dram_entry(page) == get_model(page), "entry in DRAM after retries under writes");
+  endtask
+
   task automatic run_flush();
     flush_seen = 1'b0;
     @(posedge clk);
@@ -2329,6 +2362,7 @@ module tb_meta_body
     scenario_victims();
     scenario_failed_writeback();
     scenario_retry_gating();
+    scenario_retry_under_writes();
     scenario_errors();
     scenario_locks();
     scenario_lock_refused();
