@@ -40,10 +40,14 @@ module imc_meta_rams
   output logic [BANKS-1:0][BANK_W-1:0] o_bank
 );
 
+  logic [PAGE_CHUNKS-1:0] ptr_sel;
   logic [PAGE_CHUNKS-1:0] ptr_en;
   logic [PAGE_CHUNKS-1:0] ptr_we;
   logic [PAGE_CHUNKS-1:0][ROW_W-1:0] ptr_addr;
   chunk_t [PAGE_CHUNKS-1:0] ptr_wdata;
+  logic [BANKS-1:0] lookup_sel;
+  logic [BANKS-1:0] field_wr_sel;
+  logic [BANKS-1:0] field_rd_sel;
   logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0] bank_we;
   logic [BANKS-1:0][ROW_W-1:0] bank_addr;
@@ -63,46 +67,30 @@ module imc_meta_rams
     end
   end
 
-  // Select the pointer RAM ports
+  // Select the pointer RAM ports. The users of a RAM are exclusive (see the assertions), so
+  // each address is an AND-OR of their rows, and the late port choices pass two gates only.
   always_comb begin
     for (int idx = 0; idx < PAGE_CHUNKS; idx++) begin
-      ptr_en[idx]   = 1'b0;
-      ptr_we[idx]   = 1'b0;
-      ptr_addr[idx] = i_lookup_row;
-      if (i_whole_en) begin
-        ptr_en[idx]   = 1'b1;
-        ptr_we[idx]   = i_whole_we;
-        ptr_addr[idx] = i_whole_row;
-      end else if (i_ptr_we && (i_ptr_idx == 3'(idx))) begin
-        ptr_en[idx]   = 1'b1;
-        ptr_we[idx]   = 1'b1;
-        ptr_addr[idx] = i_ptr_row;
-      end else if (i_lookup_en) begin
-        ptr_en[idx] = 1'b1;
-      end
+      ptr_sel[idx] = i_ptr_we && (i_ptr_idx == 3'(idx));
+      ptr_en[idx] = i_whole_en || ptr_sel[idx] || i_lookup_en;
+      ptr_we[idx] = (i_whole_en && i_whole_we) || ptr_sel[idx];
+      ptr_addr[idx] = ({ROW_W{i_whole_en}} & i_whole_row) | ({ROW_W{ptr_sel[idx]}} & i_ptr_row)
+                      | ({ROW_W{i_lookup_en}} & i_lookup_row);
     end
   end
 
-  // Select the line-field bank ports
+  // Select the line-field bank ports in the same way
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_en[bank]   = 1'b0;
-      bank_we[bank]   = 1'b0;
-      bank_addr[bank] = i_lookup_row;
-      if (i_whole_en) begin
-        bank_en[bank]   = 1'b1;
-        bank_we[bank]   = i_whole_we;
-        bank_addr[bank] = i_whole_row;
-      end else if (i_lookup_en && (i_lookup_bank == 2'(bank))) begin
-        bank_en[bank] = 1'b1;
-      end else if (i_field_we && (i_field_wr_bank == 2'(bank))) begin
-        bank_en[bank]   = 1'b1;
-        bank_we[bank]   = 1'b1;
-        bank_addr[bank] = i_field_wr_row;
-      end else if (i_field_re && (i_field_rd_bank == 2'(bank))) begin
-        bank_en[bank]   = 1'b1;
-        bank_addr[bank] = i_field_rd_row;
-      end
+      lookup_sel[bank] = i_lookup_en && (i_lookup_bank == 2'(bank));
+      field_wr_sel[bank] = i_field_we && (i_field_wr_bank == 2'(bank));
+      field_rd_sel[bank] = i_field_re && (i_field_rd_bank == 2'(bank));
+      bank_en[bank] = i_whole_en || lookup_sel[bank] || field_wr_sel[bank] || field_rd_sel[bank];
+      bank_we[bank] = (i_whole_en && i_whole_we) || field_wr_sel[bank];
+      bank_addr[bank] = ({ROW_W{i_whole_en}} & i_whole_row)
+                        | ({ROW_W{lookup_sel[bank]}} & i_lookup_row)
+                        | ({ROW_W{field_wr_sel[bank]}} & i_field_wr_row)
+                        | ({ROW_W{field_rd_sel[bank]}} & i_field_rd_row);
     end
   end
 
