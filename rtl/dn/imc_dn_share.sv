@@ -83,11 +83,12 @@ module imc_dn_share (
     end
   end
 
-  // The rest of one window and the share of the next is the longest wait
+  // The rest of one window and the share of the next is the longest wait. The edge at which
+  // the share changes is left out, because the count still holds grants of the old share there.
   a_fg_wait_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    share < SHARE_W'(WINDOW) |-> fg_wait_grants_r <= 5'(2 * share))
+    share < SHARE_W'(WINDOW) && share == wait_share_r |-> fg_wait_grants_r <= 5'(2 * share))
     else $error("foreground waited through %0d migration grants with share %0d",
-                fg_wait_grants_r, share);
+                $sampled(fg_wait_grants_r), $sampled(share));
 `endif
   // verilog_format: on
 

@@ -884,6 +884,25 @@ module tb_dn;
     drain();
   endtask
 
+  // Rewrite the migration share every few cycles while foreground and migration requests wait on
+  // both channels
+  task automatic share_rewrite(int changes);
+    int values[4] = '{8, 0, 1, 2};
+    traffic_on = 1;
+    read_rate  = '{100, 0, 0, 100};
+    write_rate = '{100, 0, 0, 100};
+    fg_grants  = 0;
+    mig_grants = 0;
+    repeat (changes) begin
+      mig_share <= 4'(values[$urandom_range(0, 3)]);
+      run_cycles($urandom_range(1, 6));
+    end
+    $display("%0d share changes over %0d foreground and %0d migration grants", changes, fg_grants,
+             mig_grants);
+    if (fg_grants == 0 || mig_grants == 0) fail("share rewrite ran without contention");
+    drain();
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -956,6 +975,13 @@ module tb_dn;
     share_check(3);
     share_check(8);
     share_check(12);
+
+    $display("migration share rewritten under traffic");
+    ready_rate = 100;
+    share_rewrite(300);
+    ready_rate = 70;
+    share_rewrite(300);
+    share_check(1);
 
     $display("foreground reads at one per cycle");
     mig_share  = 4'd2;
