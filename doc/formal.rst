@@ -297,8 +297,8 @@ sent, or a second B for one write, can come in any cycle.
 
 Both tasks are unbounded proofs. The induction closes because the harness
 also asserts that the master's own state for the watched IDs (the read busy
-flag, the write count, the AR and AW registers and the write burst owner)
-agrees with the reference. Note that the progress bound counts grants, not
+flag, the write count, the AR register and the read queue in front of it, the
+AW register and the write burst owner) agrees with the reference. Note that the progress bound counts grants, not
 cycles: fills, free-ring traffic and write-backs go first and are not bounded
 by it, and MIG_SHARE 8 gives page operations every contended grant.
 

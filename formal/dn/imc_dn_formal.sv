@@ -416,6 +416,26 @@ module imc_dn_formal
     end
   end
 
+  // Entries of the read queue in front of the AR register, which hold the address, the ID and
+  // the length with the length in bit 0
+  localparam int unsigned QUEUE_DEPTH = 2;
+  logic [1:0] queue_count;
+  logic [QUEUE_DEPTH-1:0] queue_held;
+  id_t queue_id[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queue_watch;
+  logic [QUEUE_DEPTH-1:0] queue_mapped;
+
+  assign queue_count = u_dut.u_rd_arb.u_queue.count_r;
+
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      queue_held[slot] = 2'(1'(slot - u_dut.u_rd_arb.u_queue.rd_ptr_r)) < queue_count;
+      queue_id[slot] = u_dut.u_rd_arb.u_queue.mem_r[slot][ID_W:1];
+      queue_watch[slot] = queue_held[slot] && queue_id[slot] == watch_rd_r;
+      queue_mapped[slot] = !queue_held[slot] || dn_rd_class(queue_id[slot]) != DNC_NONE;
+    end
+  end
+
 `ifndef PROGRESS
   // Every answer to a watched request is routed once, to its requester, and every other
   // response with that ID is dropped, counted and reported
@@ -443,13 +463,20 @@ module imc_dn_formal
       assert (!rd_open_r || rd_owner_class);
       assert (wr_open_r == '0 || wr_owner_class);
 
-      // Requests on AR and AW carry IDs of the map
+      // Requests on AR, in the read queue and on AW carry IDs of the map
       assert (!arvalid || dn_rd_class(arid) != DNC_NONE);
+      assert (queue_mapped == '1);
       assert (!awvalid || dn_wr_class(awid) != DNC_NONE);
       assert (!u_dut.u_resp.aw_sent_r || dn_wr_class(u_dut.u_resp.aw_sent_id_r) != DNC_NONE);
 
-      // A request waiting in the AR or AW register is granted and not yet sent
+      // A request waiting in the AR or AW register or in the read queue is granted and not yet
+      // sent, and the watched read ID waits in one place at most
       assert (!(arvalid && arid == watch_rd_r) || (rd_open_r && !rd_sent_r));
+      assert (queue_watch == '0 || (rd_open_r && !rd_sent_r));
+      assert (int'(queue_watch[0]) + int'(queue_watch[1]) + int'(arvalid && arid == watch_rd_r) <= 1);
+      assert (queue_count <= 2'(QUEUE_DEPTH));
+      assert (u_dut.u_rd_arb.u_queue.wr_ptr_r == 1'(u_dut.u_rd_arb.u_queue.rd_ptr_r + queue_count));
+      assert (queue_count == '0 || u_dut.u_rd_arb.ar_valid_r);
       assert (!(awvalid && awid == watch_wr_r) || wr_sent_r < wr_open_r);
 
       // Nothing is outstanding in the quiet period, and only a write-back holds a burst

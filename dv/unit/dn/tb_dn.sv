@@ -258,7 +258,8 @@ module tb_dn;
   int early_strays;
   logic hold_ar;
   logic ar_granted;
-  dn_ar_t ar_granted_req;
+  dn_ar_t ar_order[$];
+  int stalled_grants;
   int mig_grants;
 
   // Epoch checks
@@ -499,15 +500,23 @@ module tb_dn;
 
   // Record requests taken by the master
   function automatic void take_requests();
-    // A granted read is on AR in the next cycle
-    if (ar_granted && (!arvalid || arid !== ar_granted_req.id || araddr !== ar_granted_req.addr)) begin
-      fail($sformatf("read ID %0h granted but not on AR in the next cycle", ar_granted_req.id));
+    // AR is busy in the cycle after a grant, and reads leave on AR in the order of their grants
+    if (ar_granted && !arvalid) fail("read granted but AR empty in the next cycle");
+    if (arvalid && arready) begin
+      if (ar_order.size() == 0) begin
+        fail($sformatf("AR ID %0h with no grant behind it", arid));
+      end else begin
+        if (arid !== ar_order[0].id || araddr !== ar_order[0].addr || arlen !== 8'(ar_order[0].len))
+          fail($sformatf("AR ID %0h sent ahead of ID %0h, granted first", arid, ar_order[0].id));
+        void'(ar_order.pop_front());
+      end
     end
     ar_granted = 1'b0;
     for (int port = 0; port < READ_PORTS; port++) begin
       if (ar_valid[port] && ar_ready[port]) begin
         ar_granted = 1'b1;
-        ar_granted_req = ar_req[port];
+        ar_order.push_back(ar_req[port]);
+        if (arvalid && !arready) stalled_grants++;
         if (rd_busy[ar_req[port].id]) fail($sformatf("read ID %0h granted twice", ar_req[port].id));
         rd_busy[ar_req[port].id]   = 1'b1;
         rd_record[ar_req[port].id] = ar_req[port];
@@ -779,6 +788,7 @@ module tb_dn;
     gen_seen   = '0;
     wb_second  = 1'b0;
     ar_granted = 1'b0;
+    ar_order.delete();
     // Responses still due arrive within the quiet period, as the controller must ensure
     foreach (rd_pend[index]) rd_pend[index].stale = 1'b1;
     foreach (b_pend[index]) b_pend[index].stale = 1'b1;
@@ -995,6 +1005,22 @@ module tb_dn;
     $display("foreground took %0d read grants in 200 cycles", fg_grants);
     if (fg_grants < 195)
       fail($sformatf("foreground reads reached only %0d grants in 200 cycles", fg_grants));
+    drain();
+    ready_rate = 70;
+
+    $display("foreground reads granted while AR stalls");
+    ready_rate = 60;
+    traffic_on = 1;
+    read_rate  = '{100, 0, 0, 0};
+    write_rate = '{0, 0, 0, 0};
+    run_cycles(20);
+    fg_grants = 0;
+    stalled_grants = 0;
+    run_cycles(400);
+    $display("foreground took %0d read grants in 400 cycles, %0d of them with AR stalled",
+             fg_grants, stalled_grants);
+    if (stalled_grants == 0) fail("no read granted while AR stalled");
+    if (fg_grants < 200) fail($sformatf("foreground reads reached only %0d grants", fg_grants));
     drain();
     ready_rate = 70;
 
