@@ -256,7 +256,7 @@ async def test_commit_under_writes(dut):
     in flight on 16 IDs. Every commit must end with CMD_DONE and every write
     must be answered; a hang ends the test through the watchdog.
     """
-    traffic_seed = SEED + 50
+    traffic_seed = SEED + 52
     rng = random.Random(traffic_seed)
     env, port = await started(dut, page_count=16, pool_count=2048)
     data = MixedData(rng)
