@@ -98,6 +98,18 @@ module imc_up_axi
   logic wr_alloc;
   logic [1:0] wr_beat_resp;
 
+  // W beat register
+  logic w_room;
+  logic w_accept;
+  logic w_hold;
+  logic w_held_r;
+  logic [DATA_W-1:0] w_held_data_r;
+  logic [STRB_W-1:0] w_held_strb_r;
+  logic w_held_last_r;
+  logic [DATA_W-1:0] w_data;
+  logic [STRB_W-1:0] w_strb;
+  logic w_last;
+
   // Tracker tables
   logic rd_free_avail;
   logic [RIDX_W-1:0] rd_free_tag;
@@ -236,9 +248,33 @@ module imc_up_axi
   // behind these enables is reset
   assign rd_alloc = rd_beat_valid && rd_free_avail;
   assign rd_beat_resp = beat_resp(rd_beat_outside, i_enable);
-  assign o_wready = i_rst_n && wr_beat_valid && wr_free_avail;
-  assign wr_alloc = wr_beat_valid && wr_free_avail && i_wvalid;
   assign wr_beat_resp = beat_resp(wr_beat_outside, i_enable);
+
+  // Take a W beat straight into a line operation when its registered burst beat and a free
+  // tracker wait for it, else into the W register. WREADY then follows registers alone, and
+  // a beat that comes with its AW or ahead of it is still taken at once.
+  assign w_room = wr_beat_valid && wr_free_avail;
+  assign o_wready = i_rst_n && (!w_held_r || w_room);
+  assign w_accept = i_wvalid && (!w_held_r || w_room);
+  assign w_hold = w_accept && (w_held_r || !w_room);
+  assign wr_alloc = w_room && (w_held_r || i_wvalid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) w_held_r <= 1'b0;
+    else if (w_room || w_hold) w_held_r <= w_hold;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_hold) begin
+      w_held_data_r <= i_wdata;
+      w_held_strb_r <= i_wstrb;
+      w_held_last_r <= i_wlast;
+    end
+  end
+
+  assign w_data = w_held_r ? w_held_data_r : i_wdata;
+  assign w_strb = w_held_r ? w_held_strb_r : i_wstrb;
+  assign w_last = w_held_r ? w_held_last_r : i_wlast;
 
   always_ff @(posedge i_clk) begin
     new_wtag_r <= wr_free_tag;
@@ -352,7 +388,7 @@ module imc_up_axi
     .i_alloc_line_addr(wr_beat_line_addr),
     .i_alloc_last(wr_beat_last),
     .i_alloc_err(wr_beat_resp),
-    .i_alloc_partial(!(&i_wstrb)),
+    .i_alloc_partial(!(&w_strb)),
     .i_match_w(wr_match_w),
     .i_match_r(wr_match_r),
     .i_r_pending(rd_pending),
@@ -444,8 +480,8 @@ module imc_up_axi
     .i_rst_n(i_rst_n),
     .i_wr_en(wr_alloc && (wr_beat_resp == RESP_OKAY)),
     .i_wr_tag(wr_free_tag),
-    .i_wdata(i_wdata),
-    .i_wstrb(i_wstrb),
+    .i_wdata(w_data),
+    .i_wstrb(w_strb),
     .i_rmw_valid(i_rmw_valid),
     .i_rmw_wtag(i_rmw_wtag),
     .i_rmw_data(i_rmw_data),
@@ -542,8 +578,14 @@ module imc_up_axi
   );
 
   a_wlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> (i_wlast == wr_beat_last))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> (w_last == wr_beat_last))
   else $error("WLAST does not match the burst length");
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_held_r && !w_room |=> w_held_r && $stable(
+      {w_held_data_r, w_held_strb_r, w_held_last_r}
+  ))
+  else $error("held W beat lost or changed before its line operation");
   a_lk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lk_out_valid && !i_lk_ready |=> lk_out_valid && $stable(

@@ -172,15 +172,7 @@ module imc_up_burst
   assign step_leaves = leaves_last_page(addr_r, size_r, burst_r, page_last_r);
   assign step_outside = hold_outside || step_over || step_leaves;
 
-  // Offer the registered beat, else the first beat straight from the address channel
-  assign o_beat_valid = active_r || i_valid;
-  assign o_beat_id = active_r ? id_r : i_id;
-  assign o_beat_line_addr = active_r ? addr_r[LINE_W+:LINE_ADDR_W] : i_addr[LINE_W+:LINE_ADDR_W];
-  assign o_beat_last = active_r ? (remain_r == '0) : (i_len == '0);
-  assign o_beat_outside = active_r ? outside_r : first_outside;
-
   // Register the second beat of a burst whose first beat is taken from the channel
-  assign take_first = !active_r && i_valid && i_beat_take;
   assign first_wrap_mask = wrap_mask(i_len[3:0], i_size);
   assign second_addr = next_addr(i_addr, i_size, i_burst, first_wrap_mask);
   assign second_over = steps_over(i_addr, i_size, i_burst);
@@ -189,6 +181,14 @@ module imc_up_burst
   assign second_outside = second_over || first_outside || second_leaves;
 
   if (FIRST_FROM_INPUT) begin : g_direct
+
+    // Offer the registered beat, else the first beat straight from the address channel
+    assign o_beat_valid = active_r || i_valid;
+    assign o_beat_id = active_r ? id_r : i_id;
+    assign o_beat_line_addr = active_r ? addr_r[LINE_W+:LINE_ADDR_W] : i_addr[LINE_W+:LINE_ADDR_W];
+    assign o_beat_last = active_r ? (remain_r == '0) : (i_len == '0);
+    assign o_beat_outside = active_r ? outside_r : first_outside;
+    assign take_first = !active_r && i_valid && i_beat_take;
 
     // Take the address channel only together with its first beat
     assign o_ready = i_rst_n && !active_r && i_take_ok;
@@ -222,13 +222,22 @@ module imc_up_burst
     logic free;
     logic unused_take_ok;
 
-    // Accept a burst while nothing waits behind the beat register. A burst whose first beat
-    // is not taken at once goes into the beat register, or behind it while it is busy, so the
-    // beat offered never depends on the held burst.
+    // Offer only the registered beat, so that the beat and the ready of the data channel
+    // behind it never follow the address channel within a cycle
+    assign o_beat_valid = active_r;
+    assign o_beat_id = id_r;
+    assign o_beat_line_addr = addr_r[LINE_W+:LINE_ADDR_W];
+    assign o_beat_last = remain_r == '0;
+    assign o_beat_outside = outside_r;
+    assign take_first = 1'b0;
+
+    // Accept a burst while nothing waits behind the beat register. A burst goes into the beat
+    // register as its last beat leaves, so bursts of one beat follow at one a cycle, or
+    // behind it while it is busy.
     assign o_ready = i_rst_n && !pend_valid_r;
     assign accept = i_valid && !pend_valid_r;
     assign free = !active_r || (step && (remain_r == '0));
-    assign load_first = free && (pend_valid_r || (accept && !take_first));
+    assign load_first = free && (pend_valid_r || accept);
     assign unused_take_ok = i_take_ok;
 
     always_ff @(posedge i_clk) begin

@@ -35,6 +35,15 @@ module tb_tracker;
     int bnum;
   } bexp_t;
 
+  // One W beat waiting for its line operation
+  typedef struct {
+    longint la;
+    line_data_t data;
+    strb_t strb;
+    bit ok;
+    int bnum;
+  } wbeat_t;
+
   // One AXI burst
   typedef struct {
     logic write;
@@ -278,6 +287,7 @@ module tb_tracker;
 
   // Write channel state
   txn_t wq[$];
+  wbeat_t wcreate_q[$];
   int w_beat;
   longint ar_cycle;
   longint last_progress;
@@ -483,11 +493,130 @@ module tb_tracker;
     end
   end
 
+  // Input-to-output probe: between two edges, change every upstream input and check that no
+  // upstream output moves, since each must follow registers alone. Reset and the forced
+  // cycles around it are left out.
+  bit probe_on;
+  int probe_checks;
+  int probe_idle_checks;
+
+  always @(negedge clk) begin
+    logic [ID_W-1:0] saved_awid;
+    logic [ADDR_W-1:0] saved_awaddr;
+    logic [7:0] saved_awlen;
+    logic [2:0] saved_awsize;
+    logic [1:0] saved_awburst;
+    logic saved_awvalid;
+    logic [DATA_W-1:0] saved_wdata;
+    logic [STRB_W-1:0] saved_wstrb;
+    logic saved_wlast;
+    logic saved_wvalid;
+    logic saved_bready;
+    logic [ID_W-1:0] saved_arid;
+    logic [ADDR_W-1:0] saved_araddr;
+    logic [7:0] saved_arlen;
+    logic [2:0] saved_arsize;
+    logic [1:0] saved_arburst;
+    logic saved_arvalid;
+    logic saved_rready;
+    logic [2:0] ready_before;
+    logic [2:0] valid_before;
+    logic [ID_W+ID_W+DATA_W+4:0] payload_before;
+    logic [2:0] ready_after;
+    logic [2:0] valid_after;
+    logic [ID_W+ID_W+DATA_W+4:0] payload_after;
+    bit idle;
+
+    if (rst_n && probe_on) begin
+      idle = !awvalid && !wvalid && !arvalid && !bvalid && !rvalid && wq.size() == 0
+             && wcreate_q.size() == 0;
+
+      // Save the inputs and the outputs
+      saved_awid = awid;
+      saved_awaddr = awaddr;
+      saved_awlen = awlen;
+      saved_awsize = awsize;
+      saved_awburst = awburst;
+      saved_awvalid = awvalid;
+      saved_wdata = wdata;
+      saved_wstrb = wstrb;
+      saved_wlast = wlast;
+      saved_wvalid = wvalid;
+      saved_bready = bready;
+      saved_arid = arid;
+      saved_araddr = araddr;
+      saved_arlen = arlen;
+      saved_arsize = arsize;
+      saved_arburst = arburst;
+      saved_arvalid = arvalid;
+      saved_rready = rready;
+      ready_before = {awready, wready, arready};
+      valid_before = {bvalid, rvalid, 1'b0};
+      payload_before = {bid, bresp, rid, rdata, rresp, rlast};
+
+      // Present a single-beat write address and flip every valid and ready, with new payloads
+      awid = ID_W'($urandom_range(IDS - 1));
+      awaddr = ADDR_W'(64 * $urandom_range(PAGE_COUNT * 64 - 1));
+      awlen = 8'($urandom_range(1) ? 0 : $urandom_range(7));
+      awsize = 3'd6;
+      awburst = 2'd1;
+      awvalid = !saved_awvalid;
+      wdata = random_line();
+      wstrb = strb_t'({$urandom, $urandom});
+      wlast = !saved_wlast;
+      wvalid = !saved_wvalid;
+      bready = !saved_bready;
+      arid = ID_W'($urandom_range(IDS - 1));
+      araddr = ADDR_W'(64 * $urandom_range(PAGE_COUNT * 64 - 1));
+      arlen = 8'($urandom_range(7));
+      arsize = 3'($urandom_range(6));
+      arburst = 2'($urandom_range(2));
+      arvalid = !saved_arvalid;
+      rready = !saved_rready;
+      #0.1;
+      ready_after = {awready, wready, arready};
+      valid_after = {bvalid, rvalid, 1'b0};
+      payload_after = {bid, bresp, rid, rdata, rresp, rlast};
+
+      // Put the inputs back before the edge
+      awid = saved_awid;
+      awaddr = saved_awaddr;
+      awlen = saved_awlen;
+      awsize = saved_awsize;
+      awburst = saved_awburst;
+      awvalid = saved_awvalid;
+      wdata = saved_wdata;
+      wstrb = saved_wstrb;
+      wlast = saved_wlast;
+      wvalid = saved_wvalid;
+      bready = saved_bready;
+      arid = saved_arid;
+      araddr = saved_araddr;
+      arlen = saved_arlen;
+      arsize = saved_arsize;
+      arburst = saved_arburst;
+      arvalid = saved_arvalid;
+      rready = saved_rready;
+
+      probe_checks++;
+      if (idle) probe_idle_checks++;
+      if (ready_after != ready_before) begin
+        fail($sformatf(
+             "AWREADY, WREADY, ARREADY moved from %03b to %03b with the inputs, between edges%s",
+             ready_before, ready_after, idle ? ", nothing in flight" : ""));
+      end
+      if (valid_after != valid_before) begin
+        fail($sformatf("BVALID, RVALID moved from %02b to %02b with the inputs, between edges",
+                       valid_before[2:1], valid_after[2:1]));
+      end
+      if (payload_after != payload_before) fail("B or R payload moved with the inputs, between edges");
+    end
+  end
+
   // Upstream master and response checks
   always @(posedge clk) begin
     txn_t txn;
     longint addr;
-    longint la;
     rbeat_t beat;
     bexp_t bx;
     version_t version;
@@ -496,6 +625,7 @@ module tb_tracker;
     int id;
     bit ar_single;
     longint ar_la;
+    wbeat_t wbeat;
 
     ar_single = 1'b0;
     ar_la = 0;
@@ -542,17 +672,16 @@ module tb_tracker;
         last_progress = cycle;
       end
 
-      // W accepted: the line operation exists from this cycle
+      // W accepted: its line operation follows in this cycle or a later one
       if (wvalid && wready) begin
         txn  = wq[0];
         addr = beat_addr(txn.addr, txn.size, txn.len, txn.burst, w_beat);
-        la   = addr >> 6;
-        if (fixed_resp(addr) == RESP_OKAY) begin
-          model_write(la, wdata, wstrb, cycle);
-          wline_q[la].push_back(txn.bnum);
-          wr_lines_expected++;
-          if (ar_single && ar_la == la) same_cycle_hits++;
-        end
+        wbeat.la = addr >> 6;
+        wbeat.data = wdata;
+        wbeat.strb = wstrb;
+        wbeat.ok = (fixed_resp(addr) == RESP_OKAY);
+        wbeat.bnum = txn.bnum;
+        wcreate_q.push_back(wbeat);
         if (wlast != (w_beat == txn.len)) fail("testbench WLAST out of step");
         w_beat++;
         if (w_beat > txn.len) begin
@@ -561,6 +690,22 @@ module tb_tracker;
         end
         wvalid <= 1'b0;
         last_progress = cycle;
+      end
+
+      // Write line operation created: the line takes the oldest waiting W beat from this cycle.
+      // The unit takes a W beat ahead of its burst's address, so creation is watched inside.
+      if (u_dut.wr_alloc) begin
+        if (wcreate_q.size() == 0) begin
+          fail("write line operation created with no W beat accepted");
+        end else begin
+          wbeat = wcreate_q.pop_front();
+          if (wbeat.ok) begin
+            model_write(wbeat.la, wbeat.data, wbeat.strb, cycle);
+            wline_q[wbeat.la].push_back(wbeat.bnum);
+            wr_lines_expected++;
+            if (ar_single && ar_la == wbeat.la) same_cycle_hits++;
+          end
+        end
       end
 
       // R beat: next expected beat of its ID
@@ -1485,6 +1630,7 @@ module tb_tracker;
     end
     script_q.delete();
     wq.delete();
+    wcreate_q.delete();
     w_beat = 0;
     port_q[0].delete();
     port_q[1].delete();
@@ -1604,6 +1750,7 @@ module tb_tracker;
                issued_txns);
     end
     phase_name = "reset";
+    probe_on = 1'b0;
     @(negedge clk);
     rst_n  = 1'b0;
     enable = 1'b0;
@@ -1660,6 +1807,7 @@ module tb_tracker;
     release wdata;
     release wstrb;
     release wlast;
+    probe_on = 1'b1;
     if (!seen) fail("AR, AW or W not accepted in the first cycle after reset");
     $display("phase reset: AR, AW and W accepted in the first cycle after reset");
   endtask
@@ -1668,6 +1816,9 @@ module tb_tracker;
     cycle = 0;
     last_progress = 0;
     errors = 0;
+    probe_on = 1'b0;
+    probe_checks = 0;
+    probe_idle_checks = 0;
     enable = 1'b0;
     w_beat = 0;
     burst_count = 0;
@@ -1733,6 +1884,9 @@ module tb_tracker;
     check_settled();
     if (same_cycle_hits == 0) fail("no read and write to one line were created in the same cycle");
     if (arb_checks == 0) fail("arbiter check never ran");
+    $display("input-to-output probe: %0d cycles checked, %0d of them with nothing in flight",
+             probe_checks, probe_idle_checks);
+    if (probe_idle_checks == 0) fail("input-to-output probe never ran with nothing in flight");
 
     // Every burst type and size in both directions, every park reason for every kind
     for (int dir = 0; dir < 2; dir++) begin
