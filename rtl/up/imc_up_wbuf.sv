@@ -130,9 +130,11 @@ module imc_up_wbuf
     .i_wdata(i_rmw_data[1])
   );
 
-  // Issue forwards first; the RAM output holds while the merge stage waits
+  // Issue forwards first; the RAM output holds while the merge stage waits. A forward waits
+  // for a free bank port, which the decompressor's late output tells, so nothing issues
+  // behind a forward and the grants follow flops alone.
   assign s1_advance = s1_valid_r && (s1_fwd_r ? !i_bank_busy : !spare_valid_r);
-  assign issue = (!s1_valid_r || s1_advance) && (i_fwd_any || i_comp_any);
+  assign issue = (!s1_valid_r || (!s1_fwd_r && !spare_valid_r)) && (i_fwd_any || i_comp_any);
   // Keep the reset on the RAM read enable alone, where it is off the grant paths
   assign ram_read = i_rst_n && issue;
   assign o_fwd_grant = issue && i_fwd_any;
