@@ -102,6 +102,7 @@ module imc_mig
 
   // Reports
   output err_report_t o_err,
+  output logic [SLOTS-1:0] o_code_err,
   output logic o_unpack,
   output logic o_pack,
   output logic o_repack,
@@ -164,7 +165,6 @@ module imc_mig
   logic [SLOTS-1:0] slot_ret_pack;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
-  logic [SLOTS-1:0] slot_ret_code_valid;
   logic [SLOTS-1:0] slot_ret_write;
   logic [SLOTS-1:0] slot_ret_comp;
   logic [SLOTS-1:0] slot_ret_drop;
@@ -517,7 +517,6 @@ module imc_mig
       .o_ret_pack(slot_ret_pack[slot]),
       .o_ret_line(slot_ret_line[slot]),
       .o_ret_addr(slot_ret_addr[slot]),
-      .o_ret_code_valid(slot_ret_code_valid[slot]),
       .i_ret_write(slot_ret_write[slot]),
       .i_ret_comp(slot_ret_comp[slot]),
       .i_ret_drop(slot_ret_drop[slot]),
@@ -539,7 +538,8 @@ module imc_mig
       .o_b_line(slot_b_line[slot]),
       .o_free_valid(slot_free_valid[slot]),
       .o_free_chunk(slot_free_chunk[slot]),
-      .i_free_ready(slot_free_ready[slot])
+      .i_free_ready(slot_free_ready[slot]),
+      .o_code_err(o_code_err[slot])
     );
   end
 
@@ -628,7 +628,6 @@ module imc_mig
     .i_slot_ret_pack(slot_ret_pack),
     .i_slot_ret_line(slot_ret_line),
     .i_slot_ret_addr(slot_ret_addr),
-    .i_slot_ret_code_valid(slot_ret_code_valid),
     .o_slot_ret_write(slot_ret_write),
     .o_slot_ret_comp(slot_ret_comp),
     .o_slot_ret_drop(slot_ret_drop),

@@ -32,7 +32,6 @@ module imc_mig_lines
   input logic [SLOTS-1:0] i_slot_ret_pack,
   input line_t [SLOTS-1:0] i_slot_ret_line,
   input addr_t [SLOTS-1:0] i_slot_ret_addr,
-  input logic [SLOTS-1:0] i_slot_ret_code_valid,
   output logic [SLOTS-1:0] o_slot_ret_write,
   output logic [SLOTS-1:0] o_slot_ret_comp,
   output logic [SLOTS-1:0] o_slot_ret_drop,
@@ -307,8 +306,7 @@ module imc_mig_lines
   end
 
   // Errors, one a cycle. A failed line waits while a failed write is reported, so every
-  // event gets its own report. A line with an invalid code fails in the decompressor,
-  // which reports it, so it is dropped here without a report of its own.
+  // event gets its own report.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
@@ -320,7 +318,7 @@ module imc_mig_lines
         err_r.addr <= i_init_err_valid ? i_init_err_addr : flat_addr(
             i_slot_req[b_slot].page, i_slot_b_line[b_slot]
         );
-      end else if (buf_drop && i_slot_ret_code_valid[buf_slot]) begin
+      end else if (buf_drop) begin
         err_r.valid <= 1'b1;
         err_r.kind  <= ERR_MIG_READ;
         err_r.addr  <= flat_addr(i_slot_req[buf_slot].page, i_slot_ret_line[buf_slot]);

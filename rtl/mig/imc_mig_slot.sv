@@ -75,7 +75,6 @@ module imc_mig_slot
   output logic o_ret_pack,
   output line_t o_ret_line,
   output addr_t o_ret_addr,
-  output logic o_ret_code_valid,
   input logic i_ret_write,
   input logic i_ret_comp,
   input logic i_ret_drop,
@@ -110,7 +109,10 @@ module imc_mig_slot
   // Frees of old chunks
   output logic   o_free_valid,
   output chunk_t o_free_chunk,
-  input  logic   i_free_ready
+  input  logic   i_free_ready,
+
+  // Lines passed over for an invalid code
+  output logic o_code_err
 );
 
   localparam int unsigned LINE_CNT_W = LINE_W + 1;
@@ -160,7 +162,10 @@ module imc_mig_slot
   logic keep_base;
 
   field_t field;
+  field_t [PAGE_LINES-1:0] old_field;
   line_t line;
+  logic line_invalid;
+  logic line_poison;
   logic scan_done;
   logic is_unpack;
   logic ar_fire;
@@ -268,13 +273,16 @@ module imc_mig_slot
   end
 
   // Read every stored line. An unpack writes ZERO lines as zero beats, a pack leaves
-  // them out. POISON lines are passed over.
+  // them out. POISON lines are passed over, and so are lines with an invalid code, which
+  // own no slot and become POISON with a report.
+  assign line_invalid = !code_is_valid(field.code);
+  assign line_poison = (field.code == CODE_POISON) || line_invalid;
   assign o_ar_valid = (state_r == S_SCAN) && !scan_done && (flight_r != FLIGHT_W'(READ_IDS))
-                      && (field.code != CODE_ZERO) && (field.code != CODE_POISON);
+                      && (field.code != CODE_ZERO) && !line_poison;
   assign o_zero_valid = (state_r == S_SCAN) && !scan_done && (field.code == CODE_ZERO) && is_unpack;
   assign o_zero_addr = unpacked_addr(unpack_ptr_r[line[5:3]], line[2:0]);
   assign pass_line = (state_r == S_SCAN) && !scan_done
-                     && ((field.code == CODE_POISON) || (field.code == CODE_ZERO && !is_unpack));
+                     && (line_poison || (field.code == CODE_ZERO && !is_unpack));
   assign ar_fire = o_ar_valid && i_ar_ready;
   assign zero_fire = o_zero_valid && i_zero_ready;
   assign o_next_id = next_id_r;
@@ -283,7 +291,6 @@ module imc_mig_slot
   assign o_ret_pack = !is_unpack;
   assign o_ret_line = rd_line_r[i_ret_id];
   assign o_ret_addr = unpacked_addr(unpack_ptr_r[o_ret_line[5:3]], o_ret_line[2:0]);
-  assign o_ret_code_valid = code_is_valid(entry_r.field[o_ret_line].code);
   assign o_base_valid = base_valid_r;
   assign o_base_idx = base_idx_r;
 
@@ -353,18 +360,26 @@ module imc_mig_slot
 
   assign o_b_line = b_rec.first;
 
-  // Fields, poisoned lines and dead granules of the new entry
+  // Fields, poisoned lines and dead granules of the new entry. A pack starts a line with
+  // an invalid code as POISON, as it starts a POISON line.
   assign write_failed = i_b_valid && i_b_error && !write_queue_empty;
+
+  always_comb begin
+    old_field = entry_r.field;
+    for (int index = 0; index < PAGE_LINES; index++) begin
+      if (!code_is_valid(entry_r.field[index].code)) old_field[index].code = CODE_POISON;
+    end
+  end
 
   imc_mig_entry u_entry (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(i_start),
     .i_decide(state_r == S_DECIDE),
-    .i_old_field(entry_r.field),
+    .i_old_field(old_field),
     .i_pass(pass_line),
     .i_pass_line(line),
-    .i_pass_poison(field.code == CODE_POISON),
+    .i_pass_poison(line_poison),
     .i_drop(i_ret_drop),
     .i_drop_line(o_ret_line),
     .i_write_failed(write_failed),
@@ -387,6 +402,12 @@ module imc_mig_slot
   assign free_total   = skip_r ? '0 : entry_r.header.chunks;
   assign o_free_valid = (state_r == S_FREE) && (free_index_r != free_total);
   assign o_free_chunk = entry_r.ptr[free_index_r[2:0]];
+
+  // Report each line passed over for an invalid code
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_code_err <= 1'b0;
+    else o_code_err <= pass_line && line_invalid;
+  end
 
   // Operation sequence
   always_ff @(posedge i_clk) begin
@@ -547,6 +568,10 @@ module imc_mig_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refused_r |-> !o_take && !o_ar_valid && !o_zero_valid && !o_blk_valid && !o_unlock_valid)
   else $error("slot %0d works on a page whose lock was refused", SLOT);
+  a_read_valid_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid |-> code_is_valid(o_ar.ctx.code) && (o_ar.ctx.code != CODE_POISON))
+  else $error("slot %0d reads a line that owns no slot", SLOT);
   a_take_in_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_fire |-> (take_count_r < COUNT_W'(PAGE_CHUNKS)))

@@ -94,6 +94,7 @@ module tb_mig;
   logic b_valid;
   dn_b_t b;
   err_report_t err;
+  logic [1:0] code_err;
   logic unpack_pulse;
   logic pack_pulse;
   logic repack_pulse;
@@ -184,6 +185,7 @@ module tb_mig;
     .i_b_valid(b_valid),
     .i_b(b),
     .o_err(err),
+    .o_code_err(code_err),
     .o_unpack(unpack_pulse),
     .o_pack(pack_pulse),
     .o_repack(repack_pulse),
@@ -241,6 +243,7 @@ module tb_mig;
   int errors;
   int read_faults;
   int code_faults;
+  int planted;
   int write_faults;
   int reports_read;
   int reports_write;
@@ -995,12 +998,8 @@ module tb_mig;
             read_faults++;
             read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
           end
-          // The decompressor fails a line with an invalid code and reports it itself
-          if (!code_is_valid(ar.ctx.code)) begin
-            if (!rsp.error) code_faults++;
-            rsp.error = 1'b1;
-            read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
-          end
+          // A line with an invalid code owns no slot and is never read
+          if (!code_is_valid(ar.ctx.code)) fail($sformatf("read of %h for an invalid code", ar.addr));
           rsp.port = (ar.ctx.code == CODE_RAW || rsp.error) ? 0 : 1;
           if (ar.ctx.code != meta[owner/PAGE_LINES].field[owner%PAGE_LINES].code) begin
             fail("read context carries the wrong code");
@@ -1074,6 +1073,7 @@ module tb_mig;
         b.resp <= writes[0].error ? RESP_SLVERR : RESP_OKAY;
         void'(writes.pop_front());
       end
+      code_faults += $countones(code_err);
       if (err.valid) begin
         if (err.kind == ERR_MIG_READ) reports_read++;
         else if (err.kind == ERR_MIG_WRITE) reports_write++;
@@ -2103,11 +2103,14 @@ module tb_mig;
     $display("[%0d] invalid codes in an entry", cycle);
     clear_visits();
     earlier = code_faults;
+    planted = 0;
     for (int page = 44; page < 46; page++) begin
       make_page(page, 0);
       for (int line = 0; line < PAGE_LINES; line++) begin
         if (line % 5 == 3 && code_granules(meta[page].field[line].code) != 0) begin
           meta[page].field[line].code = 4'(12 + line % 3);
+          read_failed[page][line] = 1'b1;
+          planted++;
         end
       end
     end
@@ -2116,8 +2119,11 @@ module tb_mig;
     wait_idle();
     expect_state(44, PAGE_PACKED, 1, "REPACK over invalid codes");
     expect_state(45, PAGE_UNPACKED, 1, "UNPACK over invalid codes");
-    if (code_faults == earlier) fail("no page operation met an invalid code");
-    $display("lines with an invalid code %0d", code_faults - earlier);
+    if (planted == 0) fail("no line with an invalid code planted");
+    if (code_faults - earlier != planted) begin
+      fail($sformatf("%0d invalid-code reports for %0d lines", code_faults - earlier, planted));
+    end
+    $display("lines with an invalid code %0d, reported %0d", planted, code_faults - earlier);
 
     $display("[%0d] failed reads and writes reported in one cycle", cycle);
     earlier = held_reports;
