@@ -100,6 +100,8 @@ module imc_alloc_ring
   logic lost_valid_r;
   logic [RING_COUNT_W-1:0] lost_extra_r;
   logic [RING_COUNT_W-1:0] owed_r;
+  logic owed_above;
+  logic [RING_COUNT_W-1:0] owed_less_step;
   logic [LOSS_W-1:0] lost_step;
 
   // Advance a ring index with wrap at the ring size
@@ -190,19 +192,23 @@ module imc_alloc_ring
   // Take lost entries off the counts at most LOSS_STEP a cycle, so that they join
   // the small count step. Reads, claims and the foreground wait meanwhile.
   // A new loss joins the owed count in a cycle of its own
+  assign owed_above = owed_r > RING_COUNT_W'(LOSS_STEP);
+  assign owed_less_step = owed_above ? owed_r - RING_COUNT_W'(LOSS_STEP) : '0;
+
   always_comb begin
     if (lost_valid_r) lost_step = '0;
-    else if (owed_r > RING_COUNT_W'(LOSS_STEP)) lost_step = LOSS_W'(LOSS_STEP);
+    else if (owed_above) lost_step = LOSS_W'(LOSS_STEP);
     else lost_step = owed_r[LOSS_W-1:0];
   end
 
+  // Select the sum or the difference at the end, since the loss flag drives many loads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
     end else if (lost_valid_r) begin
       owed_r <= owed_r + lost_extra_r;
     end else begin
-      owed_r <= owed_r - RING_COUNT_W'(lost_step);
+      owed_r <= owed_less_step;
     end
   end
 
