@@ -121,14 +121,11 @@ module imc_top
   err_report_t [META_ERR_REPORTS-1:0] meta_err;
   err_report_t [ALLOC_ERR_REPORTS-1:0] alloc_err;
   err_report_t mig_err;
-  logic [imc_mig_pkg::SLOTS-1:0] mig_code_valid;
-  err_report_t [imc_mig_pkg::SLOTS-1:0] mig_code_err;
   err_report_t [DN_ERR_REPORTS-1:0] dn_err;
   err_report_t [1:0] decomp_err;
   localparam int unsigned ERR_REPORT_W = $bits(err_report_t);
   localparam int unsigned ERR_SOURCES = ($bits(meta_err) + $bits(alloc_err) + $bits(mig_err)
-                                         + $bits(mig_code_err) + $bits(dn_err)
-                                         + $bits(decomp_err)) / ERR_REPORT_W;
+                                         + $bits(dn_err) + $bits(decomp_err)) / ERR_REPORT_W;
   err_report_t [ERR_SOURCES-1:0] err_report;
   logic [CNT_COUNT-1:0] cnt_pulse;
   logic [31:0] free_chunks;
@@ -728,7 +725,6 @@ module imc_top
     .i_b_valid(mig_b_valid),
     .i_b(mig_b),
     .o_err(mig_err),
-    .o_code_err(mig_code_valid),
     .o_unpack(cnt_pulse[CNT_UNPACK]),
     .o_pack(cnt_pulse[CNT_PACK]),
     .o_repack(cnt_pulse[CNT_REPACK]),
@@ -831,17 +827,14 @@ module imc_top
     .o_rready(o_dn_rready)
   );
 
-  // Invalid codes, one report for each decompressor port and each page operation slot
+  // Invalid codes, one report for each decompressor port
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       decomp_err[port] = '{valid: code_error[port], kind: ERR_CODE, addr: '0};
     end
-    for (int slot = 0; slot < imc_mig_pkg::SLOTS; slot++) begin
-      mig_code_err[slot] = '{valid: mig_code_valid[slot], kind: ERR_CODE, addr: '0};
-    end
   end
 
-  assign err_report = {decomp_err, dn_err, mig_code_err, mig_err, alloc_err, meta_err};
+  assign err_report = {decomp_err, dn_err, mig_err, alloc_err, meta_err};
 
   // FLUSH settles when both the metadata cache and the allocator have written back
   imc_flush_seq u_flush_seq (

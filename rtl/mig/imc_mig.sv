@@ -102,7 +102,6 @@ module imc_mig
 
   // Reports
   output err_report_t o_err,
-  output logic [SLOTS-1:0] o_code_err,
   output logic o_unpack,
   output logic o_pack,
   output logic o_repack,
@@ -163,6 +162,8 @@ module imc_mig
   logic [SLOTS-1:0] slot_taken;
   logic [READ_ID_W-1:0] ret_id;
   logic [SLOTS-1:0] slot_ret_pack;
+  logic [SLOTS-1:0] slot_code_err;
+  logic [SLOTS-1:0] slot_code_taken;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
   logic [SLOTS-1:0] slot_ret_write;
@@ -539,7 +540,8 @@ module imc_mig
       .o_free_valid(slot_free_valid[slot]),
       .o_free_chunk(slot_free_chunk[slot]),
       .i_free_ready(slot_free_ready[slot]),
-      .o_code_err(o_code_err[slot])
+      .o_code_err(slot_code_err[slot]),
+      .i_code_err_taken(slot_code_taken[slot])
     );
   end
 
@@ -628,6 +630,8 @@ module imc_mig
     .i_slot_ret_pack(slot_ret_pack),
     .i_slot_ret_line(slot_ret_line),
     .i_slot_ret_addr(slot_ret_addr),
+    .i_slot_code_err(slot_code_err),
+    .o_slot_code_taken(slot_code_taken),
     .o_slot_ret_write(slot_ret_write),
     .o_slot_ret_comp(slot_ret_comp),
     .o_slot_ret_drop(slot_ret_drop),

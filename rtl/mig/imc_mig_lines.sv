@@ -32,6 +32,8 @@ module imc_mig_lines
   input logic [SLOTS-1:0] i_slot_ret_pack,
   input line_t [SLOTS-1:0] i_slot_ret_line,
   input addr_t [SLOTS-1:0] i_slot_ret_addr,
+  input logic [SLOTS-1:0] i_slot_code_err,
+  output logic [SLOTS-1:0] o_slot_code_taken,
   output logic [SLOTS-1:0] o_slot_ret_write,
   output logic [SLOTS-1:0] o_slot_ret_comp,
   output logic [SLOTS-1:0] o_slot_ret_drop,
@@ -116,6 +118,7 @@ module imc_mig_lines
   logic credit_free;
   logic b_slot;
   logic b_to_init;
+  logic code_report;
   err_report_t err_r;
 
   // Line reads, through one output register
@@ -305,8 +308,19 @@ module imc_mig_lines
     assign o_slot_b_valid[slot] = i_b_valid && !b_to_init && (b_slot == 1'(slot));
   end
 
-  // Errors, one a cycle. A failed line waits while a failed write is reported, so every
-  // event gets its own report.
+  // Errors, one a cycle. A failed line waits while a failed write is reported, and a slot's
+  // invalid-code report waits for both, so every event gets its own report.
+  assign code_report = (i_slot_code_err != '0) && !(i_b_valid && o_b_error) && !buf_drop;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_code
+    if (slot == 0) begin : g_first
+      assign o_slot_code_taken[slot] = code_report && i_slot_code_err[slot];
+    end else begin : g_later
+      assign o_slot_code_taken[slot] = code_report && i_slot_code_err[slot]
+                                       && (i_slot_code_err[slot-1:0] == '0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
@@ -322,6 +336,10 @@ module imc_mig_lines
         err_r.valid <= 1'b1;
         err_r.kind  <= ERR_MIG_READ;
         err_r.addr  <= flat_addr(i_slot_req[buf_slot].page, i_slot_ret_line[buf_slot]);
+      end else if (code_report) begin
+        err_r.valid <= 1'b1;
+        err_r.kind  <= ERR_CODE;
+        err_r.addr  <= '0;
       end
     end
   end

@@ -111,8 +111,9 @@ module imc_mig_slot
   output chunk_t o_free_chunk,
   input  logic   i_free_ready,
 
-  // Lines passed over for an invalid code
-  output logic o_code_err
+  // Report of a line passed over for an invalid code, held until it is taken
+  output logic o_code_err,
+  input  logic i_code_err_taken
 );
 
   localparam int unsigned LINE_CNT_W = LINE_W + 1;
@@ -282,7 +283,8 @@ module imc_mig_slot
   assign o_zero_valid = (state_r == S_SCAN) && !scan_done && (field.code == CODE_ZERO) && is_unpack;
   assign o_zero_addr = unpacked_addr(unpack_ptr_r[line[5:3]], line[2:0]);
   assign pass_line = (state_r == S_SCAN) && !scan_done
-                     && (line_poison || (field.code == CODE_ZERO && !is_unpack));
+                     && ((field.code == CODE_POISON) || (line_invalid && !o_code_err)
+                         || (field.code == CODE_ZERO && !is_unpack));
   assign ar_fire = o_ar_valid && i_ar_ready;
   assign zero_fire = o_zero_valid && i_zero_ready;
   assign o_next_id = next_id_r;
@@ -403,10 +405,13 @@ module imc_mig_slot
   assign o_free_valid = (state_r == S_FREE) && (free_index_r != free_total);
   assign o_free_chunk = entry_r.ptr[free_index_r[2:0]];
 
-  // Report each line passed over for an invalid code
+  // Report each line passed over for an invalid code. The report shares the engine's one
+  // report a cycle, so it waits to be taken, the next such line waits behind it, and the
+  // page is not unlocked before it is taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_code_err <= 1'b0;
-    else o_code_err <= pass_line && line_invalid;
+    else if (pass_line && line_invalid) o_code_err <= 1'b1;
+    else if (i_code_err_taken) o_code_err <= 1'b0;
   end
 
   // Operation sequence
@@ -508,7 +513,7 @@ module imc_mig_slot
           if (place_empty) state_r <= S_DRAIN;
         end
         S_DRAIN: begin
-          if ((flight_r == '0) && write_queue_empty) state_r <= S_UNLOCK;
+          if ((flight_r == '0) && write_queue_empty && !o_code_err) state_r <= S_UNLOCK;
         end
         S_UNLOCK: begin
           if (i_unlock_ready) begin
@@ -568,6 +573,9 @@ module imc_mig_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refused_r |-> !o_take && !o_ar_valid && !o_zero_valid && !o_blk_valid && !o_unlock_valid)
   else $error("slot %0d works on a page whose lock was refused", SLOT);
+  a_code_err_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_code_err_taken |-> o_code_err)
+  else $error("slot %0d invalid-code report taken while none is held", SLOT);
   a_read_valid_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_valid |-> code_is_valid(o_ar.ctx.code) && (o_ar.ctx.code != CODE_POISON))

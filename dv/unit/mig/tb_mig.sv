@@ -94,7 +94,6 @@ module tb_mig;
   logic b_valid;
   dn_b_t b;
   err_report_t err;
-  logic [1:0] code_err;
   logic unpack_pulse;
   logic pack_pulse;
   logic repack_pulse;
@@ -185,7 +184,6 @@ module tb_mig;
     .i_b_valid(b_valid),
     .i_b(b),
     .o_err(err),
-    .o_code_err(code_err),
     .o_unpack(unpack_pulse),
     .o_pack(pack_pulse),
     .o_repack(repack_pulse),
@@ -1073,10 +1071,10 @@ module tb_mig;
         b.resp <= writes[0].error ? RESP_SLVERR : RESP_OKAY;
         void'(writes.pop_front());
       end
-      code_faults += $countones(code_err);
       if (err.valid) begin
         if (err.kind == ERR_MIG_READ) reports_read++;
         else if (err.kind == ERR_MIG_WRITE) reports_write++;
+        else if (err.kind == ERR_CODE) code_faults++;
         else fail($sformatf("error kind %0d", err.kind));
       end
     end
