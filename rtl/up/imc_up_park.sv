@@ -35,6 +35,8 @@ module imc_up_park
 
   logic [N-1:0] unlock_now;
   logic [N-1:0] unlock_prev_r;
+  logic [PAGE_BITS-1:0] mrsp_page;
+  logic mrsp_unlock_now;
   logic park_hit_now;
   logic park_fail_now;
   logic park_hit_prev;
@@ -52,11 +54,16 @@ module imc_up_park
     else unlock_prev_r <= unlock_now;
   end
 
-  // Check an answer against this cycle's and last cycle's events
+  // Check an answer against this cycle's and last cycle's events. The answer's page is
+  // selected from flops and compared on its own, because the unlocked page comes late and
+  // a select among the entries' matches would follow it.
+  assign mrsp_page = i_page[i_mrsp_tag];
+  assign mrsp_unlock_now = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(mrsp_page));
+
   imc_up_wake u_park_now (
     .i_reason(i_mrsp_reason),
     .i_mshr(i_mrsp_mshr),
-    .i_unlock_match(unlock_now[i_mrsp_tag]),
+    .i_unlock_match(mrsp_unlock_now),
     .i_wake(i_wake),
     .o_hit(park_hit_now),
     .o_fail(park_fail_now)
