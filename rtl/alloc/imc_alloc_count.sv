@@ -52,6 +52,7 @@ module imc_alloc_count
   logic [32:0] avail_wide;
   logic [CLAIMED_W-1:0] claimed_r;
   logic [DELTA_W-1:0] avail_delta;
+  logic [DELTA_W-1:0] avail_delta_less;
   logic [CLAIMED_W-1:0] claimed_delta;
   logic [32-RESERVE_LOW_W:0] reserve_up_r;
   logic [32-RESERVE_LOW_W:0] reserve_down_r;
@@ -83,7 +84,7 @@ module imc_alloc_count
       fg_taken_r <= i_fg_pop;
       claim_taken_r <= claim_gnt;
       loss_taken_r <= i_read_loss || (i_failed_count != '0) || (i_lost != '0);
-      step_r <= avail_delta;
+      step_r <= i_fg_pop ? avail_delta_less : avail_delta;
     end
   end
 
@@ -146,9 +147,10 @@ module imc_alloc_count
 
   assign o_claim_gnt = claim_gnt;
 
-  // Count changes of this cycle
+  // Count changes of this cycle. The foreground take comes late from the metadata cache,
+  // so the step is formed without it and with it, and the take picks one.
   always_comb begin
-    avail_delta   = DELTA_W'(i_free_accept) - DELTA_W'(i_fg_pop);
+    avail_delta   = DELTA_W'(i_free_accept);
     claimed_delta = -CLAIMED_W'(i_take_pop);
     if (claim_gnt) begin
       avail_delta   = avail_delta - DELTA_W'(i_claim_count);
@@ -160,6 +162,7 @@ module imc_alloc_count
     end
     if (i_read_loss) avail_delta = avail_delta - DELTA_W'(i_read_count);
     avail_delta = avail_delta - DELTA_W'(i_failed_count) - DELTA_W'(i_lost);
+    avail_delta_less = avail_delta - DELTA_W'(1);
   end
 
   imc_alloc_step #(

@@ -27,6 +27,8 @@ module imc_alloc_prefetch
   logic [CNT_W-1:0] count_r;
   logic [PTR_W-1:0] second_ptr;
   logic [1:0] pushes;
+  logic [CNT_W-1:0] count_pushed;
+  logic [CNT_W-1:0] count_popped;
 
   assign o_chunk = mem_r[rd_ptr_r];
   assign o_from_ring = from_ring_r[rd_ptr_r];
@@ -37,7 +39,10 @@ module imc_alloc_prefetch
   // Port 1 lands behind port 0 when both push
   assign second_ptr = i_push0 ? wr_ptr_r + 1'b1 : wr_ptr_r;
 
-  // Pointers and occupancy
+  // Pointers and occupancy; the pop comes late, so it only picks the count with or without it
+  assign count_pushed = count_r + CNT_W'(pushes);
+  assign count_popped = count_pushed - CNT_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_ptr_r <= '0;
@@ -46,7 +51,7 @@ module imc_alloc_prefetch
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(pushes);
       if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
-      count_r <= count_r + CNT_W'(pushes) - CNT_W'(i_pop);
+      count_r <= i_pop ? count_popped : count_pushed;
     end
   end
 

@@ -72,7 +72,8 @@ module imc_alloc_ring
   logic ring_drop_r;
   logic [HELD_W-1:0] ring_held_r;
   logic [HELD_W-1:0] held_up;
-  logic [HELD_W-1:0] held_down;
+  logic [HELD_W-1:0] held_kept;
+  logic [HELD_W-1:0] held_kept_less;
   logic [32:0] head_less_held_r;
   logic [31:0] ring_head_r;
   logic [ENTRY_CNT_W-1:0] failed_count;
@@ -262,9 +263,11 @@ module imc_alloc_ring
   // Count ring entries still held on chip, which stay in the ring until they are
   // handed out. The reported head includes them, so the ring read after FLUSH
   // leaves the ring image as FLUSH wrote it. The report takes two cycles, one
-  // for the difference and one for the wrap.
-  assign held_up   = (i_read_done && !i_read_error) ? HELD_W'(i_read_count) : '0;
-  assign held_down = HELD_W'(i_held_pop) + HELD_W'(i_stage_move);
+  // for the difference and one for the wrap. A pop comes late with the foreground
+  // take, so it only picks the count less one.
+  assign held_up = (i_read_done && !i_read_error) ? HELD_W'(i_read_count) : '0;
+  assign held_kept = ring_held_r + held_up - HELD_W'(i_stage_move);
+  assign held_kept_less = held_kept - HELD_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,7 +275,7 @@ module imc_alloc_ring
       head_less_held_r <= '0;
       ring_head_r <= '0;
     end else begin
-      ring_held_r <= ring_held_r + held_up - held_down;
+      ring_held_r <= i_held_pop ? held_kept_less : held_kept;
       head_less_held_r <= {1'b0, head_r} - 33'(ring_held_r);
       ring_head_r <= head_less_held_r[32] ? head_less_held_r[31:0] + i_ring_entries
                      : head_less_held_r[31:0];
