@@ -145,8 +145,9 @@ module imc_up_rd_order
   assign sel_idx = succ_any ? succ_tag : arb_idx;
 
   // Send the held pick, and load the next one, or none, as it leaves. An empty pick holds an
-  // all-zero grant, which the request mask relies on.
-  assign o_sel = i_rst_n && pick_valid_r && sel_room;
+  // all-zero grant, which the request mask relies on. Reset reaches the bank reads in the
+  // data buffer, not this select, which fans out to every entry.
+  assign o_sel = pick_valid_r && sel_room;
   assign sel_load = !pick_valid_r || o_sel;
 
   always_ff @(posedge i_clk) begin

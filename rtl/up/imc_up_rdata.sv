@@ -73,17 +73,20 @@ module imc_up_rdata
   logic [1:0] out_rd_r;
   logic [2:0] out_count_r;
   logic bypass_port;
+  logic bank_read;
   logic rd_line_r;
 
-  // Write port 0 to bank 0, and port 1 or a forwarded line to bank 1
+  // Write port 0 to bank 0, and port 1 or a forwarded line to bank 1. Reset is kept on the
+  // bank reads alone.
   assign bank1_port = i_rd_valid[1] && !i_bypass[1];
+  assign bank_read  = i_rst_n && i_sel;
 
   imc_ram_1r1w #(
     .WIDTH(DATA_W),
     .DEPTH(READ_TRACKERS)
   ) u_bank0 (
     .i_clk(i_clk),
-    .i_re(i_sel),
+    .i_re(bank_read),
     .i_raddr(i_sel_tag),
     .o_rdata(bank0_row),
     .i_we(i_rd_valid[0] && !i_bypass[0]),
@@ -96,7 +99,7 @@ module imc_up_rdata
     .DEPTH(READ_TRACKERS)
   ) u_bank1 (
     .i_clk(i_clk),
-    .i_re(i_sel),
+    .i_re(bank_read),
     .i_raddr(i_sel_tag),
     .o_rdata(bank1_row),
     .i_we(bank1_port || i_fwd_valid),
