@@ -51,8 +51,8 @@ module imc_alloc_count
   logic avail_short;
   logic [32:0] avail_wide;
   logic [CLAIMED_W-1:0] claimed_r;
-  logic [DELTA_W-1:0] avail_delta;
-  logic [DELTA_W-1:0] avail_delta_less;
+  (* keep *) logic [DELTA_W-1:0] avail_delta;
+  (* keep *) logic [DELTA_W-1:0] avail_delta_less;
   logic [CLAIMED_W-1:0] claimed_delta;
   logic [32-RESERVE_LOW_W:0] reserve_up_r;
   logic [32-RESERVE_LOW_W:0] reserve_down_r;
@@ -148,7 +148,8 @@ module imc_alloc_count
   assign o_claim_gnt = claim_gnt;
 
   // Count changes of this cycle. The foreground take comes late from the metadata cache,
-  // so the step is formed without it and with it, and the take picks one.
+  // so the step is formed without it and with it, and the take picks one. Both are kept
+  // nets, so synthesis does not fold the take back into the sum.
   always_comb begin
     avail_delta   = DELTA_W'(i_free_accept);
     claimed_delta = -CLAIMED_W'(i_take_pop);

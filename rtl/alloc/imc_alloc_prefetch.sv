@@ -27,8 +27,9 @@ module imc_alloc_prefetch
   logic [CNT_W-1:0] count_r;
   logic [PTR_W-1:0] second_ptr;
   logic [1:0] pushes;
-  logic [CNT_W-1:0] count_pushed;
-  logic [CNT_W-1:0] count_popped;
+  (* keep *) logic [CNT_W-1:0] count_pushed;
+  (* keep *) logic [CNT_W-1:0] count_popped;
+  (* keep *) logic [PTR_W-1:0] rd_ptr_next;
 
   assign o_chunk = mem_r[rd_ptr_r];
   assign o_from_ring = from_ring_r[rd_ptr_r];
@@ -39,9 +40,11 @@ module imc_alloc_prefetch
   // Port 1 lands behind port 0 when both push
   assign second_ptr = i_push0 ? wr_ptr_r + 1'b1 : wr_ptr_r;
 
-  // Pointers and occupancy; the pop comes late, so it only picks the count with or without it
+  // Pointers and occupancy. The pop comes late, so it only picks the count and head with or
+  // without it, and the kept nets stop synthesis from folding it back into the adders.
   assign count_pushed = count_r + CNT_W'(pushes);
   assign count_popped = count_pushed - CNT_W'(1);
+  assign rd_ptr_next = rd_ptr_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -50,7 +53,7 @@ module imc_alloc_prefetch
       count_r  <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(pushes);
-      if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      if (i_pop) rd_ptr_r <= rd_ptr_next;
       count_r <= i_pop ? count_popped : count_pushed;
     end
   end

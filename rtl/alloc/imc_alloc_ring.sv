@@ -72,8 +72,8 @@ module imc_alloc_ring
   logic ring_drop_r;
   logic [HELD_W-1:0] ring_held_r;
   logic [HELD_W-1:0] held_up;
-  logic [HELD_W-1:0] held_kept;
-  logic [HELD_W-1:0] held_kept_less;
+  (* keep *) logic [HELD_W-1:0] held_kept;
+  (* keep *) logic [HELD_W-1:0] held_kept_less;
   logic [32:0] head_less_held_r;
   logic [31:0] ring_head_r;
   logic [ENTRY_CNT_W-1:0] failed_count;
@@ -264,7 +264,8 @@ module imc_alloc_ring
   // handed out. The reported head includes them, so the ring read after FLUSH
   // leaves the ring image as FLUSH wrote it. The report takes two cycles, one
   // for the difference and one for the wrap. A pop comes late with the foreground
-  // take, so it only picks the count less one.
+  // take, so it only picks the count less one, from kept nets that synthesis does
+  // not fold together.
   assign held_up = (i_read_done && !i_read_error) ? HELD_W'(i_read_count) : '0;
   assign held_kept = ring_held_r + held_up - HELD_W'(i_stage_move);
   assign held_kept_less = held_kept - HELD_W'(1);
