@@ -205,8 +205,9 @@ module imc_up_rd_order
 
       // Link the old tail forward to the new operation. The tag is written even when the tail
       // leaves this cycle and no link is made, since it is read only with the valid flag, and
-      // so the wide tag enable does not wait for the returning lines.
-      if (i_alloc && pred_hit && tail_hit[r]) succ_valid_nxt[r] = 1'b1;
+      // so the wide tag enable does not wait for the returning lines. Only one entry is the
+      // tail, so its own match and leave decide the link, without the match of every entry.
+      if (i_alloc && tail_hit[r] && !o_leaving[r]) succ_valid_nxt[r] = 1'b1;
       if (i_alloc && tail_hit[r]) succ_tag_nxt[r] = i_alloc_tag;
 
       // Allocate
