@@ -30,6 +30,9 @@ module imc_alloc_prefetch
   (* keep *) logic [CNT_W-1:0] count_pushed;
   (* keep *) logic [CNT_W-1:0] count_popped;
   (* keep *) logic [PTR_W-1:0] rd_ptr_next;
+  logic [PTR_W-1:0] wr_ptr_next;
+  logic tail_free;
+  logic next_free;
 
   assign o_chunk = mem_r[rd_ptr_r];
   assign o_from_ring = from_ring_r[rd_ptr_r];
@@ -38,7 +41,7 @@ module imc_alloc_prefetch
   assign pushes = {1'b0, i_push0} + {1'b0, i_push1};
 
   // Port 1 lands behind port 0 when both push
-  assign second_ptr = i_push0 ? wr_ptr_r + 1'b1 : wr_ptr_r;
+  assign second_ptr = i_push0 ? wr_ptr_next : wr_ptr_r;
 
   // Pointers and occupancy. The pop comes late, so it only picks the count and head with or
   // without it, and the kept nets stop synthesis from folding it back into the adders.
@@ -58,15 +61,22 @@ module imc_alloc_prefetch
     end
   end
 
-  // Storage needs no reset. Port 0 carries ring lines, port 1 everything else.
+  // Storage needs no reset. Port 0 carries ring lines, port 1 everything else. The two free
+  // slots at the tail are written every cycle, so the late push decisions stay off the wide
+  // write enables: the first with port 0's chunk when it pushes, else port 1's, the second
+  // with port 1's. A slot that no push fills is still free.
+  assign wr_ptr_next = wr_ptr_r + 1'b1;
+  assign tail_free = count_r < CNT_W'(DEPTH);
+  assign next_free = count_r < CNT_W'(DEPTH - 1);
+
   always_ff @(posedge i_clk) begin
-    if (i_push0) begin
-      mem_r[wr_ptr_r] <= i_chunk0;
-      from_ring_r[wr_ptr_r] <= 1'b1;
+    if (tail_free) begin
+      mem_r[wr_ptr_r] <= i_push0 ? i_chunk0 : i_chunk1;
+      from_ring_r[wr_ptr_r] <= i_push0;
     end
-    if (i_push1) begin
-      mem_r[second_ptr] <= i_chunk1;
-      from_ring_r[second_ptr] <= 1'b0;
+    if (next_free) begin
+      mem_r[wr_ptr_next] <= i_chunk1;
+      from_ring_r[wr_ptr_next] <= 1'b0;
     end
   end
 
@@ -86,6 +96,10 @@ module imc_alloc_prefetch
   a_count_in_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
   else $error("prefetch count past its depth");
+  a_port1_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push1 |=> mem_r[$past(second_ptr)] == $past(i_chunk1) && !from_ring_r[$past(second_ptr)])
+  else $error("port 1 chunk not at its slot");
   a_write_behind_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == rd_ptr_r + PTR_W'(count_r))
   else $error("prefetch pointers differ from the count");
