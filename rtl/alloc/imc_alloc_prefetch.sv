@@ -66,8 +66,8 @@ module imc_alloc_prefetch
   // write enables: the first with port 0's chunk when it pushes, else port 1's, the second
   // with port 1's. A slot that no push fills is still free.
   assign wr_ptr_next = wr_ptr_r + 1'b1;
-  assign tail_free = count_r < CNT_W'(DEPTH);
-  assign next_free = count_r < CNT_W'(DEPTH - 1);
+  assign tail_free   = count_r < CNT_W'(DEPTH);
+  assign next_free   = count_r < CNT_W'(DEPTH - 1);
 
   always_ff @(posedge i_clk) begin
     if (tail_free) begin
@@ -97,8 +97,13 @@ module imc_alloc_prefetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
   else $error("prefetch count past its depth");
   a_port1_lands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push1 |=> mem_r[$past(second_ptr)] == $past(i_chunk1) && !from_ring_r[$past(second_ptr)])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push1 |=> mem_r[$past(
+      second_ptr
+  )] == $past(
+      i_chunk1
+  ) && !from_ring_r[$past(
+      second_ptr
+  )])
   else $error("port 1 chunk not at its slot");
   a_write_behind_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == rd_ptr_r + PTR_W'(count_r))

@@ -577,8 +577,9 @@ module imc_mig_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_code_err_taken |-> o_code_err)
   else $error("slot %0d invalid-code report taken while none is held", SLOT);
   a_read_valid_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid |-> code_is_valid(o_ar.ctx.code) && (o_ar.ctx.code != CODE_POISON))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> code_is_valid(
+      o_ar.ctx.code
+  ) && (o_ar.ctx.code != CODE_POISON))
   else $error("slot %0d reads a line that owns no slot", SLOT);
   a_take_in_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -997,7 +997,8 @@ module tb_mig;
             read_failed[owner/PAGE_LINES][owner%PAGE_LINES] = 1'b1;
           end
           // A line with an invalid code owns no slot and is never read
-          if (!code_is_valid(ar.ctx.code)) fail($sformatf("read of %h for an invalid code", ar.addr));
+          if (!code_is_valid(ar.ctx.code))
+            fail($sformatf("read of %h for an invalid code", ar.addr));
           rsp.port = (ar.ctx.code == CODE_RAW || rsp.error) ? 0 : 1;
           if (ar.ctx.code != meta[owner/PAGE_LINES].field[owner%PAGE_LINES].code) begin
             fail("read context carries the wrong code");

@@ -603,13 +603,20 @@ module tb_tracker;
       if (ready_after != ready_before) begin
         fail($sformatf(
              "AWREADY, WREADY, ARREADY moved from %03b to %03b with the inputs, between edges%s",
-             ready_before, ready_after, idle ? ", nothing in flight" : ""));
+             ready_before,
+             ready_after,
+             idle ? ", nothing in flight" : ""
+             ));
       end
       if (valid_after != valid_before) begin
-        fail($sformatf("BVALID, RVALID moved from %02b to %02b with the inputs, between edges",
-                       valid_before[2:1], valid_after[2:1]));
+        fail($sformatf(
+             "BVALID, RVALID moved from %02b to %02b with the inputs, between edges",
+             valid_before[2:1],
+             valid_after[2:1]
+             ));
       end
-      if (payload_after != payload_before) fail("B or R payload moved with the inputs, between edges");
+      if (payload_after != payload_before)
+        fail("B or R payload moved with the inputs, between edges");
     end
   end
 
@@ -674,7 +681,7 @@ module tb_tracker;
 
       // W accepted: its line operation follows in this cycle or a later one
       if (wvalid && wready) begin
-        txn  = wq[0];
+        txn = wq[0];
         addr = beat_addr(txn.addr, txn.size, txn.len, txn.burst, w_beat);
         wbeat.la = addr >> 6;
         wbeat.data = wdata;
@@ -1750,7 +1757,7 @@ module tb_tracker;
                issued_txns);
     end
     phase_name = "reset";
-    probe_on = 1'b0;
+    probe_on   = 1'b0;
     @(negedge clk);
     rst_n  = 1'b0;
     enable = 1'b0;
