@@ -72,7 +72,8 @@ module imc_alloc_ring
   logic ring_drop_r;
   logic [HELD_W-1:0] ring_held_r;
   logic [HELD_W-1:0] held_up;
-  logic [HELD_W-1:0] held_down;
+  (* keep *) logic [HELD_W-1:0] held_kept;
+  (* keep *) logic [HELD_W-1:0] held_kept_less;
   logic [32:0] head_less_held_r;
   logic [31:0] ring_head_r;
   logic [ENTRY_CNT_W-1:0] failed_count;
@@ -100,6 +101,8 @@ module imc_alloc_ring
   logic lost_valid_r;
   logic [RING_COUNT_W-1:0] lost_extra_r;
   logic [RING_COUNT_W-1:0] owed_r;
+  logic owed_above;
+  logic [RING_COUNT_W-1:0] owed_less_step;
   logic [LOSS_W-1:0] lost_step;
 
   // Advance a ring index with wrap at the ring size
@@ -190,19 +193,23 @@ module imc_alloc_ring
   // Take lost entries off the counts at most LOSS_STEP a cycle, so that they join
   // the small count step. Reads, claims and the foreground wait meanwhile.
   // A new loss joins the owed count in a cycle of its own
+  assign owed_above = owed_r > RING_COUNT_W'(LOSS_STEP);
+  assign owed_less_step = owed_above ? owed_r - RING_COUNT_W'(LOSS_STEP) : '0;
+
   always_comb begin
     if (lost_valid_r) lost_step = '0;
-    else if (owed_r > RING_COUNT_W'(LOSS_STEP)) lost_step = LOSS_W'(LOSS_STEP);
+    else if (owed_above) lost_step = LOSS_W'(LOSS_STEP);
     else lost_step = owed_r[LOSS_W-1:0];
   end
 
+  // Select the sum or the difference at the end, since the loss flag drives many loads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
     end else if (lost_valid_r) begin
       owed_r <= owed_r + lost_extra_r;
     end else begin
-      owed_r <= owed_r - RING_COUNT_W'(lost_step);
+      owed_r <= owed_less_step;
     end
   end
 
@@ -256,9 +263,12 @@ module imc_alloc_ring
   // Count ring entries still held on chip, which stay in the ring until they are
   // handed out. The reported head includes them, so the ring read after FLUSH
   // leaves the ring image as FLUSH wrote it. The report takes two cycles, one
-  // for the difference and one for the wrap.
-  assign held_up   = (i_read_done && !i_read_error) ? HELD_W'(i_read_count) : '0;
-  assign held_down = HELD_W'(i_held_pop) + HELD_W'(i_stage_move);
+  // for the difference and one for the wrap. A pop comes late with the foreground
+  // take, so it only picks the count less one, from kept nets that synthesis does
+  // not fold together.
+  assign held_up = (i_read_done && !i_read_error) ? HELD_W'(i_read_count) : '0;
+  assign held_kept = ring_held_r + held_up - HELD_W'(i_stage_move);
+  assign held_kept_less = held_kept - HELD_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,7 +276,7 @@ module imc_alloc_ring
       head_less_held_r <= '0;
       ring_head_r <= '0;
     end else begin
-      ring_held_r <= ring_held_r + held_up - held_down;
+      ring_held_r <= i_held_pop ? held_kept_less : held_kept;
       head_less_held_r <= {1'b0, head_r} - 33'(ring_held_r);
       ring_head_r <= head_less_held_r[32] ? head_less_held_r[31:0] + i_ring_entries
                      : head_less_held_r[31:0];

@@ -162,9 +162,10 @@ module imc_mig
   logic [SLOTS-1:0] slot_taken;
   logic [READ_ID_W-1:0] ret_id;
   logic [SLOTS-1:0] slot_ret_pack;
+  logic [SLOTS-1:0] slot_code_err;
+  logic [SLOTS-1:0] slot_code_taken;
   line_t [SLOTS-1:0] slot_ret_line;
   addr_t [SLOTS-1:0] slot_ret_addr;
-  logic [SLOTS-1:0] slot_ret_code_valid;
   logic [SLOTS-1:0] slot_ret_write;
   logic [SLOTS-1:0] slot_ret_comp;
   logic [SLOTS-1:0] slot_ret_drop;
@@ -517,7 +518,6 @@ module imc_mig
       .o_ret_pack(slot_ret_pack[slot]),
       .o_ret_line(slot_ret_line[slot]),
       .o_ret_addr(slot_ret_addr[slot]),
-      .o_ret_code_valid(slot_ret_code_valid[slot]),
       .i_ret_write(slot_ret_write[slot]),
       .i_ret_comp(slot_ret_comp[slot]),
       .i_ret_drop(slot_ret_drop[slot]),
@@ -539,7 +539,9 @@ module imc_mig
       .o_b_line(slot_b_line[slot]),
       .o_free_valid(slot_free_valid[slot]),
       .o_free_chunk(slot_free_chunk[slot]),
-      .i_free_ready(slot_free_ready[slot])
+      .i_free_ready(slot_free_ready[slot]),
+      .o_code_err(slot_code_err[slot]),
+      .i_code_err_taken(slot_code_taken[slot])
     );
   end
 
@@ -628,7 +630,8 @@ module imc_mig
     .i_slot_ret_pack(slot_ret_pack),
     .i_slot_ret_line(slot_ret_line),
     .i_slot_ret_addr(slot_ret_addr),
-    .i_slot_ret_code_valid(slot_ret_code_valid),
+    .i_slot_code_err(slot_code_err),
+    .o_slot_code_taken(slot_code_taken),
     .o_slot_ret_write(slot_ret_write),
     .o_slot_ret_comp(slot_ret_comp),
     .o_slot_ret_drop(slot_ret_drop),

@@ -145,8 +145,9 @@ module imc_up_rd_order
   assign sel_idx = succ_any ? succ_tag : arb_idx;
 
   // Send the held pick, and load the next one, or none, as it leaves. An empty pick holds an
-  // all-zero grant, which the request mask relies on.
-  assign o_sel = i_rst_n && pick_valid_r && sel_room;
+  // all-zero grant, which the request mask relies on. Reset reaches the bank reads in the
+  // data buffer, not this select, which fans out to every entry.
+  assign o_sel = pick_valid_r && sel_room;
   assign sel_load = !pick_valid_r || o_sel;
 
   always_ff @(posedge i_clk) begin
@@ -204,8 +205,9 @@ module imc_up_rd_order
 
       // Link the old tail forward to the new operation. The tag is written even when the tail
       // leaves this cycle and no link is made, since it is read only with the valid flag, and
-      // so the wide tag enable does not wait for the returning lines.
-      if (i_alloc && pred_hit && tail_hit[r]) succ_valid_nxt[r] = 1'b1;
+      // so the wide tag enable does not wait for the returning lines. Only one entry is the
+      // tail, so its own match and leave decide the link, without the match of every entry.
+      if (i_alloc && tail_hit[r] && !o_leaving[r]) succ_valid_nxt[r] = 1'b1;
       if (i_alloc && tail_hit[r]) succ_tag_nxt[r] = i_alloc_tag;
 
       // Allocate
