@@ -308,9 +308,11 @@ Error registers
 The proof in ``formal/regs/`` drives the register block from a free APB
 requester, which keeps each transfer stable from its setup phase to its
 access phase, and from three error sources that may report in any cycle.
-A reference model written from the Errors section computes ERR_STATUS and
-ERR_COUNT, including writes to either register in the cycle of a report,
-writes that take the whole word whatever their strobes, and saturation.
+The block registers the reports at its inputs, so the reference takes each
+report a cycle after it arrives. A reference model written from the Errors
+section computes ERR_STATUS and ERR_COUNT, including writes to either register
+in the cycle a report reaches them, writes that take the whole word whatever
+their strobes, and saturation.
 ERR_ADDR is checked to hold the address of one of the reports of a cycle that
 found ERR_STATUS clear, or cleared to 0 by a write, and to stay unchanged
 otherwise.

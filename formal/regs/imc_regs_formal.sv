@@ -94,7 +94,8 @@ module imc_regs_formal
     end
   end
 
-  // Reference of the error registers, from the Errors section of the specification
+  // Reference of the error registers, from the Errors section of the specification. The
+  // block registers its report inputs, so the reports reach the registers a cycle later.
   logic write_status;
   logic write_count;
   logic [ERR_KINDS-1:0] clear;
@@ -105,6 +106,7 @@ module imc_regs_formal
   logic [ERR_KINDS-1:0] status_r;
   logic [31:0] count_r;
   logic capture_r;
+  err_report_t [SOURCES-1:0] report_r;
   err_report_t [SOURCES-1:0] capture_err_r;
   addr_t addr_before_r;
 
@@ -120,8 +122,8 @@ module imc_regs_formal
     seen = '0;
     reports = '0;
     for (int source = 0; source < SOURCES; source++) begin
-      if (i_err[source].valid) begin
-        seen[i_err[source].kind] = 1'b1;
+      if (report_r[source].valid) begin
+        seen[report_r[source].kind] = 1'b1;
         reports = reports + 1'b1;
       end
     end
@@ -133,12 +135,14 @@ module imc_regs_formal
       status_r  <= '0;
       count_r   <= '0;
       capture_r <= 1'b0;
+      for (int source = 0; source < SOURCES; source++) report_r[source].valid <= 1'b0;
     end else begin
+      report_r <= i_err;
       status_r  <= (status_r & ~clear) | seen;
       count_r   <= (total > COUNT_MAX) ? 32'hFFFF_FFFF : total[31:0];
       capture_r <= reports != '0 && (status_r & ~clear) == '0;
     end
-    capture_err_r <= i_err;
+    capture_err_r <= report_r;
     addr_before_r <= u_dut.err_addr_r;
   end
 

@@ -153,6 +153,9 @@ module imc_regs
   logic [CMD_COUNT-1:0] cmd_request;
   logic [CMD_COUNT-1:0] cmd_accept;
   logic [CMD_COUNT-1:0] cmd_refuse;
+  logic [ERR_SOURCES-1:0] report_valid_r;
+  logic [ERR_SOURCES-1:0][3:0] report_kind_r;
+  addr_t [ERR_SOURCES-1:0] report_addr_r;
   logic [ERR_KINDS-1:0] err_status_r;
   logic [ERR_KINDS-1:0] err_status_nxt;
   logic [ERR_KINDS-1:0] err_seen;
@@ -423,18 +426,39 @@ module imc_regs
     end
   end
 
-  // Count the reports of this cycle and pick the address of the lowest source
+  // Register the reports at the boundary before counting them. They come out of deep
+  // logic in their units, and counting them in the same cycle missed the clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_valid_r <= '0;
+    end else begin
+      for (int source = 0; source < ERR_SOURCES; source++) begin
+        report_valid_r[source] <= i_err[source].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      if (i_err[source].valid) begin
+        report_kind_r[source] <= i_err[source].kind;
+        report_addr_r[source] <= i_err[source].addr;
+      end
+    end
+  end
+
+  // Count the registered reports and pick the address of the lowest source
   always_comb begin
     err_seen = '0;
     err_any = 1'b0;
     err_reports = '0;
     err_first_addr = '0;
     for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
-      if (i_err[source].valid) begin
-        if (int'(i_err[source].kind) < ERR_KINDS) err_seen[i_err[source].kind] = 1'b1;
+      if (report_valid_r[source]) begin
+        if (int'(report_kind_r[source]) < ERR_KINDS) err_seen[report_kind_r[source]] = 1'b1;
         err_any = 1'b1;
         err_reports = err_reports + 1'b1;
-        err_first_addr = i_err[source].addr;
+        err_first_addr = report_addr_r[source];
       end
     end
   end
@@ -587,36 +611,45 @@ module imc_regs
       i_err[source].valid |-> int'(i_err[source].kind) < ERR_KINDS)
       else $error("error source %0d reports unknown kind %0d", source, i_err[source].kind);
   end
-  a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    err_any |=> err_status_r != '0 && err_count_r != '0)
-    else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
 
-  // Every report is counted and sets its bit, and ERR_ADDR takes the address of a report of
-  // the cycle that found ERR_STATUS clear
+  // A report reaches the registers a cycle after the port. Check that every report is counted
+  // and sets its bit then, and that ERR_ADDR takes the address of one that found ERR_STATUS clear.
   logic [ERR_SOURCES-1:0] err_valid;
-  err_report_t [ERR_SOURCES-1:0] err_past_r;
+  logic [ERR_SOURCES-1:0] err_arriving;
+  logic [ERR_KINDS-1:0] err_port_seen;
+  err_report_t [1:0][ERR_SOURCES-1:0] err_past_r;
   logic [ERR_SOURCES-1:0] err_addr_hit;
 
-  always_ff @(posedge i_clk) err_past_r <= i_err;
+  always_ff @(posedge i_clk) err_past_r <= {err_past_r[0], i_err};
 
   always_comb begin
+    err_port_seen = '0;
     for (int source = 0; source < ERR_SOURCES; source++) begin
       err_valid[source] = i_err[source].valid;
-      err_addr_hit[source] = err_past_r[source].valid && err_past_r[source].addr == err_addr_r;
+      err_arriving[source] = i_err[source].valid && i_rst_n;
+      if (err_arriving[source] && int'(i_err[source].kind) < ERR_KINDS) begin
+        err_port_seen[i_err[source].kind] = 1'b1;
+      end
+      err_addr_hit[source] = err_past_r[1][source].valid
+          && err_past_r[1][source].addr == err_addr_r;
     end
   end
 
+  a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |err_valid |-> ##2 err_status_r != '0 && err_count_r != '0)
+    else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
+
   a_err_counted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(write && addr_r == REG_ERR_COUNT)
-    |=> err_count_r == ((33'($past(err_count_r)) + 33'($countones($past(err_valid)))
+    |=> err_count_r == ((33'($past(err_count_r)) + 33'($countones($past(err_arriving, 2)))
                          > 33'(32'hFFFF_FFFF))
-                        ? '1 : $past(err_count_r) + 32'($countones($past(err_valid)))))
-    else $error("ERR_COUNT %0d does not add the reports of the last cycle", err_count_r);
+                        ? '1 : $past(err_count_r) + 32'($countones($past(err_arriving, 2)))))
+    else $error("ERR_COUNT %0d does not add the reports of two cycles before", err_count_r);
   a_err_bits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    err_any |=> (err_status_r & $past(err_seen)) == $past(err_seen))
+    |err_arriving |-> ##2 (err_status_r & $past(err_port_seen, 2)) == $past(err_port_seen, 2))
     else $error("a reported error kind has no bit in ERR_STATUS");
   a_err_addr_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    err_any && (err_status_r & ~err_clear) == '0 |=> |err_addr_hit)
+    $past(|err_arriving) && (err_status_r & ~err_clear) == '0 |=> |err_addr_hit)
     else $error("ERR_ADDR does not hold the address of a first report");
 `endif
   // verilog_format: on

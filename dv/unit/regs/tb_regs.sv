@@ -98,11 +98,13 @@ module tb_regs;
   end
 
 
-  // Reference model of the error registers, from the Errors section of the specification
+  // Reference model of the error registers, from the Errors section of the specification.
+  // The block registers its report inputs, so a report reaches the registers a cycle later.
   logic [ERR_KINDS-1:0] model_status;
   logic [31:0] model_count;
   addr_t model_addr_choices[$];
   int model_reports;
+  err_report_t [ERR_SOURCES-1:0] model_err;
 
   always @(posedge clk) begin
     logic access_write;
@@ -114,18 +116,20 @@ module tb_regs;
       model_status = '0;
       model_count = '0;
       model_addr_choices = '{40'd0};
+      model_err = '0;
     end else begin
       arrived.delete();
       access_write = psel && penable && pwrite;
       cleared = (access_write && paddr == REG_ERR_STATUS) ? ERR_KINDS'(pwdata) : '0;
       seen = '0;
       for (int source = 0; source < ERR_SOURCES; source++) begin
-        if (err[source].valid) begin
-          seen[err[source].kind] = 1'b1;
-          arrived.push_back(err[source].addr);
+        if (model_err[source].valid) begin
+          seen[model_err[source].kind] = 1'b1;
+          arrived.push_back(model_err[source].addr);
           model_reports++;
         end
       end
+      model_err = err;
       if (arrived.size() != 0 && (model_status & ~cleared) == '0) model_addr_choices = arrived;
       model_status = (model_status & ~cleared) | seen;
       total = (access_write && paddr == REG_ERR_COUNT) ? pwdata : model_count;
@@ -581,7 +585,8 @@ module tb_regs;
     err = '0;
   endtask
 
-  // An APB write with reports that arrive in its access phase
+  // An APB write with reports that reach the registers in its access phase, so they are
+  // driven in its setup phase
   task automatic write_with_reports(input logic [11:0] address, input logic [31:0] data,
                                     input logic [3:0] strobes,
                                     input err_report_t [ERR_SOURCES-1:0] reports);
@@ -590,7 +595,6 @@ module tb_regs;
     fork
       apb(1'b1, address, data, strobes, unused_value, error);
       begin
-        @(negedge clk);
         @(negedge clk);
         err = reports;
         @(negedge clk);
@@ -687,20 +691,37 @@ module tb_regs;
     write_with_reports(REG_ERR_STATUS, 1 << ERR_MIG_READ, 4'hF, reports);
     expect_error_registers("report of the bit being cleared");
 
-    // A report in the cycle before a clear is cleared with the rest
+    // A report that reaches the registers in the setup phase of a clear is cleared with the rest
     reports = '0;
     reports[1] = report(ERR_CODE, ++serial);
+    @(negedge clk);
+    err = reports;
     fork
       write_reg(REG_ERR_STATUS, 32'h1FF);
       begin
-        @(negedge clk);
-        err = reports;
         @(negedge clk);
         err = '0;
       end
     join
     expect_error_registers("report in the setup phase of a clear");
     if (model_status !== '0) fail("clear did not clear a report of the cycle before");
+
+    // A report driven in the access phase of a clear reaches the registers after it
+    reports = '0;
+    reports[3] = report(ERR_RING, ++serial);
+    fork
+      write_reg(REG_ERR_STATUS, 32'h1FF);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        err = reports;
+        @(negedge clk);
+        err = '0;
+      end
+    join
+    expect_error_registers("report driven in the access phase of a clear");
+    if (model_status !== ERR_KINDS'(1 << ERR_RING))
+      fail("model lost a report that followed a clear");
 
     // A write stores its value and reports of the same cycle add to it
     write_reg(REG_ERR_COUNT, 32'd1000);
