@@ -61,6 +61,7 @@ module imc_decomp
   logic [LINE_BYTES-1:0][BASE_COUNT_W-1:0] rank;
   data_t [DELTA_VARIANTS-1:0] delta_line;
   data_t base_line;
+  logic [7:0] payload_byte;
   data_t expanded;
   logic expand_error;
   logic base_code;
@@ -194,33 +195,39 @@ module imc_decomp
     );
 
     // Add each delta to the low bits, and take the high bits by its sign and carry
+    // The adder always takes the base, and an element against a zero base picks the bare
+    // delta after it. This keeps the zero-base bit and its fanout out of the carry chain.
     for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
       logic [DELTA_W-1:0] delta;
-      logic [DELTA_W-1:0] addend;
+      logic [DELTA_W-1:0] sum;
       logic [DELTA_W-1:0] low;
       logic [HIGH_W-1:0] high;
       logic carry;
       logic sign;
 
-      assign delta  = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
-      assign sign   = delta[DELTA_W-1];
-      assign addend = zero_base[element] ? DELTA_W'(0) : base[DELTA_W-1:0];
+      assign delta = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
+      assign sign  = delta[DELTA_W-1];
 
       imc_comp_adder #(
         .WIDTH(DELTA_W)
       ) u_add (
         .i_a(delta),
-        .i_b(addend),
+        .i_b(base[DELTA_W-1:0]),
         .i_carry(1'b0),
-        .o_sum(low),
+        .o_sum(sum),
         .o_carry(carry)
       );
 
       always_comb begin
-        if (zero_base[element]) high = {HIGH_W{sign}};
-        else if (carry == sign) high = base[ELEMENT_W-1:DELTA_W];
-        else if (carry) high = high_up;
-        else high = high_down;
+        if (zero_base[element]) begin
+          low  = delta;
+          high = {HIGH_W{sign}};
+        end else begin
+          low = sum;
+          if (carry == sign) high = base[ELEMENT_W-1:DELTA_W];
+          else if (carry) high = high_up;
+          else high = high_down;
+        end
       end
 
       assign delta_line[variant][element*ELEMENT_W+:ELEMENT_W] = {high, low};
@@ -237,17 +244,17 @@ module imc_decomp
   end
 
   // Expand the BASE codes against the page's base line
+  // Select the payload byte as an AND-OR over the decoded rank, so the 40 payloads form
+  // no priority chain
   always_comb begin
     for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
-      base_line[byte_index*8+:8] = i_base_data[byte_index*8+:8];
-      if (s1_slot_r[byte_index]) begin
-        base_line[byte_index*8+:8] = '0;
-        for (int payload = 0; payload < BASE_PAYLOAD_BYTES; payload++) begin
-          if (rank[byte_index] == BASE_COUNT_W'(payload)) begin
-            base_line[byte_index*8+:8] = s1_slot_r[(BASE_MASK_BITS/8+payload)*8+:8];
-          end
-        end
+      payload_byte = '0;
+      for (int payload = 0; payload < BASE_PAYLOAD_BYTES; payload++) begin
+        payload_byte = payload_byte | ({8{rank[byte_index] == BASE_COUNT_W'(payload)}}
+            & s1_slot_r[(BASE_MASK_BITS/8+payload)*8+:8]);
       end
+      base_line[byte_index*8+:8] = s1_slot_r[byte_index] ? payload_byte
+          : i_base_data[byte_index*8+:8];
     end
   end
 
