@@ -155,7 +155,7 @@ module imc_tracker_rd
   logic [WIDX_W-1:0] src_tag;
   logic mrsp_rd;
   logic [RIDX_W-1:0] mrsp_tag;
-  logic park_hit;
+  logic [READ_TRACKERS-1:0] park_hit;
   logic park_fail;
   logic [1:0][RIDX_W-1:0] data_tag;
   logic [1:0][READ_TRACKERS-1:0] port_hit;
@@ -213,7 +213,6 @@ module imc_tracker_rd
     .i_mshr(mshr_r),
     .i_mrsp_reason(i_mrsp.reason),
     .i_mrsp_mshr(i_mrsp.mshr),
-    .i_mrsp_tag(mrsp_tag),
     .i_wake(i_wake),
     .i_wake_prev(i_wake_prev),
     .o_wake_hit(wake_hit),
@@ -430,7 +429,7 @@ module imc_tracker_rd
               state_nxt[r] = RD_READY;
               zero_nxt[r]  = 1'b1;
               resp_nxt[r]  = RESP_SLVERR;
-            end else if (park_hit) begin
+            end else if (park_hit[r]) begin
               state_nxt[r]  = RD_LOOKUP;
               replay_nxt[r] = 1'b1;
             end else begin

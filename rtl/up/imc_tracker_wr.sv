@@ -177,7 +177,7 @@ module imc_tracker_wr
   logic mrsp_rmw;
   logic mrsp_wr;
   logic [WIDX_W-1:0] mrsp_tag;
-  logic park_hit;
+  logic [WRITE_TRACKERS-1:0] park_hit;
   logic park_fail;
   logic [1:0] rmw_ok;
   logic [1:0][WIDX_W-1:0] rmw_tag;
@@ -261,7 +261,6 @@ module imc_tracker_wr
     .i_mshr(mshr_r),
     .i_mrsp_reason(i_mrsp.reason),
     .i_mrsp_mshr(i_mrsp.mshr),
-    .i_mrsp_tag(mrsp_tag),
     .i_wake(i_wake),
     .i_wake_prev(i_wake_prev),
     .o_wake_hit(wake_hit),
@@ -516,7 +515,7 @@ module imc_tracker_wr
               state_nxt[w] = WR_DONE;
               fail_nxt[w]  = 1'b1;
               resp_nxt[w]  = RESP_SLVERR;
-            end else if (park_hit) begin
+            end else if (park_hit[w]) begin
               state_nxt[w]  = WR_LOOKUP;
               replay_nxt[w] = 1'b1;
             end else begin
@@ -546,7 +545,7 @@ module imc_tracker_wr
             if (park_fail) begin
               state_nxt[w] = WR_DONE;
               resp_nxt[w]  = RESP_SLVERR;
-            end else if (park_hit) begin
+            end else if (park_hit[w]) begin
               state_nxt[w]  = WR_COMP;
               replay_nxt[w] = 1'b1;
             end else begin

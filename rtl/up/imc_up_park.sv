@@ -4,8 +4,7 @@ module imc_up_park
   import imc_pkg::*;
 #(
   parameter int unsigned N = 8,
-  parameter int unsigned PAGE_BITS = 24,
-  localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+  parameter int unsigned PAGE_BITS = 24
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -18,7 +17,6 @@ module imc_up_park
   // Metadata answer that parks an entry
   input logic [2:0] i_mrsp_reason,
   input logic [2:0] i_mrsp_mshr,
-  input logic [IDX_W-1:0] i_mrsp_tag,
 
   // Wake events of this cycle and the last
   input wake_t i_wake,
@@ -28,15 +26,14 @@ module imc_up_park
   output logic [N-1:0] o_wake_hit,
   output logic [N-1:0] o_wake_fail,
 
-  // Answer that is woken as it arrives
-  output logic o_park_hit,
+  // Answer that is woken as it arrives, by the entry it would park
+  output logic [N-1:0] o_park_hit,
   output logic o_park_fail
 );
 
   logic [N-1:0] unlock_now;
   logic [N-1:0] unlock_prev_r;
-  logic [PAGE_BITS-1:0] mrsp_page;
-  logic mrsp_unlock_now;
+  logic park_lock;
   logic park_hit_now;
   logic park_fail_now;
   logic park_hit_prev;
@@ -54,16 +51,13 @@ module imc_up_park
     else unlock_prev_r <= unlock_now;
   end
 
-  // Check an answer against this cycle's and last cycle's events. The answer's page is
-  // selected from flops and compared on its own, because the unlocked page comes late and
-  // a select among the entries' matches would follow it.
-  assign mrsp_page = i_page[i_mrsp_tag];
-  assign mrsp_unlock_now = i_wake.unlock && (i_wake.unlock_page == PAGE_W'(mrsp_page));
-
+  // Check an answer against this cycle's and last cycle's events. Events that name no page
+  // are matched once for the answer. A page unlock is matched per entry, from the entry's own
+  // compare, so no select by the answer's tag comes before the wide fan-out to the entries.
   imc_up_wake u_park_now (
     .i_reason(i_mrsp_reason),
     .i_mshr(i_mrsp_mshr),
-    .i_unlock_match(mrsp_unlock_now),
+    .i_unlock_match(1'b0),
     .i_wake(i_wake),
     .o_hit(park_hit_now),
     .o_fail(park_fail_now)
@@ -72,15 +66,23 @@ module imc_up_park
   imc_up_wake u_park_prev (
     .i_reason(i_mrsp_reason),
     .i_mshr(i_mrsp_mshr),
-    .i_unlock_match(unlock_prev_r[i_mrsp_tag]),
+    .i_unlock_match(1'b0),
     .i_wake(i_wake_prev),
     .o_hit(park_hit_prev),
     .o_fail(park_fail_prev)
   );
 
-  assign o_park_hit  = park_hit_now || park_hit_prev;
+  assign park_lock = (i_mrsp_reason == 3'(PARK_LOCK));
 
-  // Take the earlier of two matching events, since it is the one that woke the entry
+  always_comb begin
+    for (int e = 0; e < N; e++) begin
+      o_park_hit[e] = park_hit_now || park_hit_prev
+                      || park_lock && (unlock_now[e] || unlock_prev_r[e]);
+    end
+  end
+
+  // Take the earlier of two matching events, since it is the one that woke the entry. An
+  // unlock never fails, so the page match plays no part here.
   assign o_park_fail = park_hit_prev ? park_fail_prev : park_fail_now;
 
   // Match parked entries against this cycle's events
