@@ -55,6 +55,10 @@ module imc_up_rd_order
   logic [RIDX_W-1:0] succ_tag_r[READ_TRACKERS];
   logic [RIDX_W-1:0] succ_tag_nxt[READ_TRACKERS];
 
+  logic link_valid_r;
+  logic [READ_TRACKERS-1:0] link_onehot_r;
+  logic [RIDX_W-1:0] link_tag_r;
+  logic [ID_W-1:0] link_id_r;
   logic [READ_TRACKERS-1:0] tail_hit;
   logic [RIDX_W-1:0] pred_hit_tag;
   logic pred_hit;
@@ -173,10 +177,28 @@ module imc_up_rd_order
   // Mark the entries that move to the R output this cycle
   assign o_leaving  = (o_sel ? pick_grant_r : '0) | bypass_vec;
 
-  // Find the tail of the new operation's ID
+  // Hold a new operation for a cycle before it is linked behind its ID's tail, so the ID
+  // that comes straight from the address channel reaches only these flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_valid_r  <= 1'b0;
+      link_onehot_r <= '0;
+    end else begin
+      link_valid_r  <= i_alloc;
+      link_onehot_r <= i_alloc ? i_alloc_onehot : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_tag_r <= i_alloc_tag;
+    link_id_r  <= i_alloc_id;
+  end
+
+  // Find the tail of the held operation's ID. The held operation becomes a tail only as it
+  // is linked, so it never matches itself.
   always_comb begin
     for (int r = 0; r < READ_TRACKERS; r++) begin
-      tail_hit[r] = tail_r[r] && (id_r[r] == i_alloc_id);
+      tail_hit[r] = tail_r[r] && (id_r[r] == link_id_r);
     end
     pred_hit_tag = read_index(tail_hit);
     pred_hit = (|tail_hit) && !(|(tail_hit & o_leaving));
@@ -199,24 +221,30 @@ module imc_up_rd_order
         pred_valid_nxt[r] = 1'b0;
       end
 
-      // Drop the tail of a leaving entry, and hand the ID tail to the new operation
+      // Drop the tail of a leaving entry, and hand the ID tail to the held operation
       if (o_leaving[r]) tail_nxt[r] = 1'b0;
-      if (i_alloc && tail_hit[r]) tail_nxt[r] = 1'b0;
+      if (link_valid_r && tail_hit[r]) tail_nxt[r] = 1'b0;
 
-      // Link the old tail forward to the new operation. The tag is written even when the tail
+      // Link the old tail forward to the held operation. The tag is written even when the tail
       // leaves this cycle and no link is made, since it is read only with the valid flag, and
       // so the wide tag enable does not wait for the returning lines. Only one entry is the
       // tail, so its own match and leave decide the link, without the match of every entry.
-      if (i_alloc && tail_hit[r] && !o_leaving[r]) succ_valid_nxt[r] = 1'b1;
-      if (i_alloc && tail_hit[r]) succ_tag_nxt[r] = i_alloc_tag;
+      if (link_valid_r && tail_hit[r] && !o_leaving[r]) succ_valid_nxt[r] = 1'b1;
+      if (link_valid_r && tail_hit[r]) succ_tag_nxt[r] = link_tag_r;
 
-      // Allocate
-      if (i_alloc && i_alloc_onehot[r]) begin
-        id_nxt[r] = i_alloc_id;
-        last_nxt[r] = i_alloc_last;
+      // Link the held operation behind the old tail, and make it the tail
+      if (link_onehot_r[r]) begin
         pred_valid_nxt[r] = pred_hit;
         pred_tag_nxt[r] = pred_hit_tag;
         tail_nxt[r] = 1'b1;
+      end
+
+      // Allocate, and keep the line from leaving until it is linked
+      if (i_alloc && i_alloc_onehot[r]) begin
+        id_nxt[r] = i_alloc_id;
+        last_nxt[r] = i_alloc_last;
+        pred_valid_nxt[r] = 1'b1;
+        tail_nxt[r] = 1'b0;
         succ_valid_nxt[r] = 1'b0;
       end
     end
@@ -260,8 +288,22 @@ module imc_up_rd_order
     else $error("read line linked behind a pick it does not follow");
   end
   a_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $countones(tail_hit) <= 1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid_r |-> $countones(
+      tail_hit
+  ) <= 1)
   else $error("two tails for one ID");
+  a_link_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid_r |-> $onehot(
+      link_onehot_r
+  ) && link_onehot_r[link_tag_r])
+  else $error("held read operation names no single entry");
+  a_link_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_valid_r |-> pred_valid_r[link_tag_r] && !tail_r[link_tag_r] && !o_leaving[link_tag_r])
+  else $error("read operation free to leave before it is linked");
+  a_link_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !link_valid_r |-> link_onehot_r == '0)
+  else $error("held read operation without its valid flag");
 `endif
 
 endmodule
