@@ -50,6 +50,7 @@ module imc_dn_wr_arb
   source_e owner_r;
   logic ring_turn_r;
   logic w_free;
+  logic aw_free;
   logic can_start;
   logic high_waiting;
   logic mig_first;
@@ -59,12 +60,17 @@ module imc_dn_wr_arb
   logic mig_take;
   logic take;
   logic start;
+  logic wb_first;
+  logic ring_first;
+  logic fg_first;
+  logic mig_pick;
   source_e pick_source;
   dn_w_t pick;
 
   // A new request needs room for both its address and its first beat
   assign w_free = !w_valid_r || i_wready;
-  assign can_start = !i_quiet && !burst_r && w_free && (!aw_valid_r || i_awready);
+  assign aw_free = !aw_valid_r || i_awready;
+  assign can_start = !i_quiet && !burst_r && w_free && aw_free;
   assign high_waiting = i_wb_valid || i_ring_valid;
 
   // Write-backs and ring writes first, and a started burst keeps its grant
@@ -90,25 +96,24 @@ module imc_dn_wr_arb
   assign take = wb_take || ring_take || fg_take || mig_take;
   assign start = take && !burst_r;
 
-  // Select the granted beat
+  // Select the beat that would be granted from the valids and turns alone. The ports' readies
+  // only decide whether it is taken, so they stay off the select of the wide payload.
+  assign wb_first = i_wb_valid && (!i_ring_valid || !ring_turn_r);
+  assign ring_first = i_ring_valid && (!i_wb_valid || ring_turn_r);
+  assign fg_first = i_fg_valid && !high_waiting && (!i_mig_valid || !mig_first);
+  assign mig_pick = !wb_first && !ring_first && !fg_first;
+
   always_comb begin
-    case (1'b1)
-      wb_take: begin
-        pick = i_wb;
-        pick_source = SRC_WRITE_BACK;
-      end
-      ring_take: begin
-        pick = i_ring;
-        pick_source = SRC_RING;
-      end
-      mig_take: begin
-        pick = i_mig;
-        pick_source = SRC_MIGRATION;
-      end
-      default: begin
-        pick = i_fg;
-        pick_source = SRC_FG_WRITE;
-      end
+    if (burst_r) pick_source = owner_r;
+    else if (wb_first) pick_source = SRC_WRITE_BACK;
+    else if (ring_first) pick_source = SRC_RING;
+    else if (mig_pick) pick_source = SRC_MIGRATION;
+    else pick_source = SRC_FG_WRITE;
+    case (pick_source)
+      SRC_WRITE_BACK: pick = i_wb;
+      SRC_RING: pick = i_ring;
+      SRC_MIGRATION: pick = i_mig;
+      default: pick = i_fg;
     endcase
   end
 
@@ -144,13 +149,15 @@ module imc_dn_wr_arb
     end
   end
 
+  // Load the payload registers whenever they are free, so their enables follow the ports alone.
+  // A load without a grant leaves its valid low.
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (aw_free) begin
       aw_id_r   <= pick.id;
       aw_addr_r <= pick.addr;
       aw_len_r  <= pick.len;
     end
-    if (take) begin
+    if (w_free) begin
       w_data_r <= pick.data;
       w_strb_r <= pick.strb;
       w_last_r <= pick.last;
@@ -174,6 +181,10 @@ module imc_dn_wr_arb
   a_quiet_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_quiet |-> !take)
     else $error("write granted during the quiet period");
+  a_pick_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> (pick_source == SRC_WRITE_BACK && wb_take) || (pick_source == SRC_RING && ring_take)
+             || (pick_source == SRC_MIGRATION && mig_take) || (pick_source == SRC_FG_WRITE && fg_take))
+    else $error("payload select differs from the grant");
   a_burst_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && burst_r |-> pick_source == owner_r)
     else $error("burst beat from another requester");
