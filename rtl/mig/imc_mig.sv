@@ -143,6 +143,8 @@ module imc_mig
   logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_count;
   logic [SLOTS-1:0][COUNT_W-1:0] slot_claim_present;
   logic [SLOTS-1:0] slot_claim_full;
+  logic [SLOTS-1:0] slot_unpack_wait;
+  logic [SLOTS-1:0] claim_full;
   logic [SLOTS-1:0] slot_take;
   logic [SLOTS-1:0] slot_take_gnt;
   logic [SLOTS-1:0] slot_release_valid;
@@ -287,8 +289,9 @@ module imc_mig
     .o_policy_pop(policy_pop),
     .i_slot_active(slot_active),
     .i_slot_mergeable(slot_mergeable),
-    .i_slot_claim_wait(slot_claim_req & ~slot_claim_full),
+    .i_slot_claim_wait(slot_claim_req & ~claim_full),
     .i_slot_req(slot_req),
+    .o_unpack_wait(slot_unpack_wait),
     .o_start(slot_start),
     .o_start_req(start_req),
     .o_merge_full(slot_merge_full),
@@ -297,6 +300,9 @@ module imc_mig
     .o_empty(queue_empty),
     .o_walk_pending(walk_pending)
   );
+
+  // A slot whose page a write's unpack waits for claims as that unpack does
+  assign claim_full = slot_claim_full | slot_unpack_wait;
 
   // Policy requests from hot and evicted pages
   imc_mig_policy #(
@@ -552,7 +558,7 @@ module imc_mig
     .i_slot_claim_valid(slot_claim_valid),
     .i_slot_claim_count(slot_claim_count),
     .i_slot_claim_present(slot_claim_present),
-    .i_slot_claim_full(slot_claim_full),
+    .i_slot_claim_full(claim_full),
     .o_slot_claim_turn(slot_claim_turn),
     .o_slot_claim_gnt(slot_claim_gnt),
     .i_slot_take(slot_take),

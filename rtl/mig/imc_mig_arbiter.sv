@@ -104,9 +104,10 @@ module imc_mig_arbiter
   assign o_ref_dec_valid = i_slot_ref_dec[unlock_pick];
   assign o_ref_dec_idx   = i_slot_ref_dec_idx[unlock_pick];
 
-  // One slot at a time claims its chunks. A write's unpack takes the turn from a claim
-  // that waits above the reserve, since only the unpack may use the reserve; the
-  // allocator then briefly sees the larger need, which is safe.
+  // One slot at a time claims its chunks. A claim that may use the reserve (a write's
+  // unpack, or an operation on the page that one waits for) takes the turn from a claim
+  // that waits above the reserve; the allocator then briefly sees the larger need, which
+  // is safe.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_owner_valid_r <= 1'b0;

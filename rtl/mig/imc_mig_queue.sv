@@ -37,6 +37,7 @@ module imc_mig_queue
   input logic [SLOTS-1:0] i_slot_mergeable,
   input logic [SLOTS-1:0] i_slot_claim_wait,
   input mig_req_t [SLOTS-1:0] i_slot_req,
+  output logic [SLOTS-1:0] o_unpack_wait,
   output logic [SLOTS-1:0] o_start,
   output mig_req_t o_start_req,
   output logic [SLOTS-1:0] o_merge_full,
@@ -87,6 +88,8 @@ module imc_mig_queue
   page_t unpack_page_r[UNPACK_DEPTH];
   logic unpack_take;
   logic [UNPACK_DEPTH-1:0] unpack_match;
+  logic [SLOTS-1:0] unpack_wait;
+  logic [SLOTS-1:0] unpack_wait_r;
   logic [SLOTS-1:0] unpack_match_slot;
   logic unpack_merge;
   logic unpack_push;
@@ -150,6 +153,27 @@ module imc_mig_queue
   end
 
   assign unpack_go = (unpack_ready != '0) && slot_free;
+
+  // Tell a slot that a write's unpack waits for its page, so that its claim may use the
+  // reserve. Otherwise an operation waiting for chunks above the reserve would hold the
+  // unpack back for good. An operation on a full page frees at least the chunks it takes.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unpack_wait[slot] = i_unpack_valid && (i_unpack_page == i_slot_req[slot].page);
+      for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+        if (unpack_valid_r[entry] && (unpack_page_r[entry] == i_slot_req[slot].page)) begin
+          unpack_wait[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unpack_wait_r <= '0;
+    else unpack_wait_r <= i_slot_active & unpack_wait;
+  end
+
+  assign o_unpack_wait = unpack_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,6 +378,20 @@ module imc_mig_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (unpack_ready != '0) && slot_free |-> (o_start != '0) && o_start_req.full)
   else $error("request started ahead of a write's unpack");
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_wait_check
+    a_unpack_wait_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_slot_active[slot] && page_waits(unpack_valid_r, unpack_page_r, i_slot_req[slot].page)
+    ) |-> o_unpack_wait[slot])
+    else
+      $error("slot %0d claims above the reserve while a write's unpack waits for its page", slot);
+    a_unpack_wait_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unpack_wait[slot] |-> $past(
+        i_slot_active[slot]
+    ))
+    else $error("write unpack waits on slot %0d, which was idle", slot);
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_start & i_slot_active) == '0)
   else $error("request started on a busy slot");
@@ -362,6 +400,14 @@ module imc_mig_queue
     (o_start != '0) |-> !((i_slot_active[0] && (i_slot_req[0].page == o_start_req.page))
                           || (i_slot_active[1] && (i_slot_req[1].page == o_start_req.page))))
   else $error("request started on a page that a slot works on");
+
+  function automatic logic page_waits(logic [UNPACK_DEPTH-1:0] valid, page_t pages[UNPACK_DEPTH],
+                                      page_t page);
+    page_waits = 1'b0;
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      if (valid[entry] && (pages[entry] == page)) page_waits = 1'b1;
+    end
+  endfunction
 
   function automatic logic unpack_pages_distinct(logic [UNPACK_DEPTH-1:0] valid,
                                                  page_t pages[UNPACK_DEPTH]);

@@ -1138,6 +1138,37 @@ module tb_mig;
     unpack_valid = 1'b0;
   endtask
 
+  // Unlocks and refused locks of each page, which wake the writes parked on it
+  int page_wakes[PAGES];
+  always @(posedge clk) begin
+    if (rst_n && unlock_valid && unlock_ready) page_wakes[unlock_page]++;
+    if (rst_n && lock_gnt_valid && lock_gnt_error) page_wakes[u_dut.slot_req[lock_gnt_slot].page]++;
+  end
+
+  // One write to a page that has no room, as the metadata cache handles it: it asks for an
+  // unpack while the page is PACKED with eight chunks and unlocked, parks until the page is
+  // unlocked or its lock refused, and looks again. It must be placed within a bound.
+  task automatic write_to_full(int page, int limit, string name, output int asks);
+    int start;
+    int seen;
+    start = cycle;
+    asks  = 0;
+    while (meta[page].header.state == PAGE_PACKED && meta[page].header.chunks == PAGE_CHUNKS) begin
+      seen = page_wakes[page];
+      if (!locked[page]) begin
+        request_unpack(page);
+        asks++;
+      end
+      while (page_wakes[page] == seen && cycle < start + limit) @(negedge clk);
+      if (page_wakes[page] == seen) begin
+        fail($sformatf("%s: write to page %0d still parked after %0d cycles", name, page, limit));
+        return;
+      end
+    end
+    $display("[%0d] %s: write to page %0d placed after %0d cycles and %0d requests", cycle, name,
+             page, cycle - start, asks);
+  endtask
+
   // Request an unpack that must be taken within a bound; a late one is still handed over
   task automatic request_unpack_within(int page, int limit, string name);
     int waited;
@@ -1409,6 +1440,8 @@ module tb_mig;
   int with_base;
   int without_base;
   int start_cycle;
+  int asks;
+  bit stuck;
   int earlier;
   int grants_before;
   entry_t saved;
@@ -1784,6 +1817,48 @@ module tb_mig;
     free_count = 100000;
     while (walk_busy) @(negedge clk);
     wait_idle();
+
+    // A write's unpack behind a walker visit of its own page that waits for chunks above the
+    // reserve. The visit's claim may use the reserve while the unpack waits, so both finish.
+    $display("[%0d] write unpack behind a claim above the reserve on its page", cycle);
+    make_page(20, 1);
+    while (grace_due.size() != 0) @(negedge clk);
+    free_count = RESERVE + 3;
+    clear_visits();
+    mark_commands();
+    cmd_args.walk_first = page_t'(20);
+    cmd_args.walk_count = 1;
+    pulse(walk_start);
+    start_cycle = cycle;
+    while (!(u_dut.slot_claim_req != '0 && u_dut.slot_req[u_dut.slot_claim_req[1]].page == 20)
+           && cycle < start_cycle + 200) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (u_dut.slot_claim_req == '0 || claim_full)
+      fail("walker visit not waiting above the reserve");
+    write_to_full(20, 5000, "claim above the reserve", asks);
+    stuck = (meta[20].header.state != PAGE_UNPACKED);
+    if (stuck) begin
+      free_count = 100000;
+      fail("write unpack held behind its page's claim above the reserve");
+    end
+    while (walk_busy) @(negedge clk);
+    wait_idle();
+    expect_commands("WALK with a write unpack on its page", 0, 0, 1, 0, 0, 0);
+    if (visits[20] != 2 || entry_writes[20] != 1 || asks != 2) begin
+      fail($sformatf(
+           "page 20 locked %0d times and written %0d times for %0d requests, expected 2, 1 and 2",
+           visits[20],
+           entry_writes[20],
+           asks
+           ));
+    end
+    while (grace_due.size() != 0) @(negedge clk);
+    if (!stuck && free_count != RESERVE + 3) begin
+      fail($sformatf("free count %0d after the unpack of a full page", free_count));
+    end
+    free_count = 100000;
 
     $display("[%0d] base lines: commit packs against region bases", cycle);
     base_a = 5;
