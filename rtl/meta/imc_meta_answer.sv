@@ -66,6 +66,7 @@ module imc_meta_answer
 
   // Locks
   input logic   i_unlock_done,
+  input logic   i_unlock_write,
   input page_t  i_unlock_page,
   input logic   i_lock_grant,
   input logic   i_lock_grant_slot,
@@ -107,6 +108,7 @@ module imc_meta_answer
 );
 
   logic unpack_want;
+  logic unpack_drop;
   logic unpack_valid_r;
   page_t unpack_page_r;
   logic mrsp_valid_r;
@@ -141,6 +143,10 @@ module imc_meta_answer
   // A write to a full page asks for an unpack, one request at a time
   assign unpack_want = i_l1_fire && i_place_write && (i_place == PL_UNPACK)
                        && !(unpack_valid_r && !i_unpack_ready);
+
+  // Drop a request whose page a page operation has just rewritten. The writes parked on it
+  // are woken by that unlock and ask again if the page is still full.
+  assign unpack_drop = i_unlock_done && i_unlock_write && (unpack_page_r == i_unlock_page);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,7 +184,7 @@ module imc_meta_answer
       grow_r <= i_chunk_take;
       inval_done_r <= i_inval_now;
       flush_done_r <= i_flush_end;
-      if (unpack_valid_r && i_unpack_ready) unpack_valid_r <= 1'b0;
+      if ((unpack_valid_r && i_unpack_ready) || unpack_drop) unpack_valid_r <= 1'b0;
       if (unpack_want) unpack_valid_r <= 1'b1;
     end
   end
@@ -338,10 +344,16 @@ module imc_meta_answer
   else $error("lock grant and refusal in one cycle");
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpack_valid && !i_unpack_ready |=> o_unpack_valid && $stable(
+    o_unpack_valid && !i_unpack_ready && !unpack_drop |=> o_unpack_valid && $stable(
       o_unpack_page
   ))
   else $error("unpack request changed while stalled");
+  a_unpack_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unpack_valid && unpack_drop |=> !(o_unpack_valid && (o_unpack_page == $past(
+      i_unlock_page
+  ))))
+  else $error("unpack request kept after its page's entry was written");
 `endif
 
 endmodule

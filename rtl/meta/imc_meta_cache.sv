@@ -1019,6 +1019,7 @@ module imc_meta_cache
     .i_wb_err_addr(wb_err_addr),
     .i_wb_done(wb_done_valid),
     .i_unlock_done(unlock_done),
+    .i_unlock_write(unlock_write_r),
     .i_unlock_page(i_unlock_page),
     .i_lock_grant(rd_pending_r && rd_to_lock_r),
     .i_lock_grant_slot(rd_lock_slot_r),

@@ -291,6 +291,8 @@ module imc_mig
     .i_slot_mergeable(slot_mergeable),
     .i_slot_claim_wait(slot_claim_req & ~claim_full),
     .i_slot_req(slot_req),
+    .i_written_valid(o_unlock_valid && i_unlock_ready && o_unlock_write),
+    .i_written_page(o_unlock_page),
     .o_unpack_wait(slot_unpack_wait),
     .o_start(slot_start),
     .o_start_req(start_req),

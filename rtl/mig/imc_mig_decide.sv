@@ -28,6 +28,7 @@ module imc_mig_decide
 );
 
   logic packed_page;
+  logic full_page;
   logic has_chunks;
   logic base_retiring;
   logic usable_base;
@@ -38,6 +39,7 @@ module imc_mig_decide
   // Page state and the region's target
   assign packed_page = (i_header.state == PAGE_PACKED);
   assign has_chunks = (i_header.chunks != '0);
+  assign full_page = (i_header.chunks == COUNT_W'(PAGE_CHUNKS));
   assign base_retiring = i_header.base_valid && i_base_retiring[i_header.base_idx];
   assign usable_base = i_region.hit && i_region.base_enable && i_base_usable[i_region.base_idx];
   assign target_base = usable_base && has_chunks;
@@ -52,7 +54,8 @@ module imc_mig_decide
     o_run = 1'b0;
     unique case (i_kind)
       OP_UNPACK: begin
-        o_run = packed_page && (i_full || i_cmd || unpack_target);
+        // A write's unpack is needed only while the page still holds eight chunks
+        o_run = packed_page && ((i_full && full_page) || i_cmd || unpack_target);
       end
       OP_PACK: begin
         o_run = !packed_page && (i_cmd || (i_region.hit && (i_region.mode != MODE_UNCOMPRESSED)));

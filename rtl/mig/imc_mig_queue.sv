@@ -37,6 +37,8 @@ module imc_mig_queue
   input logic [SLOTS-1:0] i_slot_mergeable,
   input logic [SLOTS-1:0] i_slot_claim_wait,
   input mig_req_t [SLOTS-1:0] i_slot_req,
+  input logic i_written_valid,
+  input page_t i_written_page,
   output logic [SLOTS-1:0] o_unpack_wait,
   output logic [SLOTS-1:0] o_start,
   output mig_req_t o_start_req,
@@ -88,6 +90,9 @@ module imc_mig_queue
   page_t unpack_page_r[UNPACK_DEPTH];
   logic unpack_take;
   logic [UNPACK_DEPTH-1:0] unpack_match;
+  logic written_valid_r;
+  page_t written_page_r;
+  logic [UNPACK_DEPTH-1:0] unpack_drop;
   logic [SLOTS-1:0] unpack_wait;
   logic [SLOTS-1:0] unpack_wait_r;
   logic [SLOTS-1:0] unpack_match_slot;
@@ -107,10 +112,35 @@ module imc_mig_queue
   assign o_unpack_ready = i_rst_n && (unpack_valid_r != '1);
   assign unpack_take = i_unpack_valid && o_unpack_ready;
 
+  // Drop the waiting unpack of a page whose entry a slot has just written. Every write parked
+  // on it is woken by that unlock and asks again if the page is still full. The request in the
+  // metadata cache's register is dropped by the same unlock, and one taken in the cycle of the
+  // unlock is dropped here a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_valid_r <= 1'b0;
+    end else begin
+      written_valid_r <= i_written_valid;
+    end
+  end
+
+  // Pages need no reset
+  always_ff @(posedge i_clk) begin
+    written_page_r <= i_written_page;
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      unpack_drop[entry] = written_valid_r && unpack_valid_r[entry]
+                           && (unpack_page_r[entry] == written_page_r);
+    end
+  end
+
   // Join a waiting request for the page, or a slot that will unpack it and has not yet decided
   always_comb begin
     for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
-      unpack_match[entry] = unpack_valid_r[entry] && (unpack_page_r[entry] == i_unpack_page);
+      unpack_match[entry] = unpack_valid_r[entry] && !unpack_drop[entry]
+                            && (unpack_page_r[entry] == i_unpack_page);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       unpack_match_slot[slot] = i_slot_mergeable[slot] && (i_slot_req[slot].page == i_unpack_page)
@@ -135,7 +165,7 @@ module imc_mig_queue
   // Start a waiting unpack on an idle slot once no slot works on its page
   always_comb begin
     for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
-      unpack_ready[entry] = unpack_valid_r[entry];
+      unpack_ready[entry] = unpack_valid_r[entry] && !unpack_drop[entry];
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_slot_active[slot] && (i_slot_req[slot].page == unpack_page_r[entry])) begin
           unpack_ready[entry] = 1'b0;
@@ -179,6 +209,9 @@ module imc_mig_queue
     if (!i_rst_n) begin
       unpack_valid_r <= '0;
     end else begin
+      for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+        if (unpack_drop[entry]) unpack_valid_r[entry] <= 1'b0;
+      end
       if (unpack_go) unpack_valid_r[unpack_start_idx] <= 1'b0;
       if (unpack_push) unpack_valid_r[unpack_free_idx] <= 1'b1;
     end
@@ -357,10 +390,19 @@ module imc_mig_queue
   else $error("request queue head is empty");
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unpack_valid && !o_unpack_ready |=> i_unpack_valid && $stable(
+    i_unpack_valid && !o_unpack_ready
+    && !(i_written_valid && (i_written_page == i_unpack_page))
+    |=> i_unpack_valid && $stable(
       i_unpack_page
   ))
   else $error("unpack request changed while stalled");
+  a_unpack_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written_valid_r |=> !page_waits(
+      unpack_valid_r, unpack_page_r, $past(written_page_r)
+  ) || $past(
+      unpack_push && (i_unpack_page == written_page_r)
+  ))
+  else $error("write unpack kept after its page's entry was written");
   a_unpack_not_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_unpack_valid && !o_unpack_ready |-> (unpack_valid_r == '1))

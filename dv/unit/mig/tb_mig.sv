@@ -341,7 +341,8 @@ module tb_mig;
     end
   endtask
 
-  // Build a page: 0 random packed with dead granules, 1 full, 2 all zero, 3 unpacked
+  // Build a page: 0 random packed with dead granules, 1 full, 2 all zero, 3 unpacked, 4 random
+  // packed and padded with dead granules to eight chunks, as a page a write finds full
   int old_next = 100;
   bit built[PAGES];
   task automatic make_page(int page, int shape);
@@ -358,7 +359,7 @@ module tb_mig;
     built[page] = 1'b1;
     entry = '0;
     // A random packed page starts with a dead granule, so a repack has one to reclaim
-    granule = (shape == 0) ? 1 : 0;
+    granule = (shape == 0 || shape == 4) ? 1 : 0;
     dead = granule;
     for (int line = 0; line < PAGE_LINES; line++) begin
       int pick;
@@ -367,14 +368,16 @@ module tb_mig;
       pick = $urandom_range(11);
       code = (pick < 2) ? CODE_ZERO : (pick < 3) ? CODE_REPEAT : (pick < 5) ? CODE_B8D1
              : (pick < 6) ? CODE_B4D2 : (pick < 10) ? CODE_RAW : CODE_POISON;
-      if (shape == 0 && line == 5) code = CODE_POISON;
+      if ((shape == 0 || shape == 4) && line == 5) code = CODE_POISON;
       if (shape == 1) code = CODE_RAW;
       if (shape == 2) code = CODE_ZERO;
       if (shape == 3) code = ($urandom_range(15) == 0) ? CODE_POISON : CODE_RAW;
       size = code_granules(code);
       golden[page][line] = (code == CODE_ZERO) ? '0 : random_line();
       if (shape == 3 && $urandom_range(7) == 0) golden[page][line] = '0;
-      if (shape == 0 && size != 0 && $urandom_range(7) == 0 && granule % 4 == 0) begin
+      if ((shape == 0 || shape == 4) && size != 0 && $urandom_range(
+              7
+          ) == 0 && granule % 4 == 0) begin
         granule += 1;
         dead += 1;
       end
@@ -389,6 +392,11 @@ module tb_mig;
         entry.field[line].offset = (size == 0) ? '0 : OFFSET_W'(granule);
         granule += size;
       end
+    end
+    if (shape == 4) begin
+      if (granule > PAGE_GRANULES) $fatal(1, "random page %0d takes more than eight chunks", page);
+      dead += PAGE_GRANULES - granule;
+      granule = PAGE_GRANULES;
     end
     if (shape == 3) begin
       entry.header.state  = PAGE_UNPACKED;
@@ -1474,7 +1482,7 @@ module tb_mig;
     inject_read_faults = 1;
     inject_write_faults = 0;
     free_count = 100000;
-    for (int page = 0; page < PAGES; page++) make_page(page, 0);
+    for (int page = 0; page < PAGES; page++) make_page(page, (page < UNPACK_PAGES - 1) ? 4 : 0);
     make_page(DONE_PAGE, 3);
     make_page(EMPTY_PAGE, 2);
     for (int page = 0; page < UNPACK_PAGES; page++) begin
@@ -1569,6 +1577,7 @@ module tb_mig;
     end
 
     $display("[%0d] repacks", cycle);
+    make_page(25, 4);
     for (int page = 24; page < 28; page++) begin
       if (meta[page].header.dead == 0)
         fail($sformatf("page %0d built without dead granules", page));
@@ -1639,6 +1648,7 @@ module tb_mig;
     hold_locks = 1;
     page_op(16, OP_UNPACK, 0);
     page_op(17, OP_UNPACK, 1);
+    make_page(18, 4);
     request_unpack(18);
     repeat (20) @(negedge clk);
     // Requests of region 4 stay queued, the cold and hot pages of region 2 go
@@ -1752,7 +1762,8 @@ module tb_mig;
       fail("dead page not repacked");
 
     $display("[%0d] write unpack after a stale policy request has decided", cycle);
-    make_page(62, 0);
+    make_page(62, 4);
+    make_page(17, 4);
     hold_locks = 1;
     page_op(16, OP_REPACK, 0);
     request_unpack(17);
@@ -1859,6 +1870,57 @@ module tb_mig;
       fail($sformatf("free count %0d after the unpack of a full page", free_count));
     end
     free_count = 100000;
+
+    // A write's unpack waits in the table behind a REPACK of its page, which makes room. The
+    // entry write drops the unpack, and the woken write finds the room.
+    $display("[%0d] write unpack dropped when a REPACK rewrites its page", cycle);
+    make_page(21, 4);
+    clear_visits();
+    mark_commands();
+    hold_locks = 1;
+    page_op(21, OP_REPACK, 0);
+    while (u_dut.slot_lock_req == '0) @(negedge clk);
+    fork
+      write_to_full(21, 5000, "REPACK ahead of a write unpack", asks);
+      begin
+        while (u_dut.u_queue.unpack_valid_r == '0) @(negedge clk);
+        if (u_dut.slot_mergeable == '0) fail("REPACK no longer waits for its lock");
+        repeat (10) @(negedge clk);
+        hold_locks = 0;
+      end
+    join
+    while (page_op_busy) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (u_dut.u_queue.unpack_valid_r != '0) fail("write unpack kept after its page was rewritten");
+    wait_idle();
+    expect_commands("REPACK ahead of a write unpack", 1, 0, 0, 0, 0, 0);
+    if (visits[21] != 1 || entry_writes[21] != 1 || asks != 1
+        || meta[21].header.state != PAGE_PACKED || meta[21].header.chunks == PAGE_CHUNKS) begin
+      fail($sformatf(
+           "page 21 locked %0d times and written %0d times for %0d requests, %0s with %0d chunks",
+           visits[21],
+           entry_writes[21],
+           asks,
+           meta[21].header.state ? "UNPACKED" : "PACKED",
+           meta[21].header.chunks
+           ));
+    end
+
+    // A write's unpack of a page that no longer holds eight chunks leaves the page alone
+    $display("[%0d] write unpack of a page with room", cycle);
+    do make_page(22, 0); while (meta[22].header.chunks == PAGE_CHUNKS);
+    clear_visits();
+    saved = meta[22];
+    request_unpack(22);
+    wait_idle();
+    if (visits[22] != 1 || entry_writes[22] != 0 || meta[22] != saved) begin
+      fail($sformatf(
+           "write unpack of a page with %0d chunks locked it %0d times and wrote it %0d",
+           saved.header.chunks,
+           visits[22],
+           entry_writes[22]
+           ));
+    end
 
     $display("[%0d] base lines: commit packs against region bases", cycle);
     base_a = 5;
@@ -2219,7 +2281,7 @@ module tb_mig;
     $display("[%0d] failed reads and writes reported in one cycle", cycle);
     earlier = held_reports;
     for (int page = 48; page < 56; page++) begin
-      make_page(page, 0);
+      make_page(page, 4);
       mark_read_faults(page, 2);
     end
     inject_write_faults = 1;
@@ -2314,7 +2376,7 @@ module tb_mig;
 
     $display("[%0d] reset with page operations queued", cycle);
     hold_locks = 1;
-    for (int page = 56; page < 60; page++) make_page(page, 0);
+    for (int page = 56; page < 60; page++) make_page(page, (page < 59) ? 4 : 0);
     request_unpack(56);
     request_unpack(57);
     request_unpack(58);
