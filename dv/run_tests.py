@@ -52,6 +52,7 @@ MODULES = [
     ("test_page_op_codes", 1, "default"),
     ("test_ports", 1, "default"),
     ("test_region_switch", 1, "default"),
+    ("test_unpack_rules", 1, "default"),
 ]
 
 TOP = "imc_top"
