@@ -1941,6 +1941,56 @@ module tb_meta_body
     end
   endtask
 
+  // A page operation that rewrites a full page drops the unpack request still waiting for the
+  // port, and the woken write finds the room the operation made without asking again
+  task automatic scenario_unpack_dropped();
+    page_t  page;
+    entry_t entry;
+    int     waited;
+    int     unpacks_before;
+    $display("%0d entries, cycle %0d: an unpack request dropped by a rewrite of its page",
+             META_ENTRIES, cycle);
+    page = make_page(104, 29);
+    entry = '0;
+    entry.header.state = PAGE_PACKED;
+    entry.header.chunks = 4'd8;
+    entry.header.bump = BUMP_W'(PAGE_GRANULES);
+    entry.header.dead = DEAD_W'(PAGE_GRANULES - PAGE_LINES);
+    for (int chunk = 0; chunk < PAGE_CHUNKS; chunk++) entry.ptr[chunk] = new_chunk_value();
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      entry.field[line] = '{code: CODE_REPEAT, offset: OFFSET_W'(4 * line)};
+    end
+    store_entry(page, entry);
+    pages.push_back(page);
+    chunk_mode = 0;
+    read_page(page);
+    quiesce("full page resident");
+
+    // Hold the request in the port while the page is locked and rewritten with room
+    unpacks_before = unpacks_seen;
+    unpack_hold = 1'b1;
+    write_line(page, 6'd0, CODE_RAW);
+    for (waited = 0; (waited < 200) && !unpack_valid; waited++) @(posedge clk);
+    check(unpack_valid && (unpack_page == page), "no unpack request for the full page");
+    lock_page(0, page);
+    check(lock_granted[0], "lock of the full page refused");
+    entry = lock_entry_of[0];
+    entry.header.bump = BUMP_W'(PAGE_LINES);
+    entry.header.dead = '0;
+    for (int line = 0; line < PAGE_LINES; line++) entry.field[line].offset = OFFSET_W'(line);
+    unlock_page_task(0, 1'b1, entry);
+    unpack_expected[page] = 1'b0;
+    @(posedge clk);
+    check(!(unpack_valid && (unpack_page == page)),
+          "unpack request kept after its page was rewritten");
+    unpack_hold = 1'b0;
+    quiesce("unpack request dropped");
+    check(unpacks_seen == unpacks_before, "unpack of a page that a rewrite gave room");
+    entry = get_model(page);
+    check((entry.header.state == PAGE_PACKED) && (entry.field[0].offset == OFFSET_W'(PAGE_LINES)),
+          "write not placed at the bump of the rewritten page");
+  endtask
+
   // Misses to one page merge, and more pages than MSHRs
   task automatic scenario_mshrs();
     $display("%0d entries, cycle %0d: MSHR merging and more missing pages than MSHRs",
@@ -2412,6 +2462,7 @@ module tb_meta_body
     scenario_no_chunk();
     scenario_full_page();
     scenario_unpack_waits();
+    scenario_unpack_dropped();
     scenario_mshrs();
     scenario_pinned();
     scenario_victims();
