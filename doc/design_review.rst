@@ -414,3 +414,47 @@ who had only the requirements and the changed specification.
      - A write-back cleans an entry only if it is unchanged since the
        write-back's data was taken.
      - ``test_writeback_errors.test_write_during_retry``
+
+Review of the writes' unpack table
+----------------------------------
+
+Giving the unpack requests of writes a table of their own beside the queue
+of PAGE_OP and walker requests was reviewed by working the table's cases
+through the specification and the migration engine's unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - With FREE_CHUNKS between RESERVE + 1 and RESERVE + 7, a WALK,
+       REGION_COMMIT or PAGE_OP operation on a full page waits for chunks
+       above the reserve before it locks the page. A write to the page asks
+       for an unpack, which waits for that operation, and nothing frees a
+       chunk. The write never gets its B and POOL_LOW stays clear.
+     - hang
+     - An operation on a page that a write's unpack waits for claims as the
+       unpack does, using the reserve. An operation on a full page frees at
+       least the chunks it takes.
+     - ``test_unpack_rules.test_write_unpack_beside_waiting_claim``, the
+       migration engine's unit testbench (a write's unpack behind a claim
+       above the reserve on its page)
+   * - 42
+     - A REGION_COMMIT visit repacks a full page and makes room for a write
+       that asked for an unpack meanwhile. The unpack still runs after the
+       commit's CMD_DONE and the write's B, leaves the page UNPACKED in a
+       COMPRESSED region, takes eight chunks from the reserve and can overlap
+       a FLUSH.
+     - wrong outcome after a completion bit
+     - A write's unpack is dropped, in the migration queue and in the
+       metadata cache's request register, when an operation writes its
+       page's entry. The woken write asks again if the page is still full.
+       A write's unpack runs only on a PACKED page with eight chunks.
+     - ``test_unpack_rules.test_write_unpack_not_after_repack``, the unit
+       testbenches of the migration engine and the metadata cache (an unpack
+       dropped by a REPACK or a rewrite of its page)

@@ -397,7 +397,10 @@ PACKED page
    3. If the page already holds eight chunks and the slot does not fit, the
       page is unpacked (see Page operations) and the write is then replayed
       into the unpacked page. Other reads, writes and page operations go on
-      while the write waits for the unpack.
+      while the write waits for the unpack. If another page operation writes
+      the page's entry first, the unpack is dropped and the write is
+      replayed into the new entry, where it asks again if it still does not
+      fit.
 
 A foreground write may not take a chunk when the free count is at or below
 RESERVE. It then waits until chunks are added or freed.
@@ -494,7 +497,8 @@ nothing.
    * - Request
      - Runs when
    * - UNPACK of a full page, for a write
-     - the page is PACKED
+     - the page is PACKED with eight chunks and no other operation has
+       written its entry since the write asked
    * - PAGE_OP
      - UNPACK and REPACK need a PACKED page, PACK an UNPACKED one. The
        region plays no part.
@@ -575,7 +579,9 @@ except the unpack of a full page for a write, which needs only eight free
 chunks. That unpack can use the reserve, so it always completes. It starts
 ahead of other waiting requests, and while one operation waits for chunks
 above the reserve no other such operation starts, so a slot stays free for
-it.
+it. An operation already started on the page that such an unpack waits for
+is admitted like the unpack, since the unpack cannot start before it ends.
+An operation on a full page frees at least the chunks it takes.
 
 Claimed chunks that an operation does not use return to the free count once
 every write of the operation has its response. The UNPACK, PACK and REPACK
