@@ -37,6 +37,9 @@ module imc_mig_queue
   input logic [SLOTS-1:0] i_slot_mergeable,
   input logic [SLOTS-1:0] i_slot_claim_wait,
   input mig_req_t [SLOTS-1:0] i_slot_req,
+  input logic i_written_valid,
+  input page_t i_written_page,
+  output logic [SLOTS-1:0] o_unpack_wait,
   output logic [SLOTS-1:0] o_start,
   output mig_req_t o_start_req,
   output logic [SLOTS-1:0] o_merge_full,
@@ -87,6 +90,11 @@ module imc_mig_queue
   page_t unpack_page_r[UNPACK_DEPTH];
   logic unpack_take;
   logic [UNPACK_DEPTH-1:0] unpack_match;
+  logic written_valid_r;
+  page_t written_page_r;
+  logic [UNPACK_DEPTH-1:0] unpack_drop;
+  logic [SLOTS-1:0] unpack_wait;
+  logic [SLOTS-1:0] unpack_wait_r;
   logic [SLOTS-1:0] unpack_match_slot;
   logic unpack_merge;
   logic unpack_push;
@@ -104,10 +112,35 @@ module imc_mig_queue
   assign o_unpack_ready = i_rst_n && (unpack_valid_r != '1);
   assign unpack_take = i_unpack_valid && o_unpack_ready;
 
+  // Drop the waiting unpack of a page whose entry a slot has just written. Every write parked
+  // on it is woken by that unlock and asks again if the page is still full. The request in the
+  // metadata cache's register is dropped by the same unlock, and one taken in the cycle of the
+  // unlock is dropped here a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_valid_r <= 1'b0;
+    end else begin
+      written_valid_r <= i_written_valid;
+    end
+  end
+
+  // Pages need no reset
+  always_ff @(posedge i_clk) begin
+    written_page_r <= i_written_page;
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      unpack_drop[entry] = written_valid_r && unpack_valid_r[entry]
+                           && (unpack_page_r[entry] == written_page_r);
+    end
+  end
+
   // Join a waiting request for the page, or a slot that will unpack it and has not yet decided
   always_comb begin
     for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
-      unpack_match[entry] = unpack_valid_r[entry] && (unpack_page_r[entry] == i_unpack_page);
+      unpack_match[entry] = unpack_valid_r[entry] && !unpack_drop[entry]
+                            && (unpack_page_r[entry] == i_unpack_page);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       unpack_match_slot[slot] = i_slot_mergeable[slot] && (i_slot_req[slot].page == i_unpack_page)
@@ -132,7 +165,7 @@ module imc_mig_queue
   // Start a waiting unpack on an idle slot once no slot works on its page
   always_comb begin
     for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
-      unpack_ready[entry] = unpack_valid_r[entry];
+      unpack_ready[entry] = unpack_valid_r[entry] && !unpack_drop[entry];
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_slot_active[slot] && (i_slot_req[slot].page == unpack_page_r[entry])) begin
           unpack_ready[entry] = 1'b0;
@@ -151,10 +184,34 @@ module imc_mig_queue
 
   assign unpack_go = (unpack_ready != '0) && slot_free;
 
+  // Tell a slot that a write's unpack waits for its page, so that its claim may use the
+  // reserve. Otherwise an operation waiting for chunks above the reserve would hold the
+  // unpack back for good. An operation on a full page frees at least the chunks it takes.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unpack_wait[slot] = i_unpack_valid && (i_unpack_page == i_slot_req[slot].page);
+      for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+        if (unpack_valid_r[entry] && (unpack_page_r[entry] == i_slot_req[slot].page)) begin
+          unpack_wait[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unpack_wait_r <= '0;
+    else unpack_wait_r <= i_slot_active & unpack_wait;
+  end
+
+  assign o_unpack_wait = unpack_wait_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unpack_valid_r <= '0;
     end else begin
+      for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+        if (unpack_drop[entry]) unpack_valid_r[entry] <= 1'b0;
+      end
       if (unpack_go) unpack_valid_r[unpack_start_idx] <= 1'b0;
       if (unpack_push) unpack_valid_r[unpack_free_idx] <= 1'b1;
     end
@@ -333,10 +390,19 @@ module imc_mig_queue
   else $error("request queue head is empty");
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unpack_valid && !o_unpack_ready |=> i_unpack_valid && $stable(
+    i_unpack_valid && !o_unpack_ready
+    && !(i_written_valid && (i_written_page == i_unpack_page))
+    |=> i_unpack_valid && $stable(
       i_unpack_page
   ))
   else $error("unpack request changed while stalled");
+  a_unpack_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written_valid_r |=> !page_waits(
+      unpack_valid_r, unpack_page_r, $past(written_page_r)
+  ) || $past(
+      unpack_push && (i_unpack_page == written_page_r)
+  ))
+  else $error("write unpack kept after its page's entry was written");
   a_unpack_not_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_unpack_valid && !o_unpack_ready |-> (unpack_valid_r == '1))
@@ -354,6 +420,20 @@ module imc_mig_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (unpack_ready != '0) && slot_free |-> (o_start != '0) && o_start_req.full)
   else $error("request started ahead of a write's unpack");
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_wait_check
+    a_unpack_wait_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_slot_active[slot] && page_waits(unpack_valid_r, unpack_page_r, i_slot_req[slot].page)
+    ) |-> o_unpack_wait[slot])
+    else
+      $error("slot %0d claims above the reserve while a write's unpack waits for its page", slot);
+    a_unpack_wait_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unpack_wait[slot] |-> $past(
+        i_slot_active[slot]
+    ))
+    else $error("write unpack waits on slot %0d, which was idle", slot);
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_start & i_slot_active) == '0)
   else $error("request started on a busy slot");
@@ -362,6 +442,14 @@ module imc_mig_queue
     (o_start != '0) |-> !((i_slot_active[0] && (i_slot_req[0].page == o_start_req.page))
                           || (i_slot_active[1] && (i_slot_req[1].page == o_start_req.page))))
   else $error("request started on a page that a slot works on");
+
+  function automatic logic page_waits(logic [UNPACK_DEPTH-1:0] valid, page_t pages[UNPACK_DEPTH],
+                                      page_t page);
+    page_waits = 1'b0;
+    for (int entry = 0; entry < UNPACK_DEPTH; entry++) begin
+      if (valid[entry] && (pages[entry] == page)) page_waits = 1'b1;
+    end
+  endfunction
 
   function automatic logic unpack_pages_distinct(logic [UNPACK_DEPTH-1:0] valid,
                                                  page_t pages[UNPACK_DEPTH]);
