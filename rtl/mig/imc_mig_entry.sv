@@ -46,6 +46,10 @@ module imc_mig_entry
   field_t [PAGE_LINES-1:0] field_nxt;
   logic [DEAD_W-1:0] dead_r;
   logic [DEAD_W-1:0] dead_nxt;
+  // Kept as nets so that synthesis does not fold the late failed-write select back into
+  // the adders
+  (* keep *) logic [DEAD_W-1:0] dead_placed;
+  (* keep *) logic [DEAD_W-1:0] dead_failed;
   logic placed_valid_r;
   line_t placed_line_r;
   field_t placed_field_r;
@@ -76,15 +80,18 @@ module imc_mig_entry
     placed_field_r <= i_place_field;
   end
 
+  // Form both dead counts before the failed write is known, and select at the end
+  assign dead_placed = dead_r + DEAD_W'(placed_skipped_r);
+  assign dead_failed = dead_placed + DEAD_W'(i_failed_rec.granules);
+  assign dead_nxt = i_write_failed ? dead_failed : dead_placed;
+
   // Fields of a pack: placed lines take their slot, failed lines become POISON and the
   // granules they held become dead
   always_comb begin
     field_nxt = field_r;
-    dead_nxt  = dead_r + DEAD_W'(placed_skipped_r);
     if (placed_valid_r) field_nxt[placed_line_r] = placed_field_r;
     if (i_drop) field_nxt[i_drop_line] = '{code: CODE_POISON, offset: '0};
     if (i_write_failed && i_failed_rec.granules != '0) begin
-      dead_nxt = dead_nxt + DEAD_W'(i_failed_rec.granules);
       for (int index = 0; index < PAGE_LINES; index++) begin
         if (LINE_W'(index) >= i_failed_rec.first && LINE_W'(index) <= i_failed_rec.last
             && code_granules(
