@@ -422,9 +422,9 @@ module imc_mig_queue
   else $error("request started ahead of a write's unpack");
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_wait_check
     a_unpack_wait_full :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_slot_active[slot] && page_waits(unpack_valid_r, unpack_page_r, i_slot_req[slot].page)
-    ) |-> o_unpack_wait[slot])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_active[slot] && page_waits(
+        unpack_valid_r, unpack_page_r, i_slot_req[slot].page
+    ) |=> o_unpack_wait[slot])
     else
       $error("slot %0d claims above the reserve while a write's unpack waits for its page", slot);
     a_unpack_wait_active :
