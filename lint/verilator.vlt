@@ -13,6 +13,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awprot'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_arqos'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/imc_top.sv" -match "*'i_up_awqos'"
 
+// A page operation's compressed line needs neither the raw copy, which only foreground
+// writes store, nor the requester, page and base fields, which its slot already holds
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mig/imc_mig_lines.sv" -match "*'i_comp_rsp'*"
+
 // The engine's package serves every unit, and no one unit uses each of its constants
 lint_off -rule UNUSEDPARAM -file "*rtl/mee/imc_mee_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mee/imc_mee_pkg.sv"

@@ -201,7 +201,7 @@ module imc_mig_lines
   // never stalls the compressor output. A stalled block write would otherwise hold up every
   // foreground write queued behind a pack line.
   assign credit_free = (credit_used_r != CREDIT_W'(COMP_CREDITS));
-  assign rsp_taken = rsp_valid && i_slot_rsp_ready[rsp_slot];
+  assign rsp_taken   = rsp_valid && i_slot_rsp_ready[rsp_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) credit_used_r <= '0;
@@ -212,7 +212,10 @@ module imc_mig_lines
   // placement path
   always_comb begin
     rsp_in.granules = code_granules(i_comp_rsp.code);
-    rsp_in.rsp = i_comp_rsp;
+    rsp_in.tag = i_comp_rsp.tag;
+    rsp_in.line = i_comp_rsp.line;
+    rsp_in.code = i_comp_rsp.code;
+    rsp_in.data = i_comp_rsp.data;
   end
 
   imc_fifo #(
@@ -249,7 +252,7 @@ module imc_mig_lines
     .i_ready(i_slot_rsp_ready[rsp_slot])
   );
 
-  assign rsp_slot = o_rsp.rsp.tag[TAG_W-1];
+  assign rsp_slot = o_rsp.tag[TAG_W-1];
   assign o_comp_rsp_ready = i_rst_n;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rsp
@@ -366,8 +369,7 @@ module imc_mig_lines
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_rsp_valid |-> !rsp_queue_full)
   else $error("compressed line without room in the queue");
   a_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    credit_used_r <= CREDIT_W'(COMP_CREDITS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_used_r <= CREDIT_W'(COMP_CREDITS))
   else $error("more compressed lines in flight than credits");
   a_comp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,10 +54,14 @@ package imc_mig_pkg;
     logic [GRAN_W-1:0] granules;
   } write_rec_t;
 
-  // Compressed line with its slot size, decoded before the line is buffered
+  // Compressed line with its slot size, decoded before the line is buffered. Only the
+  // fields a slot uses are kept, so the queue of these stays within a flop array.
   typedef struct packed {
     logic [GRAN_W-1:0] granules;
-    comp_rsp_t rsp;
+    tag_t tag;
+    line_t line;
+    logic [3:0] code;
+    data_t data;
   } mig_rsp_t;
 
   // Pick between two requesters, turn about when both ask
