@@ -167,6 +167,8 @@ module imc_regs
   logic [31:0] err_count_r;
   logic [WORD_W-1:0] setup_data_r;
   logic [31:0] err_count_nxt;
+  (* keep *) logic [31:COUNT_BYTE_W] count_ones_below;
+  (* keep *) logic [31:COUNT_BYTE_W] setup_ones_below;
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic [IRQ_BITS-1:0] irq_enable_nxt;
   logic [IRQ_POOL_LOW-1:0] irq_status_r;
@@ -467,29 +469,33 @@ module imc_regs
   assign err_clear = (write && addr_r == REG_ERR_STATUS) ? ERR_KINDS'(write_bits) : '0;
   assign err_status_nxt = (err_status_r & ~err_clear) | err_seen;
 
+  // Mark the bits above the low byte whose lower bits are all ones, from flops alone. Each
+  // mark is a wide AND of its own, kept as a net, because synthesis otherwise threaded the
+  // low byte's carry through a chain of them.
+  assign count_ones_below[COUNT_BYTE_W] = 1'b1;
+  assign setup_ones_below[COUNT_BYTE_W] = 1'b1;
+  for (genvar bit_index = COUNT_BYTE_W + 1; bit_index < 32; bit_index++) begin : g_ones_below
+    assign count_ones_below[bit_index] = &err_count_r[bit_index-1:COUNT_BYTE_W];
+    assign setup_ones_below[bit_index] = &setup_data_r[bit_index-1:COUNT_BYTE_W];
+  end
+
   // Reports add on top of a value written in the same cycle, and the sum saturates
   assign err_count_nxt = (write && addr_r == REG_ERR_COUNT) ? add_reports(
-      setup_data_r, err_reports
+      setup_data_r, setup_ones_below, err_reports
   ) : add_reports(
-      err_count_r, err_reports
+      err_count_r, count_ones_below, err_reports
   );
 
   // Add the reports of one cycle to a count, saturating
-  // Only the low byte adds the reports. The bits above flip by a chain of ones that
-  // starts at the value, and the carry out of the low byte joins at the end of it.
-  // Synthesis built the plain saturating add as a carry chain through all 32 bits.
-  function automatic logic [31:0] add_reports(logic [31:0] value, logic [REPORTS_W-1:0] reports);
+  // Only the low byte adds the reports. A bit above it flips when the low byte carries out
+  // and every bit between them is one.
+  function automatic logic [31:0] add_reports(
+      logic [31:0] value, logic [31:COUNT_BYTE_W] ones_below, logic [REPORTS_W-1:0] reports);
     logic [COUNT_BYTE_W:0] low;
-    logic [31:0] ones_below;
     logic [31:0] sum;
 
     low = {1'b0, value[COUNT_BYTE_W-1:0]} + (COUNT_BYTE_W + 1)'(reports);
     sum[COUNT_BYTE_W-1:0] = low[COUNT_BYTE_W-1:0];
-    ones_below = '0;
-    ones_below[COUNT_BYTE_W] = 1'b1;
-    for (int bit_index = COUNT_BYTE_W + 1; bit_index < 32; bit_index++) begin
-      ones_below[bit_index] = ones_below[bit_index-1] && value[bit_index-1];
-    end
     for (int bit_index = COUNT_BYTE_W; bit_index < 32; bit_index++) begin
       sum[bit_index] = value[bit_index] ^ (low[COUNT_BYTE_W] && ones_below[bit_index]);
     end
