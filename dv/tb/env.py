@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, SimTimeoutError, with_timeout
 
 from model import encoder
 from model.flatmem import FlatMemory
@@ -142,6 +142,19 @@ class Env:
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.clock)
+
+    async def drained(self, tasks, limit):
+        """Wait for every task to end within limit cycles; False when some are still running then."""
+
+        async def every():
+            for task in tasks:
+                await task
+
+        try:
+            await with_timeout(every(), limit * self.config.period_ns, "ns")
+        except SimTimeoutError:
+            return False
+        return True
 
     # Clock and reset
 

@@ -4,7 +4,6 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import SimTimeoutError, with_timeout
 
 from model import encoder, pageops
 from model.errors import ErrorRegisters
@@ -143,14 +142,8 @@ class ClassTraffic:
         """Stop issuing and wait for the bursts in flight; a block that does not drain fails the test."""
         self.stopped = True
 
-        async def drain():
-            for task in self.tasks:
-                await task
-
-        try:
-            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
-        except SimTimeoutError:
-            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs") from None
+        if not await self.env.drained(self.tasks, limit):
+            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs")
         self.tasks = []
 
 

@@ -337,15 +337,9 @@ class Traffic:
         """Stop issuing and wait for the bursts in flight; a block that does not drain ends the test."""
         self.stopped = True
 
-        async def drain():
-            for task in self.tasks:
-                await task
-
-        try:
-            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
-        except SimTimeoutError:
+        if not await self.env.drained(self.tasks, limit):
             raise AssertionError("; ".join(list(failures) + [f"upstream bursts still open {limit} cycles after "
-                                                             f"traffic stopped, the block hangs"])) from None
+                                                             f"traffic stopped, the block hangs"]))
         self.tasks = []
 
 

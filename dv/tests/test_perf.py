@@ -4,7 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge, SimTimeoutError, with_timeout
+from cocotb.triggers import RisingEdge
 
 from model import encoder
 from model.flatmem import OKAY
@@ -316,14 +316,8 @@ class SingleBeatTraffic:
     async def stop(self, limit=60000):
         self.stopped = True
 
-        async def drain():
-            for task in self.tasks:
-                await task
-
-        try:
-            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
-        except SimTimeoutError:
-            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs") from None
+        if not await self.env.drained(self.tasks, limit):
+            raise AssertionError(f"upstream bursts still open {limit} cycles after traffic stopped, the block hangs")
         self.tasks = []
 
 

@@ -154,15 +154,9 @@ class Stream:
         """Stop issuing and wait for every burst in flight; a block that does not drain fails the test."""
         self.stopped = True
 
-        async def drain():
-            for task in self.tasks:
-                await task
-
-        try:
-            await with_timeout(drain(), limit * self.env.config.period_ns, "ns")
-        except SimTimeoutError:
+        if not await self.env.drained(self.tasks, limit):
             raise AssertionError(f"{self.outstanding} upstream bursts still open {limit} cycles after traffic "
-                                 f"stopped, downstream outstanding {self.env.dram.outstanding}, the block hangs") from None
+                                 f"stopped, downstream outstanding {self.env.dram.outstanding}, the block hangs")
         if self.watchdog is not None:
             self.watchdog.cancel()
         self.tasks = []
