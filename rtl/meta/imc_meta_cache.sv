@@ -219,7 +219,7 @@ module imc_meta_cache
   logic [ROW_W-1:0] clean_row;
   logic clean_req;
   logic clean_valid;
-  logic clean_retry;
+  logic clean_reserve;
   logic [ROW_W-1:0] clean_req_row;
   logic clean_ok;
   logic clean_gone;
@@ -586,7 +586,7 @@ module imc_meta_cache
     .o_clean_gone(clean_gone),
     .o_clean_page(clean_page),
     .i_wb_take(whole_clean || whole_flush),
-    .i_wb_reserve(whole_clean && !clean_retry),
+    .i_wb_reserve(whole_clean && clean_reserve),
     .i_wb_row(whole_read_row),
     .i_wb_done(wb_done_valid),
     .i_wb_done_row(wb_done_row),
@@ -825,7 +825,7 @@ module imc_meta_cache
     .i_retry_hold(retry_hold),
     .o_retry_take(retry_take),
     .o_clean_valid(clean_valid),
-    .o_clean_retry(clean_retry),
+    .o_clean_reserve(clean_reserve),
     .o_clean_row(clean_req_row),
     .i_clean_grant(whole_clean),
     .i_clean_drop(clean_drop),

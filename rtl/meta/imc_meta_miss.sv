@@ -34,7 +34,7 @@ module imc_meta_miss
   input logic i_retry_hold,
   output logic o_retry_take,
   output logic o_clean_valid,
-  output logic o_clean_retry,
+  output logic o_clean_reserve,
   output logic [ROW_W-1:0] o_clean_row,
   input logic i_clean_grant,
   input logic i_clean_drop,
@@ -102,6 +102,8 @@ module imc_meta_miss
   logic [WB_SLOTS-1:0][ROW_W-1:0] slot_row_r;
   logic clean_valid_r;
   logic clean_retry_r;
+  logic clean_reserve_r;
+  logic clean_claimed;
   logic [ROW_W-1:0] clean_row_r;
   logic clean_stop;
   logic clean_open;
@@ -315,9 +317,25 @@ module imc_meta_miss
     end
   end
 
+  // Drop the reservation of a waiting request once a miss of its set claims a way. The claim
+  // clears every mark of the set, and a request taken after it would leave a mark that no
+  // waiting miss clears.
+  assign clean_claimed = i_alloc_valid && !i_alloc_fail
+                         && (i_alloc_row[ROW_W-1:2] == clean_row_r[ROW_W-1:2]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_reserve_r <= 1'b0;
+    end else if (clean_open) begin
+      clean_reserve_r <= i_clean_req;
+    end else if (clean_claimed) begin
+      clean_reserve_r <= 1'b0;
+    end
+  end
+
   assign o_clean_valid = clean_valid_r && o_wb_ready && !clean_stop;
   assign o_clean_row = clean_row_r;
-  assign o_clean_retry = clean_retry_r;
+  assign o_clean_reserve = clean_reserve_r;
 
   // Add a write-back's address whole in the cycle of its load. The page of the read cycle comes
   // late through the tag mux and its choice, and leaves no time for the adder there.
@@ -453,6 +471,9 @@ module imc_meta_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clean_grant |-> !(clean_retry_r && i_retry_hold))
   else $error("automatic retry granted while retries are held");
+  a_reserve_of_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clean_reserve_r |-> !clean_retry_r)
+  else $error("automatic retry reserves its way");
   a_fail_no_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_beat |-> !fail_r[fill_idx])
   else $error("fill beat for a miss that ends without a fill");
