@@ -1008,8 +1008,10 @@ cycle, they hold the address of one of them. A report sets its bit even in the
 cycle in which a write clears that bit, and a report in the cycle of a write
 to ERR_COUNT is counted on top of the written value. No report is lost,
 however close together reports come, so ERR_COUNT counts every event even
-when its bit was already set. A report reaches the registers no later than
-the upstream response or the command bit that its event causes.
+when its bit was already set. A report reaches the registers at most two
+cycles after the upstream response or the command bit that its event causes.
+POOL_ADD ends without waiting for its ring writes, so the report of a failed
+ring write can come after its CMD_DONE.
 
 .. list-table:: Error responses
    :header-rows: 1
