@@ -170,6 +170,11 @@ module imc_meta_entries
   logic clean_gone_r;
   logic [ROW_W-1:0] clean_check_row_r;
 
+  // Write-back state of the flush rows, held from the previous cycle
+  logic flush_busy_r;
+  logic flush_check_busy_r;
+  logic [ROW_W-1:0] flush_row_r;
+
   // Saturating access count
   function automatic logic [ACCESS_W-1:0] count_up(logic [ACCESS_W-1:0] count);
     count_up = (&count) ? count : count + 1'b1;
@@ -405,7 +410,28 @@ module imc_meta_entries
   // Flush walk, which also waits for an entry whose write-back runs and writes it again
   assign o_flush_need = valid_r[i_flush_check_row]
                         && (dirty_r[i_flush_check_row] || wb_busy_r[i_flush_check_row]);
-  assign o_flush_busy = wb_busy_r[i_flush_row];
+
+  // Hold the busy flags of the walked row and of the row after it, as they will be after this
+  // cycle's take and write-back end. The walk stays on its row or moves to the next, so a row
+  // compare picks the flag without a flag mux on the entry access choice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_busy_r <= 1'b0;
+      flush_check_busy_r <= 1'b0;
+    end else begin
+      flush_busy_r <= (wb_busy_r[i_flush_row] && !(i_wb_done && (i_wb_done_row == i_flush_row)))
+                      || (i_wb_take && (i_wb_row == i_flush_row));
+      flush_check_busy_r <= (wb_busy_r[i_flush_check_row]
+                             && !(i_wb_done && (i_wb_done_row == i_flush_check_row)))
+                            || (i_wb_take && (i_wb_row == i_flush_check_row));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_row_r <= i_flush_row;
+  end
+
+  assign o_flush_busy = (i_flush_row == flush_row_r) ? flush_busy_r : flush_check_busy_r;
   assign o_flush_page = page_t'({tag_r[i_flush_row], i_flush_row[ROW_W-1:2]});
 
   // Any entry left unwritten, a cycle late
@@ -591,6 +617,9 @@ module imc_meta_entries
   a_clean_gone_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clean_gone |-> !clean_ok_now)
   else $error("write-back request dropped for an entry that still needs it");
+  a_flush_busy_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_busy == wb_busy_r[i_flush_row])
+  else $error("flush walk saw a stale write-back flag");
   a_wb_take_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> !wb_busy_r[i_wb_row])
   else $error("second write-back of an entry while one runs");
