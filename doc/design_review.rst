@@ -373,9 +373,10 @@ who had only the requirements and the changed specification.
      - Foreground writes dirty the way chosen for a miss again during
        its write-back round trip, so the miss never gets in.
      - hang
-     - The way is reserved from the write-back's issue. Writes to its
-       page wait and page locks are retried until a miss of the set
-       claims a way or the write-back fails.
+     - The way is reserved from the issue of the write-back that the miss
+       asked for. Writes to its page wait and page locks are retried until
+       a miss of the set claims a way, or the write-back ends without
+       cleaning the entry.
      - ``test_writeback_errors.test_miss_under_rewrites``
    * - 36
      - An automatic retry in flight lands after INIT's zero write of
@@ -458,3 +459,40 @@ through the specification and the migration engine's unit testbench.
      - ``test_unpack_rules.test_write_unpack_not_after_repack``, the unit
        testbenches of the migration engine and the metadata cache (an unpack
        dropped by a REPACK or a rewrite of its page)
+
+Review of the write-back reservation
+------------------------------------
+
+The reserve flag of the waiting write-back request was reviewed by working
+the paths by which a miss ends its wait through the metadata cache, and by a
+check at every quiescence of the cache's unit testbench that no way stays
+reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - Two misses of one page each ask for a write-back in a set with no
+       clean way. The second claims the first way to come clean, and the
+       other write-back request is taken a cycle later, because its check is
+       registered. Its way stays reserved with no miss left to claim in the
+       set, and a write to that way's page replays forever.
+     - hang
+     - A claim in the set of a waiting request drops the request's
+       reservation, so the way is written back without one.
+     - ``test_way_reservation``, the metadata cache's unit testbench (no
+       way reserved at any quiescence)
+   * - 44
+     - The specification said that writes to a reserved way wait until a
+       claim or a failed write-back. A write-back that ends with the entry
+       changed also ends the wait, and a FLUSH write-back never reserves.
+     - specification text
+     - The section on failed metadata write-backs states every end of the
+       wait.
+     - Reading of the metadata cache's unit testbench trace

@@ -1065,10 +1065,14 @@ Failed metadata write-backs
 A miss replaces only a clean way. When its set has none, the miss asks for
 the write-back of a dirty way whose last write-back did not fail, and looks
 its page up again when that write-back ends. From the moment the write-back
-is issued, the way is reserved for misses of the set, unless a miss of the set
-claimed a way after the write-back was asked for. Writes and page locks of the
-way's page wait until a miss of the set claims a way or the write-back fails,
-so the entry cannot change before it is replaced. Reads of the page go on.
+that the miss asked for is issued, the way is reserved for misses of the set.
+Writes and page locks of the way's page wait until a miss of the set claims a
+way, or until the write-back ends without cleaning the entry (it failed, or
+the entry changed after the write-back read it), so new writes cannot make the
+entry dirty again before it is replaced. Reads of the page go on. A claim in
+the set after the write-back was asked for and before it is issued ends the
+reservation too, and the way is then written back without one. A FLUSH
+write-back never reserves its way.
 
 A write-back cleans its entry only if the entry did not change after the
 write-back read it. An entry that changed stays dirty and is written again.

@@ -1707,6 +1707,9 @@ module tb_meta_body
         break;
       end
     end
+    // Check that no way stays reserved once no miss waits for it
+    check(u_dut.u_entries.reserved_r == '0,
+          $sformatf("%s: way reserved with no miss waiting: %0h", what, u_dut.u_entries.reserved_r));
     $display("%0d entries, cycle %0d: %s settled, %0d checks, %0d errors", META_ENTRIES, cycle,
              what, checks, errors);
   endtask
