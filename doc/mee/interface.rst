@@ -546,19 +546,24 @@ unless given.
      - 23:0 bits 55:32 of root counter i
 
 The event counters wrap at 2\ :sup:`32`. STATUS.IDLE is set when no line
-operation, fill, write-back or command is in flight.
+operation, fill, write-back or command is in flight. An upstream access that
+gets SLVERR while the engine is disabled is a line operation as well.
 
 Configuration rules
 ~~~~~~~~~~~~~~~~~~~
 
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
-ignored. TREE_LEVELS and TREE_BYTES follow DATA_PAGES within two cycles, so an
-APB read that follows the write sees the new values. A write to DATA_BASE,
-DATA_PAGES or one of the CTR, TAG and TREE bases clears INIT_DONE, because
-the tree in DRAM and the root no longer describe the regions. ENABLE then
-needs a new KEY_LOAD and INIT. A write to ERR_COUNT
-clears it, and reports in the cycle of that write count from zero.
+ignored. The region registers and DATA_PAGES also need STATUS.IDLE set,
+because write-backs, fills and commands still in flight take their addresses
+from them, and a write while STATUS.IDLE is clear is ignored in the same way.
+After you clear ENABLE and after each command, you must wait for STATUS.IDLE
+before you write them. TREE_LEVELS and TREE_BYTES follow DATA_PAGES within two
+cycles, so an APB read that follows the write sees the new values. A write to
+DATA_BASE, DATA_PAGES or one of the CTR, TAG and TREE bases clears INIT_DONE,
+because the tree in DRAM and the root no longer describe the regions. ENABLE
+then needs a new KEY_LOAD and INIT. A write to ERR_COUNT clears it, and
+reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
 every check below passes. Otherwise ENABLE stays clear and

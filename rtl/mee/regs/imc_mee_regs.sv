@@ -163,6 +163,8 @@ module imc_mee_regs
   logic key_valid_r;
   logic key_fresh_r;
   logic init_ok_r;
+  logic idle_r;
+  logic geometry_allowed;
   logic geometry_write;
   logic enable_request;
   logic enable_allowed;
@@ -296,17 +298,30 @@ module imc_mee_regs
 
   assign o_apb_prdata = prdata_r;
 
-  // Region and page count writes
+  // Take the idle check in the wait state, so the engine-wide idle reaches one flop and not
+  // the layout enables. Nothing that reads the layout can start in the cycle between, because
+  // while disabled only a command starts such work, and commands arrive over this same port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= i_idle && !any_busy;
+    end
+  end
+
+  // Region and page count writes, taken only while disabled and idle
+  assign geometry_allowed = !enable_r && idle_r;
+
   always_comb begin
     case (addr_r)
       REG_DATA_BASE_LO, REG_DATA_BASE_HI, REG_DATA_PAGES, REG_CTR_BASE_LO, REG_CTR_BASE_HI,
       REG_TAG_BASE_LO, REG_TAG_BASE_HI, REG_TREE_BASE_LO, REG_TREE_BASE_HI:
-      geometry_write = config_write;
+      geometry_write = write && geometry_allowed;
       default: geometry_write = 1'b0;
     endcase
   end
 
-  // Key, regions and page count, written only while disabled
+  // Key, regions and page count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       key_r <= '0;
@@ -315,20 +330,22 @@ module imc_mee_regs
       ctr_base_r <= '0;
       tag_base_r <= '0;
       tree_base_r <= '0;
-    end else if (config_write) begin
-      if (in_key_r) key_r[addr_r[4:2]] <= wdata;
-      case (addr_r)
-        REG_DATA_BASE_LO: data_base_r[19:0] <= wdata[31:12];
-        REG_DATA_BASE_HI: data_base_r[PAGE_ADDR_W-1:20] <= wdata[ADDR_HI_W-1:0];
-        REG_DATA_PAGES: data_pages_r <= wdata[PAGES_W-1:0];
-        REG_CTR_BASE_LO: ctr_base_r[25:0] <= wdata[31:6];
-        REG_CTR_BASE_HI: ctr_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
-        REG_TAG_BASE_LO: tag_base_r[25:0] <= wdata[31:6];
-        REG_TAG_BASE_HI: tag_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
-        REG_TREE_BASE_LO: tree_base_r[25:0] <= wdata[31:6];
-        REG_TREE_BASE_HI: tree_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
-        default: ;
-      endcase
+    end else begin
+      if (config_write && in_key_r) key_r[addr_r[4:2]] <= wdata;
+      if (geometry_write) begin
+        case (addr_r)
+          REG_DATA_BASE_LO: data_base_r[19:0] <= wdata[31:12];
+          REG_DATA_BASE_HI: data_base_r[PAGE_ADDR_W-1:20] <= wdata[ADDR_HI_W-1:0];
+          REG_DATA_PAGES: data_pages_r <= wdata[PAGES_W-1:0];
+          REG_CTR_BASE_LO: ctr_base_r[25:0] <= wdata[31:6];
+          REG_CTR_BASE_HI: ctr_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
+          REG_TAG_BASE_LO: tag_base_r[25:0] <= wdata[31:6];
+          REG_TAG_BASE_HI: tag_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
+          REG_TREE_BASE_LO: tree_base_r[25:0] <= wdata[31:6];
+          REG_TREE_BASE_HI: tree_base_r[LINE_ADDR_W-1:26] <= wdata[ADDR_HI_W-1:0];
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -356,7 +373,7 @@ module imc_mee_regs
     .i_rst_n(i_rst_n),
     .i_capture(i_apb_psel),
     .i_setup_pages(i_apb_pwdata[PAGES_W-1:0]),
-    .i_load(config_write && addr_r == REG_DATA_PAGES),
+    .i_load(geometry_write && addr_r == REG_DATA_PAGES),
     .i_data_pages(data_pages_r),
     .i_data_base(data_base_r),
     .i_ctr_base(ctr_base_r),
@@ -612,6 +629,10 @@ module imc_mee_regs
     enable_r |=> $stable({key_r, data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r,
                           bypass_en_r, fail_lock_r}))
     else $error("configuration changed while enabled");
+  a_layout_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$stable({data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r})
+    |-> $past(!enable_r && !any_busy) && $past(!enable_r && !any_busy && i_idle, 2))
+    else $error("layout changed while enabled, with a command busy or with work in flight");
   a_one_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(cmd_start_r))
     else $error("two commands started together");

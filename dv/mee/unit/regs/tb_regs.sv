@@ -131,6 +131,7 @@ module tb_regs;
   longint cycle;
   int starts[3];
   int command_cycles;
+  logic hold_commands;
   logic init_fails;
   logic flush_fails;
 
@@ -151,7 +152,7 @@ module tb_regs;
     end
   end
 
-  // Command units: busy for a while after a start, then one done pulse
+  // Command units: busy for a while after a start, and on while held, then one done pulse
   initial begin
     key_busy = 1'b0;
     key_done = 1'b0;
@@ -160,6 +161,7 @@ module tb_regs;
       if (rst_n && key_load) begin
         key_busy <= 1'b1;
         repeat (command_cycles) @(posedge clk);
+        while (hold_commands) @(posedge clk);
         key_busy <= 1'b0;
         key_done <= 1'b1;
         @(posedge clk);
@@ -177,6 +179,7 @@ module tb_regs;
       if (rst_n && init_start) begin
         init_busy <= 1'b1;
         repeat (command_cycles) @(posedge clk);
+        while (hold_commands) @(posedge clk);
         init_busy  <= 1'b0;
         init_done  <= 1'b1;
         init_error <= init_fails;
@@ -196,6 +199,7 @@ module tb_regs;
       if (rst_n && flush_start) begin
         flush_busy <= 1'b1;
         repeat (command_cycles) @(posedge clk);
+        while (hold_commands) @(posedge clk);
         flush_busy  <= 1'b0;
         flush_done  <= 1'b1;
         flush_error <= flush_fails;
@@ -942,6 +946,302 @@ module tb_regs;
     write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
   endtask
 
+  // Model of the layout registers, from the register map and the Configuration rules
+  localparam int unsigned LAYOUT_REGS = 9;
+
+  logic [31:0] model_layout[LAYOUT_REGS];
+  logic model_enabled;
+  logic model_busy;
+  int model_running;
+  int layout_taken;
+  int ignored_enabled;
+  int ignored_busy;
+  int ignored_not_idle;
+
+  // Layout registers in address order from DATA_BASE_LO, and the bits each keeps
+  function automatic logic [11:0] layout_reg(int index);
+    return REG_DATA_BASE_LO + 12'(4 * index);
+  endfunction
+
+  function automatic logic [31:0] layout_mask(int index);
+    case (index)
+      0: return 32'hFFFF_F000;
+      2: return 32'h01FF_FFFF;
+      1, 4, 6, 8: return 32'h0000_00FF;
+      default: return 32'hFFFF_FFC0;
+    endcase
+  endfunction
+
+  // Byte address held in a low register and the high register after it
+  function automatic longint unsigned model_base(int low);
+    return 64'({model_layout[low+1][7:0], model_layout[low]});
+  endfunction
+
+  function automatic longint unsigned model_pages();
+    return 64'(model_layout[2]);
+  endfunction
+
+  // Every layout register, the tree shape, STATUS and the layout outputs
+  task automatic expect_layout(string step);
+    shape_t shape;
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint unsigned outputs[5];
+    longint unsigned registers[5];
+    for (int index = 0; index < LAYOUT_REGS; index++) begin
+      expect_reg(layout_reg(index), model_layout[index], step);
+    end
+    shape = tree_shape(model_pages());
+    expect_reg(REG_TREE_LEVELS, 32'(shape.levels), step);
+    expect_reg(REG_TREE_BYTES_LO, 32'(shape.bytes), step);
+    expect_reg(REG_TREE_BYTES_HI, 32'(shape.bytes >> 32), step);
+    expected = (model_enabled ? ST_ENABLED : 0) | (model_init_done ? ST_INIT_DONE : 0)
+               | ((idle && !model_busy) ? ST_IDLE : 0);
+    read_reg(REG_STATUS, value);
+    if ((value & (ST_ENABLED | ST_INIT_DONE | ST_IDLE)) !== expected)
+      fail($sformatf("%s: STATUS %08h, expected %08h in its state bits", step, value, expected));
+    if (cfg.init_done !== model_init_done) fail($sformatf("%s: INIT_DONE output", step));
+
+    // Outputs in bytes and pages, against the registers as the model holds them
+    outputs = '{
+        64'(cfg.data_base) * 4096,
+        64'(cfg.ctr_base) * 64,
+        64'(cfg.tag_base) * 64,
+        64'(cfg.tree_base) * 64,
+        64'(cfg.data_pages)
+    };
+    registers = '{model_base(0), model_base(3), model_base(5), model_base(7), model_pages()};
+    if (outputs != registers) fail($sformatf("%s: layout outputs differ from the registers", step));
+  endtask
+
+  // Write one layout register, taken only while disabled, with no command busy and idle
+  task automatic layout_write(string step, int index, logic [31:0] data);
+    logic taken;
+    taken = !model_enabled && !model_busy && idle;
+    write_reg(layout_reg(index), data);
+    if (taken) begin
+      model_layout[index] = data & layout_mask(index);
+      model_init_done = 1'b0;
+      layout_taken++;
+    end else if (model_enabled) begin
+      ignored_enabled++;
+    end else if (model_busy) begin
+      ignored_busy++;
+    end else begin
+      ignored_not_idle++;
+    end
+    step = $sformatf("%s, %08h to %03h", step, data, layout_reg(index));
+    expect_layout({step, taken ? " taken" : " ignored"});
+  endtask
+
+  // Write every layout register
+  task automatic layout_write_all(string step, logic [31:0] values[LAYOUT_REGS]);
+    for (int index = 0; index < LAYOUT_REGS; index++) layout_write(step, index, values[index]);
+  endtask
+
+  // Start a command, taken or refused as the Commands section gives, and hold it busy
+  task automatic layout_command(string step, int index);
+    logic taken;
+    case (index)
+      0: taken = !model_enabled && !model_busy && idle;
+      1: taken = !model_enabled && !model_busy && model_key_fresh;
+      default: taken = !model_busy && model_init_done;
+    endcase
+    command(step, 32'h1 << index, taken ? 32'h1 << index : 0);
+    clear_errors();
+    if (taken) begin
+      model_busy = 1'b1;
+      model_running = index;
+      if (index == 0) model_key_valid = 1'b0;
+      if (index != 2) begin
+        model_key_fresh = 1'b0;
+        model_init_done = 1'b0;
+      end
+    end
+    expect_layout(step);
+  endtask
+
+  // Let the held command end
+  task automatic release_command(string step);
+    if (!model_busy) return;
+    hold_commands = 1'b0;
+    wait_commands();
+    hold_commands = 1'b1;
+    if (model_running == 0) begin
+      model_key_valid = 1'b1;
+      model_key_fresh = 1'b1;
+    end
+    if (model_running == 1) model_init_done = 1'b1;
+    model_busy = 1'b0;
+    model_running = -1;
+    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
+    expect_layout(step);
+  endtask
+
+  // ENABLE as the Configuration rules give it, and clearing ENABLE
+  task automatic layout_enable(string step);
+    logic allowed;
+    longint unsigned bases[4];
+    bases   = '{model_base(0), model_base(3), model_base(5), model_base(7)};
+    allowed = model_init_done && !model_busy && layout_allowed(model_pages(), bases);
+    allowed = allowed || model_enabled;
+    try_enable(step, allowed);
+    model_enabled = allowed;
+    expect_layout(step);
+  endtask
+
+  task automatic layout_disable(string step);
+    write_reg(REG_CTRL, FAIL_LOCK);
+    model_enabled = 1'b0;
+    expect_layout(step);
+  endtask
+
+  task automatic expect_flush_busy(string step);
+    logic [31:0] value;
+    read_reg(REG_CMD_STATUS, value);
+    if ((value & FLUSH_BUSY) == 0) fail($sformatf("%s: FLUSH not busy in %08h", step, value));
+  endtask
+
+  // Region and page count writes are ignored while a command is busy or the engine is not idle
+  task automatic check_layout_refusal();
+    logic [31:0] good[LAYOUT_REGS] = '{
+        32'h0000_0000,
+        32'h10,
+        32'd1000,
+        32'h0000_0000,
+        32'h20,
+        32'h0000_0000,
+        32'h30,
+        32'h0000_0000,
+        32'h40
+    };
+    logic [31:0] other[LAYOUT_REGS];
+    reset_dut();
+    command_cycles = 20;
+    hold_commands = 1'b1;
+    idle = 1'b1;
+    model_layout = '{0, 0, 1, 0, 0, 0, 0, 0, 0};
+    model_enabled = 1'b0;
+    model_busy = 1'b0;
+    model_running = -1;
+    model_key_valid = 1'b0;
+    model_key_fresh = 1'b0;
+    model_init_done = 1'b0;
+    layout_taken = 0;
+    ignored_enabled = 0;
+    ignored_busy = 0;
+    ignored_not_idle = 0;
+    for (int index = 0; index < LAYOUT_REGS; index++) other[index] = $urandom();
+    expect_layout("after reset");
+
+    // Place the regions and bring the unit up
+    layout_write_all("bring-up", good);
+    layout_command("KEY_LOAD", 0);
+    release_command("KEY_LOAD done");
+    layout_command("INIT", 1);
+    release_command("INIT done");
+
+    // Disabled but not idle: ignored, and INIT_DONE stays set
+    idle = 1'b0;
+    layout_write_all("not idle", other);
+    layout_write("not idle, deeper tree", 2, 32'd100000);
+    idle = 1'b1;
+
+    // A write in the transfer right after the FLUSH that makes the unit busy
+    write_reg(REG_CMD, CMD_FLUSH);
+    model_busy = 1'b1;
+    model_running = 2;
+    layout_write("right after FLUSH", 4, good[4] ^ 32'h80);
+    expect_flush_busy("right after FLUSH");
+    layout_write_all("FLUSH busy", other);
+    expect_flush_busy("FLUSH busy");
+
+    // FLUSH ends while other write-backs keep the engine busy
+    idle = 1'b0;
+    release_command("FLUSH done, not idle");
+    layout_write_all("after FLUSH, not idle", other);
+    idle = 1'b1;
+    layout_write("idle after FLUSH, same value", 4, good[4]);
+
+    // FLUSH under traffic, ENABLE cleared, then each base and the page count moved
+    for (int index = 2; index < LAYOUT_REGS; index += 2) begin
+      layout_write_all("before bring-up", good);
+      layout_command("KEY_LOAD", 0);
+      release_command("KEY_LOAD done");
+      layout_command("INIT", 1);
+      release_command("INIT done");
+      layout_enable("ENABLE");
+      if (!model_enabled) fail("the bring-up layout was not enabled");
+      idle = 1'b0;
+      layout_disable("ENABLE cleared under traffic");
+      layout_command("FLUSH", 2);
+      if (index == 2) begin
+        layout_write("FLUSH busy, pages moved", 2, 32'd40);
+      end else begin
+        layout_write("FLUSH busy, base moved", index - 1, good[index-1] ^ 32'h0000_1000);
+        layout_write("FLUSH busy, base moved", index, good[index] ^ 32'h80);
+      end
+      expect_flush_busy("base moved");
+      release_command("FLUSH done, not idle");
+      layout_write("FLUSH done, not idle", index, good[index] ^ 32'h80);
+      idle = 1'b1;
+      layout_write("idle", index, good[index] ^ 32'h80);
+    end
+
+    // KEY_LOAD and INIT held busy
+    layout_write_all("before KEY_LOAD", good);
+    layout_command("KEY_LOAD", 0);
+    layout_write_all("KEY_LOAD busy", other);
+    release_command("KEY_LOAD done");
+    layout_command("INIT", 1);
+    layout_write_all("INIT busy", other);
+    release_command("INIT done");
+
+    // Enabled, idle or not
+    layout_enable("ENABLE");
+    if (!model_enabled) fail("the bring-up layout was not enabled");
+    layout_write_all("enabled", other);
+    idle = 1'b0;
+    layout_write_all("enabled, not idle", other);
+    layout_disable("disabled, not idle");
+    idle = 1'b1;
+
+    // Random writes, idle changes, commands and ENABLE
+    for (int step = 0; step < 600; step++) begin
+      int action;
+      int index;
+      action = $urandom_range(0, 15);
+      index  = $urandom_range(0, LAYOUT_REGS - 1);
+      if (action < 8) begin
+        layout_write("random", index, $urandom_range(0, 1) ? good[index] : $urandom());
+      end else if (action < 10) begin
+        idle = !idle;
+      end else if (action < 12) begin
+        layout_command("random", $urandom_range(0, 2));
+      end else if (action < 14) begin
+        release_command("random");
+      end else if (action == 14) begin
+        layout_enable("random");
+      end else begin
+        layout_disable("random");
+      end
+    end
+    if (layout_taken < 10 || ignored_enabled < 10 || ignored_busy < 10 || ignored_not_idle < 10)
+      fail($sformatf(
+           "layout writes: %0d taken, %0d ignored while enabled, %0d while busy, %0d while not idle",
+           layout_taken,
+           ignored_enabled,
+           ignored_busy,
+           ignored_not_idle
+           ));
+
+    // Leave the unit disabled, idle and without a command
+    idle = 1'b1;
+    release_command("end");
+    layout_disable("end");
+    hold_commands = 1'b0;
+  endtask
+
   // Lockdown: the cycle after a tag report under FAIL_LOCK, until reset
   task automatic check_lockdown();
     for (int kind = 0; kind < ERR_KINDS; kind++) begin
@@ -1258,6 +1558,7 @@ module tb_regs;
     perf = '0;
     root = '0;
     command_cycles = 20;
+    hold_commands = 1'b0;
     init_fails = 1'b0;
     flush_fails = 1'b0;
     repeat (3) @(negedge clk);
@@ -1288,6 +1589,8 @@ module tb_regs;
     check_root();
     $display("lockdown");
     check_lockdown();
+    $display("layout writes while busy or not idle");
+    check_layout_refusal();
     $display("reset values after every test");
     reset_dut();
     check_reset_values();
