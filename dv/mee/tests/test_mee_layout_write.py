@@ -74,7 +74,8 @@ def check_inside(env, entries, geometry, what, kinds=None):
     stray = [entry for entry in entries
              if geometry.region_of(entry[2]) == OUTSIDE
              or (kinds is not None and geometry.region_of(entry[2]) not in kinds)]
-    env.note(f"{what}: {len(entries)} DRAM accesses, {len(stray)} outside {where}")
+    env.note(f"{what}: {len(entries)} DRAM accesses, {len(stray)} outside {where}"
+             + (f", first {describe(stray[:1])}" if stray else ""))
     env.check(not stray, f"{what}: {len(stray)} of {len(entries)} DRAM accesses outside {where}, "
                          f"first {describe(stray[:4])}")
 
@@ -220,16 +221,6 @@ async def read_back(env, batch=64, latency=16):
             env.note(f"read back {first + batch} of {len(lines)} lines")
     env.dram.latency = kept
     env.note(f"read back every line written, {env.golden.reads_checked} reads checked in all")
-
-
-async def wait_idle(env, limit=IDLE_LIMIT):
-    started = env.cycle()
-    while env.cycle() - started < limit:
-        if await env.regs.status() & reg.IDLE:
-            return True
-        await env.cycles(16)
-    env.fault(f"STATUS.IDLE not set within {limit} cycles")
-    return False
 
 
 async def wait_command(env, command, timeout):
@@ -407,14 +398,21 @@ async def test_layout_writes_while_work_in_flight(dut):
     # Region registers written until STATUS.IDLE is set
     rotation = single_writes(old)
     ignored = 0
-    last = None
+    idle_seen = False
+    edge_taken = False
     while env.cycle() - disabled < IDLE_LIMIT:
+        if ignored and await env.regs.status() & reg.IDLE:
+            idle_seen = True
+            break
         name, register, value, old_value, mask = rotation[ignored % len(rotation)]
         await env.regs.write(register, value)
         state = await env.regs.status()
         read_value = await env.regs.read(register) & mask
         if state & reg.IDLE:
-            last = (name, read_value == value)
+            # IDLE came between the two STATUS reads, so either answer is right for this write
+            idle_seen = True
+            edge_taken = read_value == value
+            env.note(f"{name} was written as STATUS.IDLE was set, and was {'' if edge_taken else 'not '}taken")
             break
         env.check(read_value == old_value, f"{name} written with {value:#x} at cycle {env.cycle()} while STATUS.IDLE "
                                            f"was clear reads {read_value:#x}, expected its old value {old_value:#x}")
@@ -424,12 +422,10 @@ async def test_layout_writes_while_work_in_flight(dut):
             env.note(f"{ignored} register writes while not idle, {sum(not item.finished.is_set() for _, item in items)} "
                      f"bursts unanswered")
         await env.cycles(WRITE_GAP)
-    env.check(last is not None, f"STATUS.IDLE not set within {IDLE_LIMIT} cycles of ENABLE being cleared")
+    env.check(idle_seen, f"STATUS.IDLE not set within {IDLE_LIMIT} cycles of ENABLE being cleared")
     env.note(f"STATUS.IDLE set at cycle {env.cycle()}, {env.cycle() - disabled} cycles after ENABLE was cleared, "
              f"{ignored} writes made while not idle")
     env.check(ignored > 0, "STATUS.IDLE was set before any register write, so the case was not reached")
-    if last is not None:
-        env.note(f"{last[0]} was written as IDLE was set, and {'was' if last[1] else 'was not'} taken")
 
     # The work in flight ends as it was split, under the old layout
     if await wait_finished(env, items):
@@ -439,6 +435,7 @@ async def test_layout_writes_while_work_in_flight(dut):
             else:
                 await env.master.finish_write(item)
     env.enabled = False
+    fast_dram(env)
     after = log.since(disabled)
     env.note(f"{len(after)} DRAM accesses after ENABLE was cleared")
     env.check(after, "no DRAM access after ENABLE was cleared, so the case was not reached")
@@ -450,7 +447,14 @@ async def test_layout_writes_while_work_in_flight(dut):
     # A write once idle, with no command busy, is taken
     status = await env.regs.command_status()
     env.check(not status & COMMAND_BUSY, f"CMD_STATUS {status:#x} shows a command busy while idle")
-    await check_state(env, "idle, before the write", init_done=last is None or not last[1])
+    if edge_taken:
+        # Restore the layout and INIT again after a write taken as IDLE was set, so the next write must clear INIT_DONE
+        await check_state(env, "after the write taken as IDLE was set", init_done=False)
+        env.note("the layout is written back and KEY_LOAD and INIT run again")
+        await env.regs.write_geometry(old)
+        await env.regs.key_load(rng.randbytes(32))
+        await env.regs.init()
+    await check_state(env, "idle, before the write")
     high = old.counter_base >> 32 & HIGH_MASK
     taken = high ^ (1 << 6)
     await env.regs.write(reg.CTR_BASE_HI, taken)
