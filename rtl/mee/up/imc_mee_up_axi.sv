@@ -127,6 +127,7 @@ module imc_mee_up_axi
   logic [OPS-1:0] fail;
   logic [OPS-1:0] zero;
   logic [OPS-1:0] busy;
+  logic [OPS-1:0] work;
   logic [OPS-1:0] ctr_passed;
   logic [OPS-1:0] wr_error;
 
@@ -210,10 +211,11 @@ module imc_mee_up_axi
     .o_wr_rline(wr_rline)
   );
 
-  // Create line operations; a line that gets an error takes no tracker. Lines of one burst
-  // are created over several cycles, so a burst on the other channel waits until they are
-  // all created: neither channel accepts a burst while the other splits one, and an AR
-  // is not taken beside an AW of several lines, since the AW counts first.
+  // Create line operations; a line that gets an error takes a tracker only to keep its
+  // answer in order. Lines of one burst are created over several cycles, so a burst on the
+  // other channel waits until they are all created: neither channel accepts a burst while
+  // the other splits one, and an AR is not taken beside an AW of several lines, since the
+  // AW counts first.
   logic r_full;
   logic b_full;
   logic wop_full;
@@ -457,6 +459,7 @@ module imc_mee_up_axi
     .o_error(wr_error),
     .o_zero(zero),
     .o_busy(busy),
+    .o_work(work),
     .o_ctr_passed(ctr_passed)
   );
 
@@ -528,7 +531,6 @@ module imc_mee_up_axi
   data_t wline_data;
   strb_t wline_strb;
   logic wline_ready;
-  logic wpath_busy;
 
   imc_mee_up_wpath #(
     .READ_TRACKERS (READ_TRACKERS),
@@ -551,8 +553,7 @@ module imc_mee_up_axi
     .o_line_strb(wline_strb),
     .i_line_ready(wline_ready),
     .o_wdata_valid(wdata_valid),
-    .o_wdata_slot(wdata_slot),
-    .o_busy(wpath_busy)
+    .o_wdata_slot(wdata_slot)
   );
 
   assign wdata_full = wline_full;
@@ -640,8 +641,6 @@ module imc_mee_up_axi
   );
 
   // R and B in order
-  logic resp_busy;
-
   imc_mee_up_resp #(
     .READ_TRACKERS (READ_TRACKERS),
     .WRITE_TRACKERS(WRITE_TRACKERS)
@@ -693,8 +692,7 @@ module imc_mee_up_axi
     .i_bready(i_up_bready),
     .o_evt_read(o_evt_read),
     .o_evt_write(o_evt_write),
-    .o_evt_bypass(o_evt_bypass),
-    .o_busy(resp_busy)
+    .o_evt_bypass(o_evt_bypass)
   );
 
   // Re-encryption drain
@@ -732,8 +730,13 @@ module imc_mee_up_axi
     end
   end
 
-  assign o_idle = !(|live) && !ar_busy && !aw_busy && !issue_busy && !wpath_busy && !data_busy
-                  && !resp_busy;
+  // Idle: no operation with work left and the issue and data stages empty. A splitter counts
+  // only while its next line can be protected. The write path and the R and B queues hold
+  // only lines of live trackers and finished answers, so they do not count.
+  logic split_busy;
+
+  assign split_busy = (ar_busy || aw_busy) && i_cfg.enable && !lockdown;
+  assign o_idle = !(|work) && !split_busy && !issue_busy && !data_busy;
 
   // Unused inputs
   logic unused_inputs;
@@ -760,6 +763,10 @@ module imc_mee_up_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_valid && i_dn_b.error |=> o_err_wr.valid)
   else $error("write error not reported");
+  a_idle_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle && (!i_cfg.enable || lockdown) ##1 (!i_cfg.enable || lockdown) |-> o_idle)
+  else $error("idle dropped while every new line gets an error");
 `endif
 
 endmodule

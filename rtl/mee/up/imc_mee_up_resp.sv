@@ -66,8 +66,7 @@ module imc_mee_up_resp
 
   output logic o_evt_read,
   output logic o_evt_write,
-  output logic o_evt_bypass,
-  output logic o_busy
+  output logic o_evt_bypass
 );
 
   localparam int unsigned DEPTH = 1 << POS_W;
@@ -381,9 +380,6 @@ module imc_mee_up_resp
       bypass_owed_r <= bypass_owed_r + bypass_now - EVT_W'(o_evt_bypass);
     end
   end
-
-  assign o_busy = r_push_r || !r_empty || st_valid_r || out_valid_r || !b_empty || bout_valid_r
-                  || (bypass_owed_r != '0);
 
 `ifndef SYNTHESIS
   a_r_hold :

@@ -125,6 +125,7 @@ module imc_mee_up_track
   output logic [OPS-1:0] o_error,
   output logic [OPS-1:0] o_zero,
   output logic [OPS-1:0] o_busy,
+  output logic [OPS-1:0] o_work,
   output logic [OPS-1:0] o_ctr_passed
 );
 
@@ -496,6 +497,18 @@ module imc_mee_up_track
     assign free[j] = finished && chain_ctr_r[j] && chain_data_r[j] && chain_issue_r[j]
                      && chain_end_r[j];
 
+    // Work left for the caches, the AES engine, DRAM or re-encryption. A line that gets an
+    // error at split has none, and its class comes from the settle input in its first cycle.
+    // Nor has an operation that only waits for its answer to leave, or for its W beats after
+    // a failure. The request flags lag the phase by a cycle, so they are checked too.
+    logic error_op;
+    logic resting;
+
+    assign error_op = settled_r ? class_r[1] : (settle && settle_class[1]);
+    assign resting = (phase_r == PH_END) && !outstanding && !need_tag_r && !need_aes_r
+                     && !need_move_r && !(IS_WRITE && overflow_r && !rk_sent_r);
+    assign o_work[j] = live_r && !error_op && !resting;
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         live_r <= 1'b0;
@@ -729,6 +742,13 @@ module imc_mee_up_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_b_valid && i_b_slot == SLOT_W'(j)) |-> dnw_acc_r && !b_have_r)
     else $error("downstream B without an outstanding write");
+    a_settle_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r && !settled_r |-> settle)
+    else $error("operation live for a cycle without its region class");
+    a_rest_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && !error_op && resting |=> !live_r || resting)
+    else $error("operation took up work again after it had none left");
 `endif
   end
 

@@ -31,8 +31,7 @@ module imc_mee_up_wpath
   output strb_t o_line_strb,
   input logic i_line_ready,
   output logic o_wdata_valid,
-  output logic [SLOT_W-1:0] o_wdata_slot,
-  output logic o_busy
+  output logic [SLOT_W-1:0] o_wdata_slot
 );
 
   localparam int unsigned REC_W = WR_W + 8;
@@ -124,13 +123,12 @@ module imc_mee_up_wpath
     end
   end
 
-  assign o_line_valid = line_valid_r;
-  assign o_line_data = acc_data_r;
-  assign o_line_strb = acc_strb_r;
-  assign o_line_full = &acc_strb_r;
+  assign o_line_valid  = line_valid_r;
+  assign o_line_data   = acc_data_r;
+  assign o_line_strb   = acc_strb_r;
+  assign o_line_full   = &acc_strb_r;
   assign o_wdata_valid = line_valid_r && i_line_ready;
-  assign o_wdata_slot = SLOT_W'(o_line_index) + SLOT_W'(READ_TRACKERS);
-  assign o_busy = op_push_r || !rec_empty || line_valid_r;
+  assign o_wdata_slot  = SLOT_W'(o_line_index) + SLOT_W'(READ_TRACKERS);
 
 `ifndef SYNTHESIS
   a_rec_room :

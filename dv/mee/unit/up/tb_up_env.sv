@@ -249,6 +249,7 @@ module tb_up_env
   int up_gap_pct = 0;
   int rk_ok = 1;
   bit strict_writes = 1'b1;
+  bit w_hold = 1'b0;
   longint lockdown_cycle = -1;
 
   // Region of a line, written independently of the design
@@ -593,6 +594,11 @@ module tb_up_env
   longint wlast_count = 0;
   longint b_count = 0;
 
+  // Answers held by RREADY or BREADY low, and AWs taken while W is held back
+  longint r_held_cycles = 0;
+  longint b_held_cycles = 0;
+  longint aw_without_w = 0;
+
   // Measurements
   longint lat_ar = -1;
   longint lat_dnr = -1;
@@ -717,17 +723,52 @@ module tb_up_env
     return lockdown_cycle >= 0 && ((offered < 0 ? cyc : offered) >= lockdown_cycle + 2);
   endfunction
 
+  // Idle rule: idle covers work for the caches, the AES engine and DRAM, and no answer that
+  // waits for the fabric. While every new line gets an error, idle once set stays set, and
+  // idle is clear while the unit has a request offered or an answer owed to it.
+  bit errors_only_r = 1'b0;
+  bit idle_r = 1'b0;
+  longint idle_kept_checks = 0;
+  longint idle_busy_checks = 0;
+
+  function automatic bit requests_open();
+    return ctr_req_valid || tag_req_valid || aes_req_valid || dn_rd_valid || dn_wr_valid
+        || rekey_req_valid || ctr_rsp_valid || tag_rsp_valid || aes_rsp_valid || dn_early_valid
+        || dn_rsp_valid || dn_sig_valid || dn_b_valid || ctr_at.size() != 0 || tag_at.size() != 0
+        || aes_at.size() != 0 || rsp_at.size() != 0 || sig_at.size() != 0 || b_at.size() != 0;
+  endfunction
+
+  // Check idle against the rule, on this cycle's values before the stand-ins move on
+  task automatic check_idle();
+    bit errors_only;
+    errors_only = !cfg.enable || cfg.lockdown;
+    if (errors_only && errors_only_r && idle_r) begin
+      idle_kept_checks++;
+      if (!idle) fail("idle dropped while every new line gets an error");
+    end
+    if (requests_open()) begin
+      idle_busy_checks++;
+      if (idle) fail("idle with a request offered or an answer owed to the unit");
+    end
+    errors_only_r = errors_only;
+    idle_r = idle;
+  endtask
+
   // One clock of every stand-in unit; handshakes of this cycle, then the next cycle's drive
   always @(posedge clk) begin
     longint nxt;
     nxt = cyc + 1;
     if (rst_n) begin
+      check_idle();
 
       // Upstream writes first: an AW and an AR of one cycle count the AW first
       if (awvalid && awready) begin
         accept_write(aw_q[0]);
         void'(aw_q.pop_front());
+        if (w_hold) aw_without_w++;
       end
+      if (rvalid && !rready) r_held_cycles++;
+      if (bvalid && !bready) b_held_cycles++;
       if (arvalid && arready) begin
         accept_read(ar_q[0]);
         if (lat_armed && lat_ar < 0) lat_ar = cyc;
@@ -1063,7 +1104,7 @@ module tb_up_env
       end
       if (w_free) begin
         wvalid <= 1'b0;
-        if (w_q.size() > 0 && $urandom_range(99) >= up_gap_pct) begin
+        if (w_q.size() > 0 && !w_hold && $urandom_range(99) >= up_gap_pct) begin
           wvalid <= 1'b1;
           wdata  <= w_q[0].data;
           wstrb  <= w_q[0].strb;
@@ -1226,6 +1267,14 @@ module tb_up_env
     end
   end
 
+  // R beats and B answers still owed to the fabric
+  function automatic bit answers_owed();
+    for (int id = 0; id < IDS; id++) begin
+      if (rexp[id].size() != 0 || bexp[id].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Wait until every queue and answer has drained
   task automatic wait_idle(string what);
     longint start;
@@ -1237,21 +1286,21 @@ module tb_up_env
       if (idle && ar_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0
           && ctr_at.size() == 0 && tag_at.size() == 0 && aes_at.size() == 0
           && rsp_at.size() == 0 && sig_at.size() == 0 && b_at.size() == 0 && rk_state == 0
-          && !awvalid && !arvalid) begin
+          && !awvalid && !arvalid && !answers_owed()) begin
         quiet++;
       end else begin
         quiet = 0;
       end
       if (cyc - start > WATCHDOG_CYCLES) begin
         fail($sformatf("%s did not finish", what));
+        for (int id = 0; id < IDS; id++) begin
+          if (rexp[id].size() != 0)
+            fail($sformatf("%s: %0d R beats missing for ID %0d", what, rexp[id].size(), id));
+          if (bexp[id].size() != 0)
+            fail($sformatf("%s: %0d B missing for ID %0d", what, bexp[id].size(), id));
+        end
         return;
       end
-    end
-    for (int id = 0; id < IDS; id++) begin
-      if (rexp[id].size() != 0)
-        fail($sformatf("%s: %0d R beats missing for ID %0d", what, rexp[id].size(), id));
-      if (bexp[id].size() != 0)
-        fail($sformatf("%s: %0d B missing for ID %0d", what, bexp[id].size(), id));
     end
     foreach (wexp[line]) begin
       if (wexp[line].size() != 0 && lockdown_cycle < 0) begin
@@ -1412,12 +1461,66 @@ module tb_up_env
     wait_idle(what);
   endtask
 
+  // Wait for the next AR or AW handshake
+  task automatic wait_handshake(bit write);
+    do @(posedge clk); while (!(write ? (awvalid && awready) : (arvalid && arready)));
+  endtask
+
+  // Idle stays clear from the cycle after the handshake until DRAM answers the line
+  task automatic expect_work_until_dram(string what, bit write);
+    int cycles;
+    wait_handshake(write);
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (idle) begin
+        fail($sformatf("%s: idle %0d cycles after the handshake, before DRAM", what, cycles));
+        break;
+      end
+      if (write ? dn_b_valid : dn_rsp_valid) break;
+      if (cycles > 5000) begin
+        fail($sformatf("%s: no DRAM answer", what));
+        break;
+      end
+    end
+    $display("[%s] %s: idle clear for %0d cycles up to the DRAM answer", NAME, what, cycles);
+  endtask
+
+  // Once only the upstream answer waits, idle is set and stays set while the answer is held
+  task automatic expect_idle_while_held(string what, bit write);
+    repeat (20) @(posedge clk);
+    repeat (200) begin
+      @(posedge clk);
+      if (!(write ? bvalid : rvalid)) begin
+        fail($sformatf("%s: answer not held on the channel", what));
+        break;
+      end
+      if (!idle) begin
+        fail($sformatf("%s: idle clear while only the upstream answer waits", what));
+        break;
+      end
+    end
+  endtask
+
+  // Idle stays set for a number of cycles
+  task automatic expect_idle_for(string what, int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (!idle) begin
+        fail($sformatf("%s: idle clear", what));
+        break;
+      end
+    end
+  endtask
+
   // Test sequence
   initial begin
     line_ctr_t ctr_start;
     longint hot;
     int reports;
     int reads_seen;
+    longint kept_start;
     o_done = 1'b0;
     cfg = '0;
     cfg.enable = 1'b1;
@@ -1644,6 +1747,80 @@ module tb_up_env
     dn_wr_ready_pct = 90;
     measure_rate("throughput, 2:1 reads to full writes", 4000, 33, 0, 0.9);
     measure_rate("throughput, partial writes", 2500, 100, 100, 0.45);
+
+    // Idle: work in flight keeps it clear, answers held by the fabric do not
+    $display("[%s] idle", NAME);
+    set_clean(200);
+    hot = DATA_LINE0 + 64 * 50 + 1;
+    line_burst(1'b1, hot, 1'b0, 1'b0);
+    wait_idle("idle setup");
+    r_ready_pct = 0;
+    b_ready_pct = 0;
+    line_burst(1'b0, hot, 1'b0, 1'b0);
+    expect_work_until_dram("protected read", 1'b0);
+    expect_idle_while_held("protected read, RREADY low", 1'b0);
+    line_burst(1'b1, hot, 1'b0, 1'b0);
+    expect_work_until_dram("protected write", 1'b1);
+    expect_idle_while_held("protected write, BREADY low", 1'b1);
+    r_ready_pct = 100;
+    b_ready_pct = 100;
+    wait_idle("held answers");
+
+    // A protected AW whose W beats are held back is work in flight
+    w_hold = 1'b1;
+    line_burst(1'b1, hot + 1, 1'b0, 1'b0);
+    wait_handshake(1'b1);
+    repeat (300) begin
+      @(posedge clk);
+      if (idle) begin
+        fail("idle with a protected write waiting for its W beats");
+        break;
+      end
+    end
+    w_hold = 1'b0;
+    wait_idle("held W beats");
+
+    // Disabled: every access gets SLVERR, with RREADY and BREADY low and AWs without W
+    cfg.enable <= 1'b0;
+    wait_idle("disabled");
+    kept_start = idle_kept_checks;
+    r_held_cycles = 0;
+    b_held_cycles = 0;
+    aw_without_w = 0;
+    r_ready_pct = 0;
+    b_ready_pct = 0;
+    random_bursts(40, 50, 20, 60, 20, 4, 16);
+    expect_idle_for("error traffic, RREADY and BREADY low", 800);
+    r_ready_pct = 100;
+    b_ready_pct = 100;
+    wait_idle("error traffic with answers held");
+    w_hold = 1'b1;
+    random_bursts(40, 70, 20, 60, 20, 4, 16);
+    expect_idle_for("error traffic, AWs without W", 800);
+    w_hold = 1'b0;
+    wait_idle("error traffic with W held");
+    $display("[%s] error traffic: R held %0d cycles, B held %0d cycles, %0d AWs without W", NAME,
+             r_held_cycles, b_held_cycles, aw_without_w);
+    if (r_held_cycles < 500 || b_held_cycles < 500 || aw_without_w == 0)
+      fail("error traffic did not hold R, B or W");
+    if (idle_kept_checks - kept_start < 1500) fail("idle kept too few cycles under error traffic");
+
+    // ENABLE toggled under traffic of single-line bursts, which the unit classifies at the
+    // handshake as the model does
+    set_stress();
+    for (int round = 0; round < 30; round++) begin
+      for (int n = 0; n < 6; n++) begin
+        line_burst($urandom_range(1), pick_line(70, 15, 4, 16), $urandom_range(1), 1'b0);
+      end
+      repeat ($urandom_range(120, 5)) @(posedge clk);
+      cfg.enable <= !cfg.enable;
+    end
+    cfg.enable <= 1'b1;
+    wait_idle("ENABLE toggled");
+    check_events("idle");
+    $display("[%s] idle checks: %0d cycles kept with errors only, %0d with requests open", NAME,
+             idle_kept_checks, idle_busy_checks);
+    if (idle_kept_checks < 2000 || idle_busy_checks < 10000) fail("idle rule checked too little");
 
     // Lockdown with operations in flight
     $display("[%s] lockdown", NAME);
