@@ -546,23 +546,29 @@ unless given.
      - 23:0 bits 55:32 of root counter i
 
 The event counters wrap at 2\ :sup:`32`. STATUS.IDLE is set when no line
-operation, fill, write-back or command is in flight. An upstream access that
-gets SLVERR while the engine is disabled is a line operation as well.
+operation, fill, write-back or command is in flight. A line operation that gets
+SLVERR or DECERR as it is split off its burst, as every one does while the
+engine is disabled, never reaches the caches or DRAM and does not count. Nor
+does an answer that waits only for RREADY or BREADY. While ENABLE is clear,
+STATUS.IDLE once set stays set until a command is taken or the engine is
+enabled, whatever the upstream port does.
 
 Configuration rules
 ~~~~~~~~~~~~~~~~~~~
 
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
-ignored. The region registers and DATA_PAGES also need STATUS.IDLE set,
-because write-backs, fills and commands still in flight take their addresses
-from them, and a write while STATUS.IDLE is clear is ignored in the same way.
-After you clear ENABLE and after each command, you must wait for STATUS.IDLE
-before you write them. TREE_LEVELS and TREE_BYTES follow DATA_PAGES within two
-cycles, so an APB read that follows the write sees the new values. A write to
-DATA_BASE, DATA_PAGES or one of the CTR, TAG and TREE bases clears INIT_DONE,
-because the tree in DRAM and the root no longer describe the regions. ENABLE
-then needs a new KEY_LOAD and INIT. A write to ERR_COUNT clears it, and
+ignored. The region registers and DATA_PAGES take a write only while ENABLE is
+clear, no command is busy and STATUS.IDLE is set, because write-backs, fills
+and commands still in flight take their addresses from them. A write at any
+other time is ignored, changes nothing and gets no PSLVERR. After you clear
+ENABLE and after each command, you must wait for STATUS.IDLE before you write
+them, and you should read them back before KEY_LOAD. A write to DATA_BASE,
+DATA_PAGES or one of the CTR, TAG and TREE bases that is taken clears
+INIT_DONE, because the tree in DRAM and the root no longer describe the
+regions. ENABLE then needs a new KEY_LOAD and INIT. TREE_LEVELS and TREE_BYTES
+follow a DATA_PAGES write that is taken within two cycles, so an APB read that
+follows the write sees the new values. A write to ERR_COUNT clears it, and
 reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
@@ -697,7 +703,9 @@ and no new AW leaves the engine. An AW that was already presented stays valid
 until it is taken, as AXI4 requires, and the W of every AW that has left is
 still sent, so the DRAM controller is never left with an AW and no W. Reads
 already sent downstream are still taken. Only reset clears the lockdown. With
-FAIL_LOCK clear, a failure answers only the operations it concerns.
+FAIL_LOCK clear, a failure answers only the operations it concerns. The
+lockdown follows FAIL_LOCK as it is when the mismatch is reported, not as it
+was when the operation was accepted.
 
 A write that the lockdown holds back is not a downstream error and is never
 reported. Its line operation ends with SLVERR, a re-encryption that loses one
