@@ -155,7 +155,12 @@ clears dirty in one step. Each unit has a read-side and a
 write-side ``err_rpt_t`` port and raises at most one report on each per
 cycle. The registers set ``cfg.lockdown`` in the cycle after a DATA_TAG or
 NODE_TAG report when FAIL_LOCK is set. Each unit's idle output is high when
-it holds no request, operation, fill or write-back.
+it holds no request, operation, fill or write-back. The upstream unit counts
+only trackers that still have work for the caches, the AES engine or DRAM,
+its issue and data stages, and its burst splitters while enabled and not
+locked down, so lines answered with an error at split and answers that wait
+only for RREADY or BREADY leave it idle. The registers sample the engine's
+idle in the wait state of an APB access.
 
 Tag unit ports
 ~~~~~~~~~~~~~~

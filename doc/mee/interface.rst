@@ -559,8 +559,9 @@ Configuration rules
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
 ignored. The region registers and DATA_PAGES take a write only while ENABLE is
-clear, no command is busy and STATUS.IDLE is set, because write-backs, fills
-and commands still in flight take their addresses from them. A write at any
+clear, no command is busy and STATUS.IDLE is set in the cycle before the
+write completes, because write-backs, fills and commands still in flight take
+their addresses from them. A write at any
 other time is ignored, changes nothing and gets no PSLVERR. After you clear
 ENABLE and after each command, you must wait for STATUS.IDLE before you write
 them, and you should read them back before KEY_LOAD. A write to DATA_BASE,
