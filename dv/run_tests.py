@@ -75,6 +75,7 @@ MEE_MODULES = [
     ("test_mee_downstream_errors", 1, "default"),
     ("test_mee_commands", 1, "default"),
     ("test_mee_reconfigure", 1, "default"),
+    ("test_mee_quiet_reconfig", 1, "default"),
     ("test_mee_lockdown", 1, "default"),
     ("test_mee_flush", 1, "default"),
     ("test_mee_tamper", 1, "small"),
