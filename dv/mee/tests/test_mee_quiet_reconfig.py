@@ -114,9 +114,15 @@ def layout_values(geometry):
     }
 
 
-async def write_layout(env, geometry):
+async def write_register(env, register, value, what):
+    """One layout register write, which gets no PSLVERR whether it is taken or ignored."""
+    _, error = await env.regs.probe(register, value)
+    env.check(not error, f"{what}: the write of {NAMES[register]} got PSLVERR")
+
+
+async def write_layout(env, geometry, what):
     for register, value in layout_values(geometry).items():
-        await env.regs.write(register, value)
+        await write_register(env, register, value, what)
 
 
 async def check_layout(env, geometry, what):
@@ -255,7 +261,7 @@ async def test_reconfigure_under_stray_traffic(dut):
     first = env.cycle()
     for _ in range(3):
         await expect_idle(env, "under stray traffic, before the layout writes")
-    await write_layout(env, new)
+    await write_layout(env, new, "under stray traffic")
     last = env.cycle()
     answered = stray.answered_between(first, last)
     env.note(f"nine layout registers written in cycles {first} to {last}, {answered} stray responses meanwhile")
@@ -301,7 +307,7 @@ async def reconfigure_while_held(env, rng, what, register, value, held_since, st
     state = await env.regs.status()
     env.check(state & reg.IDLE, f"{what}: STATUS {state:#x} has IDLE clear")
     env.check(state & reg.INIT_DONE, f"{what}: STATUS {state:#x} lacks INIT_DONE before the layout write")
-    await env.regs.write(register, value)
+    await write_register(env, register, value, what)
     seen = await env.regs.read(register) & MASKS[register]
     env.check(seen == value, f"{what}: {NAMES[register]} reads {seen:#x} after writing {value:#x}")
     state = await env.regs.status()
@@ -440,7 +446,7 @@ async def test_idle_clear_while_reads_in_flight(dut):
               f"ENABLE cleared with reads in flight: STATUS {state:#x}")
 
     # Layout writes and KEY_LOAD while the reads wait
-    await write_layout(env, new)
+    await write_layout(env, new, "with reads in flight")
     await check_layout(env, old, "layout written with reads in flight")
     state = await env.regs.status()
     env.check(state & reg.INIT_DONE, f"STATUS {state:#x} lost INIT_DONE to an ignored layout write")
@@ -455,7 +461,7 @@ async def test_idle_clear_while_reads_in_flight(dut):
     while env.cycle() + 300 < due:
         state = await env.regs.status()
         env.check(not state & reg.IDLE, f"STATUS {state:#x} has IDLE set with reads in flight")
-        await env.regs.write(reg.DATA_PAGES, new.pages)
+        await write_register(env, reg.DATA_PAGES, new.pages, "with reads in flight")
         pages = await env.regs.read(reg.DATA_PAGES)
         env.check(pages == old.pages, f"DATA_PAGES reads {pages} after a write with reads in flight")
         attempts += 1
@@ -476,7 +482,7 @@ async def test_idle_clear_while_reads_in_flight(dut):
     env.note(f"reads answered by cycle {answered}, STATUS.IDLE set {waited} cycles later")
 
     # Layout taken once idle
-    await write_layout(env, new)
+    await write_layout(env, new, "once idle")
     await check_layout(env, new, "layout written once idle")
     state = await env.regs.status()
     env.check(not state & reg.INIT_DONE, f"STATUS {state:#x} keeps INIT_DONE after the layout write")
