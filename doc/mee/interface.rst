@@ -549,27 +549,30 @@ The event counters wrap at 2\ :sup:`32`. STATUS.IDLE is set when no line
 operation, fill, write-back or command is in flight. A line operation that gets
 SLVERR or DECERR as it is split off its burst, as every one does while the
 engine is disabled, never reaches the caches or DRAM and does not count. Nor
-does an answer that waits only for RREADY or BREADY. While ENABLE is clear,
-STATUS.IDLE once set stays set until a command is taken or the engine is
-enabled, whatever the upstream port does.
+does an answer that waits only for RREADY or BREADY, nor a write that a
+lockdown has ended and that waits only for its W beats. A protected read whose
+data is not yet checked still counts, and its check can wait behind an R beat
+that waits for RREADY, so you must let the fabric take the R beats of protected
+reads before you wait for STATUS.IDLE. While ENABLE is clear, STATUS.IDLE once
+set stays set until a command is taken or the engine is enabled, whatever the
+upstream port does.
 
 Configuration rules
 ~~~~~~~~~~~~~~~~~~~
 
 The key, the region registers, DATA_PAGES, BYPASS_EN and FAIL_LOCK can be
 written only while CTRL.ENABLE is clear, and a write to them while enabled is
-ignored. The region registers and DATA_PAGES take a write only while ENABLE is
-clear, no command is busy and STATUS.IDLE is set in the cycle before the
-write completes, because write-backs, fills and commands still in flight take
-their addresses from them. A write at any
-other time is ignored, changes nothing and gets no PSLVERR. After you clear
+ignored. The region registers and DATA_PAGES also need STATUS.IDLE set in the
+cycle before the write completes, because write-backs, fills and commands
+still in flight take their addresses from them. A write to them at any other
+time is ignored, changes nothing and gets no PSLVERR. After you clear
 ENABLE and after each command, you must wait for STATUS.IDLE before you write
 them, and you should read them back before KEY_LOAD. A write to DATA_BASE,
 DATA_PAGES or one of the CTR, TAG and TREE bases that is taken clears
 INIT_DONE, because the tree in DRAM and the root no longer describe the
 regions. ENABLE then needs a new KEY_LOAD and INIT. TREE_LEVELS and TREE_BYTES
-follow a DATA_PAGES write that is taken within two cycles, so an APB read that
-follows the write sees the new values. A write to ERR_COUNT clears it, and
+follow, within two cycles, a DATA_PAGES write that is taken, so an APB read
+that follows the write sees the new values. A write to ERR_COUNT clears it, and
 reports in the cycle of that write count from zero.
 
 Writing CTRL with ENABLE set while it is clear enables the engine only when
