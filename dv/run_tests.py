@@ -53,6 +53,8 @@ MODULES = [
     ("test_ports", 1, "default"),
     ("test_region_switch", 1, "default"),
     ("test_unpack_rules", 1, "default"),
+    ("test_way_reservation", 1, "default"),
+    ("test_way_reservation", 1, "small"),
 ]
 
 TOP = "imc_top"
