@@ -21,16 +21,18 @@ FULL_STROBE = (1 << LINE_BYTES) - 1
 # Every upstream burst must be answered this many cycles after it is issued
 WATCHDOG_CYCLES = 20000
 
-# Directed trials: pages per set, traffic beside the set, and the reads that miss
-TRIALS = 160
+# Directed trials: sets run side by side, traffic beside them, and the spread of the reads that miss
+TRIALS = 64
+GROUP_SETS = 8
 SET_PAGES = WAYS + 1
 TRAFFIC_PAGES = 16
 TRAFFIC_CYCLES = 300
+READ_DELAY = 64
 IN_FLIGHT = 32
 WRITE_SHARE = 0.8
 PARTIAL_SHARE = 0.3
-READ_ID = 40
-SET_ID = 48
+READ_ID = 64
+SET_ID = 128
 
 # Random traffic over many pages per set
 RANDOM_PAGES = 1088
@@ -71,78 +73,47 @@ def partial_strobe(rng):
     return strobe
 
 
+def pooled_config(pages, **options):
+    """Bring-up with a pool that holds every page at eight chunks beside the reserve and two page operations."""
+    chunks = pages * 8 + 64
+    ring = -(-chunks // 1024) * 1024
+    return EnvConfig(seed=SEED, page_count=pages, pool_count=chunks, ring_entries=ring, **options)
+
+
 class Watchdog:
     """Upstream bursts that must be answered within WATCHDOG_CYCLES, and those that were not."""
 
     def __init__(self, env):
         self.env = env
         self.stops = []
-        self.label = ""
 
-    async def _run(self, burst, what):
+    async def _run(self, burst, label, what):
         env = self.env
         issued = env.cycle()
         try:
             await with_timeout(burst, WATCHDOG_CYCLES * env.config.period_ns, "ns")
         except SimTimeoutError:
             busy = await env.regs.read(reg.CMD_BUSY)
-            text = (f"{self.label}: {what} issued at cycle {issued} got no response within {WATCHDOG_CYCLES} cycles, "
+            text = (f"{label}: {what} issued at cycle {issued} got no response within {WATCHDOG_CYCLES} cycles, "
                     f"{env.dram.outstanding} downstream requests outstanding, CMD_BUSY {busy:#x}")
             env.log.error("cycle %d: %s", env.cycle(), text)
-            self.stops.append((self.label, issued, text))
+            self.stops.append((issued, text))
             return False
         return True
 
-    def first_stops(self):
-        """The earliest unanswered burst of each label, since a stuck write holds up the bursts behind it."""
-        first = {}
-        for label, issued, text in self.stops:
-            if label not in first or issued < first[label][0]:
-                first[label] = (issued, text)
-        return [text for _, text in sorted(first.values())]
+    def first_stop(self, since=0):
+        """The earliest unanswered burst from an index of stops on, since a stuck write holds up later bursts."""
+        return min(self.stops[since:], default=(0, None))[1]
 
-    async def write(self, page, line, data, ident, strobe=None):
+    async def write(self, label, page, line, data, ident, strobe=None):
         strobes = None if strobe is None else [strobe]
         what = f"write of page {page:#x} line {line}"
-        return await self._run(self.env.up.write(line_address(page, line), data, awid=ident, strobes=strobes), what)
+        return await self._run(self.env.up.write(line_address(page, line), data, awid=ident, strobes=strobes),
+                               label, what)
 
-    async def read(self, page, line, ident):
+    async def read(self, label, page, line, ident):
         what = f"read of page {page:#x} line {line}"
-        return await self._run(self.env.up.read(line_address(page, line), LINE_BYTES, arid=ident), what)
-
-
-class Trial:
-    """One pass of the directed sequence on one set, with its latency, reads and traffic drawn from rng."""
-
-    def __init__(self, index, rng, sets, target, traffic_sets):
-        self.index = index
-        self.target = target
-        self.pages = [target + sets * way for way in range(SET_PAGES)]
-        self.latency = rng.randint(10, 60)
-        self.gaps = [rng.randrange(16) for _ in range(rng.choice((1, 2)))]
-        others = [page for page in range(sets * SET_PAGES) if page % sets in traffic_sets]
-        self.traffic_pages = rng.sample(others, TRAFFIC_PAGES)
-        self.rng = random.Random(rng.getrandbits(32))
-
-    def describe(self):
-        return (f"trial {self.index} (set {self.target}, latency {self.latency}, "
-                f"{len(self.gaps) + 1} reads {self.gaps} cycles apart)")
-
-
-async def traffic_worker(watchdog, trial, ident, stop):
-    """Single-beat bursts to the trial's other pages until stopped, one in flight."""
-    rng = random.Random(trial.rng.getrandbits(32))
-    while not stop:
-        page = rng.choice(trial.traffic_pages)
-        line = rng.randrange(PAGE_LINES)
-        if rng.random() < WRITE_SHARE:
-            strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
-            answered = await watchdog.write(page, line, line_data(rng), ident, strobe)
-        else:
-            answered = await watchdog.read(page, line, ident)
-        if not answered:
-            return False
-    return True
+        return await self._run(self.env.up.read(line_address(page, line), LINE_BYTES, arid=ident), label, what)
 
 
 async def all_answered(tasks):
@@ -152,49 +123,102 @@ async def all_answered(tasks):
     return answered
 
 
-async def run_trial(env, watchdog, trial):
-    """Dirty the set, miss on it beside other traffic, then write each way's page; False on a stop."""
-    rng = trial.rng
-    stops = len(watchdog.stops)
-    written = []
+class SetTrial:
+    """The sequence on one set: its pages, when its reads start and how far apart they are."""
 
-    # Fill the set's four ways with dirty entries
-    for page in trial.pages[:WAYS]:
-        line = rng.randrange(PAGE_LINES)
-        if not await watchdog.write(page, line, rng.randbytes(LINE_BYTES), SET_ID):
+    def __init__(self, label, rng, sets, target, number):
+        self.label = label
+        self.target = target
+        self.number = number
+        self.pages = [target + sets * way for way in range(SET_PAGES)]
+        self.delay = rng.randrange(READ_DELAY)
+        self.gaps = [rng.randrange(16) for _ in range(rng.choice((1, 2)))]
+        self.rng = random.Random(rng.getrandbits(32))
+        self.written = []
+
+    async def fill(self, watchdog):
+        """Write a full line of each of the first four pages, one at a time."""
+        for page in self.pages[:WAYS]:
+            if not await self.write(watchdog, page):
+                return False
+        return True
+
+    async def miss(self, env, watchdog):
+        """Read lines of the fifth page, the reads a few cycles apart."""
+        missing = self.pages[WAYS]
+        ident = READ_ID + 4 * self.number
+        await env.cycles(self.delay)
+        reads = [cocotb.start_soon(watchdog.read(self.label, missing, self.rng.randrange(PAGE_LINES), ident))]
+        for gap in self.gaps:
+            await env.cycles(gap)
+            ident += 1
+            reads.append(cocotb.start_soon(watchdog.read(self.label, missing, self.rng.randrange(PAGE_LINES), ident)))
+        return await all_answered(reads)
+
+    async def rewrite(self, watchdog):
+        """Write each of the four pages once more, one at a time, then read back every line written."""
+        for page in self.pages[1:WAYS] + self.pages[:1]:
+            if not await self.write(watchdog, page):
+                return False
+        ident = SET_ID + GROUP_SETS + 8 * self.number
+        reads = [cocotb.start_soon(watchdog.read(self.label, page, line, ident + index))
+                 for index, (page, line) in enumerate(self.written)]
+        return await all_answered(reads)
+
+    async def write(self, watchdog, page):
+        line = self.rng.randrange(PAGE_LINES)
+        self.written.append((page, line))
+        return await watchdog.write(self.label, page, line, self.rng.randbytes(LINE_BYTES), SET_ID + self.number)
+
+
+class Trial:
+    """Sets that run the sequence side by side under one downstream latency, and the traffic beside them."""
+
+    def __init__(self, index, rng, sets, targets, traffic_sets):
+        self.index = index
+        self.latency = rng.randint(10, 60)
+        self.sets = [SetTrial(f"trial {index} set {target} (latency {self.latency})", rng, sets, target, number)
+                     for number, target in enumerate(targets)]
+        others = [page for page in range(sets * SET_PAGES) if page % sets in traffic_sets]
+        self.traffic_pages = rng.sample(others, TRAFFIC_PAGES)
+        self.rng = random.Random(rng.getrandbits(32))
+
+    def describe(self):
+        return f"trial {self.index} (latency {self.latency}, sets {[one.target for one in self.sets]})"
+
+    async def traffic(self, watchdog, ident, stop):
+        """Single-beat bursts to the other pages until stopped, one in flight."""
+        rng = random.Random(self.rng.getrandbits(32))
+        label = f"trial {self.index} traffic (latency {self.latency})"
+        while not stop:
+            page = rng.choice(self.traffic_pages)
+            line = rng.randrange(PAGE_LINES)
+            if rng.random() < WRITE_SHARE:
+                strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
+                answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
+            else:
+                answered = await watchdog.read(label, page, line, ident)
+            if not answered:
+                return False
+        return True
+
+    async def run(self, env, watchdog):
+        """Dirty every set, miss on each beside other traffic, then write each way's page; False on a stop."""
+        if not await all_answered([cocotb.start_soon(one.fill(watchdog)) for one in self.sets]):
             return False
-        written.append((page, line))
 
-    # Start traffic to pages of other sets
-    stop = []
-    workers = [cocotb.start_soon(traffic_worker(watchdog, trial, ident, stop)) for ident in range(IN_FLIGHT)]
-    await env.cycles(TRAFFIC_CYCLES)
+        # Start traffic to pages of other sets
+        stop = []
+        workers = [cocotb.start_soon(self.traffic(watchdog, ident, stop)) for ident in range(IN_FLIGHT)]
+        await env.cycles(TRAFFIC_CYCLES)
 
-    # Miss on the set's fifth page with reads close together
-    missing = trial.pages[WAYS]
-    reads = [cocotb.start_soon(watchdog.read(missing, rng.randrange(PAGE_LINES), READ_ID))]
-    for number, gap in enumerate(trial.gaps, start=1):
-        await env.cycles(gap)
-        reads.append(cocotb.start_soon(watchdog.read(missing, rng.randrange(PAGE_LINES), READ_ID + number)))
-    await all_answered(reads)
-
-    # Stop the traffic and drain it
-    stop.append(True)
-    await all_answered(workers)
-    if len(watchdog.stops) > stops:
-        return False
-
-    # Write each way's page once, one at a time
-    for page in trial.pages[1:WAYS] + trial.pages[:1]:
-        line = rng.randrange(PAGE_LINES)
-        if not await watchdog.write(page, line, rng.randbytes(LINE_BYTES), SET_ID):
+        # Miss on each set's fifth page, then stop the traffic and drain it
+        answered = await all_answered([cocotb.start_soon(one.miss(env, watchdog)) for one in self.sets])
+        stop.append(True)
+        if not await all_answered(workers) or not answered:
             return False
-        written.append((page, line))
 
-    # Read back what the set's pages hold
-    reads = [cocotb.start_soon(watchdog.read(page, line, SET_ID + number))
-             for number, (page, line) in enumerate(written)]
-    return await all_answered(reads)
+        return await all_answered([cocotb.start_soon(one.rewrite(watchdog)) for one in self.sets])
 
 
 @cocotb.test()
@@ -202,40 +226,45 @@ async def test_reservation_after_last_miss(dut):
     """A dirty set's ways take writes again once the misses that reserved them have claimed a way."""
     rng = random.Random(SEED + 281)
     sets = set_count()
-    round_trials = sets // 2
-    env = Env(dut, EnvConfig(seed=SEED, page_count=sets * SET_PAGES, pool_count=512))
+    round_sets = sets // 2
+    env = Env(dut, pooled_config(sets * SET_PAGES))
     watchdog = Watchdog(env)
-    env.note(f"{TRIALS} trials over {sets} sets of {SET_PAGES} pages, up to {round_trials} to a bring-up, "
+    env.note(f"{TRIALS} trials of {GROUP_SETS} sets out of {sets} sets of {SET_PAGES} pages, "
              f"watchdog {WATCHDOG_CYCLES} cycles")
 
-    # Trials of one bring-up share no set, and their traffic keeps off every one of their sets
-    left = 0
+    # Sets of one bring-up are used once, and the traffic keeps off all of them
+    targets = []
+    stopped = []
     started = env.cycle()
     for index in range(TRIALS):
-        if left == 0:
-            targets = rng.sample(range(sets), round_trials)
+        fresh = not targets
+        if fresh:
+            targets = rng.sample(range(sets), round_sets)
             traffic_sets = [number for number in range(sets) if number not in targets]
-            left = round_trials
+        trial = Trial(index, rng, sets, targets[:GROUP_SETS], traffic_sets)
+        targets = targets[GROUP_SETS:]
+        env.dram.latency = trial.latency
+        if fresh:
             await env.reset(neighbours=index > 0)
             await env.bring_up()
-        trial = Trial(index, rng, sets, targets[round_trials - left], traffic_sets)
-        watchdog.label = trial.describe()
-        env.dram.latency = trial.latency
         trial_start = env.cycle()
-        finished = await run_trial(env, watchdog, trial)
-        env.note(f"{trial.describe()}: {'passed' if finished else 'STOPPED'} in {env.cycle() - trial_start} cycles")
+        stops = len(watchdog.stops)
+        if await trial.run(env, watchdog):
+            env.note(f"{trial.describe()}: passed in {env.cycle() - trial_start} cycles")
+            continue
 
         # Bring the block up again after a stop, since the stuck burst is never answered
-        left = left - 1 if finished else 0
+        stopped.append(watchdog.first_stop(stops))
+        env.note(f"{trial.describe()}: STOPPED, first at {stopped[-1]}")
+        targets = []
 
-    stops = watchdog.first_stops()
-    env.note(f"{TRIALS} trials in {env.cycle() - started} cycles, {len(stops)} stopped on an unanswered burst, "
+    env.note(f"{TRIALS} trials in {env.cycle() - started} cycles, {len(stopped)} stopped on an unanswered burst, "
              f"{env.up.writes_done} writes and {env.up.reads_done} reads answered")
     env.finish()
-    assert not stops, f"{len(stops)} of {TRIALS} trials stopped. " + "; ".join(stops)
+    assert not stopped, f"{len(stopped)} of {TRIALS} trials stopped. " + "; ".join(stopped)
 
 
-async def random_worker(watchdog, rng, pick_page, count, ident, touched):
+async def random_worker(watchdog, label, rng, pick_page, count, ident, touched):
     """Random single-beat bursts, two writes to every read, some of them partial."""
     for _ in range(count):
         page = pick_page(rng)
@@ -243,17 +272,17 @@ async def random_worker(watchdog, rng, pick_page, count, ident, touched):
         touched[page] = watchdog.env.cycle()
         if rng.random() < WRITE_CHANCE:
             strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
-            answered = await watchdog.write(page, line, line_data(rng), ident, strobe)
+            answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
         else:
-            answered = await watchdog.read(page, line, ident)
+            answered = await watchdog.read(label, page, line, ident)
         if not answered:
             return False
     return True
 
 
-async def rewrite_pages(watchdog, rng, pages, ident):
+async def rewrite_pages(watchdog, label, rng, pages, ident):
     for page in pages:
-        if not await watchdog.write(page, rng.randrange(PAGE_LINES), line_data(rng), ident):
+        if not await watchdog.write(label, page, rng.randrange(PAGE_LINES), line_data(rng), ident):
             return False
     return True
 
@@ -275,7 +304,7 @@ async def test_random_dirty_sets(dut):
         hot_pages = [page for number in hot
                      for page in rng.sample(range(number, RANDOM_PAGES, sets), HOT_SET_PAGES)]
         env.dram.latency = rng.randint(10, 60)
-        watchdog.label = f"phase {phase} (hot sets {hot}, latency {env.dram.latency})"
+        label = f"phase {phase} (hot sets {hot}, latency {env.dram.latency})"
 
         def pick_page(worker_rng):
             if worker_rng.random() < HOT_SHARE:
@@ -285,29 +314,29 @@ async def test_random_dirty_sets(dut):
         # Run the phase's traffic
         started = env.cycle()
         touched = {}
-        workers = [cocotb.start_soon(random_worker(watchdog, random.Random(rng.getrandbits(32)), pick_page,
+        workers = [cocotb.start_soon(random_worker(watchdog, label, random.Random(rng.getrandbits(32)), pick_page,
                                                    PHASE_OPERATIONS // IN_FLIGHT, ident, touched))
                    for ident in range(IN_FLIGHT)]
-        await all_answered(workers)
-        env.note(f"{watchdog.label}: traffic finished in {env.cycle() - started} cycles")
-        if watchdog.stops:
+        if not await all_answered(workers):
             break
+        env.note(f"{label}: traffic finished in {env.cycle() - started} cycles")
 
         # Write every page of each hot set again, one at a time and the most recently used first
         writers = []
         for number, ident in zip(hot, range(SET_ID, SET_ID + HOT_SETS)):
             ranked = sorted((page for page in hot_pages if page % sets == number),
                             key=lambda page: touched.get(page, -1), reverse=True)
-            writers.append(cocotb.start_soon(rewrite_pages(watchdog, random.Random(rng.getrandbits(32)),
+            writers.append(cocotb.start_soon(rewrite_pages(watchdog, label, random.Random(rng.getrandbits(32)),
                                                            ranked, ident)))
         if not await all_answered(writers):
             break
-        env.note(f"{watchdog.label}: {len(hot_pages)} pages of the hot sets written again")
+        env.note(f"{label}: {len(hot_pages)} pages of the hot sets written again")
 
-    if not watchdog.stops:
+    stop = watchdog.first_stop()
+    if stop is None:
         await env.flush()
         await env.check_image()
     env.note(f"{env.up.writes_done} writes and {env.up.reads_done} reads answered, "
              f"{len(watchdog.stops)} unanswered")
     env.finish()
-    assert not watchdog.stops, "; ".join(watchdog.first_stops())
+    assert stop is None, stop
