@@ -1,0 +1,342 @@
+# Way reservations of dirty metadata sets
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import SimTimeoutError, with_timeout
+
+from tb import Env, EnvConfig
+from tb import regs as reg
+from tb.env import build_parameters
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+PAGE_BYTES = 4096
+LINE_BYTES = 64
+PAGE_LINES = 64
+WAYS = 4
+FULL_STROBE = (1 << LINE_BYTES) - 1
+
+# Every upstream burst must be answered this many cycles after it is issued
+WATCHDOG_CYCLES = 20000
+
+# Directed trials: sets run side by side, traffic beside them, and the spread of the reads that miss
+TRIALS = 64
+GROUP_SETS = 8
+SET_PAGES = WAYS + 1
+TRAFFIC_PAGES = 16
+TRAFFIC_CYCLES = 300
+READ_DELAY = 64
+IN_FLIGHT = 32
+WRITE_SHARE = 0.8
+PARTIAL_SHARE = 0.3
+READ_ID = 64
+SET_ID = 128
+
+# Random traffic over many pages per set
+RANDOM_PAGES = 1088
+RANDOM_PHASES = 16
+PHASE_OPERATIONS = 192
+HOT_SETS = 4
+HOT_SET_PAGES = 8
+HOT_SHARE = 0.8
+WRITE_CHANCE = 2 / 3
+
+
+def line_address(page, line):
+    return page * PAGE_BYTES + line * LINE_BYTES
+
+
+def set_count():
+    return build_parameters()["META_ENTRIES"] // WAYS
+
+
+def line_data(rng):
+    """A line that is random, sparse or one repeated value, so pages pack to different sizes."""
+    draw = rng.random()
+    if draw < 0.5:
+        return rng.randbytes(LINE_BYTES)
+    if draw < 0.75:
+        data = bytearray(LINE_BYTES)
+        for _ in range(rng.randrange(1, 6)):
+            data[rng.randrange(LINE_BYTES)] = rng.randrange(1, 256)
+        return bytes(data)
+    return rng.randbytes(8) * (LINE_BYTES // 8)
+
+
+def partial_strobe(rng):
+    """A lane mask with at least one lane set and at least one clear."""
+    strobe = rng.getrandbits(LINE_BYTES) | 1 << rng.randrange(LINE_BYTES)
+    if strobe == FULL_STROBE:
+        strobe ^= 1 << rng.randrange(LINE_BYTES)
+    return strobe
+
+
+def pooled_config(pages, **options):
+    """Bring-up with a pool that holds every page at eight chunks beside the reserve and two page operations."""
+    chunks = pages * 8 + 64
+    ring = -(-chunks // 1024) * 1024
+    return EnvConfig(seed=SEED, page_count=pages, pool_count=chunks, ring_entries=ring, **options)
+
+
+class Watchdog:
+    """Upstream bursts that must be answered within WATCHDOG_CYCLES, and those that were not."""
+
+    def __init__(self, env):
+        self.env = env
+        self.stops = []
+
+    async def _run(self, burst, label, what):
+        env = self.env
+        issued = env.cycle()
+        try:
+            await with_timeout(burst, WATCHDOG_CYCLES * env.config.period_ns, "ns")
+        except SimTimeoutError:
+            busy = await env.regs.read(reg.CMD_BUSY)
+            text = (f"{label}: {what} issued at cycle {issued} got no response within {WATCHDOG_CYCLES} cycles, "
+                    f"{env.dram.outstanding} downstream requests outstanding, CMD_BUSY {busy:#x}")
+            env.log.error("cycle %d: %s", env.cycle(), text)
+            self.stops.append((issued, text))
+            return False
+        return True
+
+    def first_stop(self, since=0):
+        """The earliest unanswered burst from an index of stops on, since a stuck write holds up later bursts."""
+        return min(self.stops[since:], default=(0, None))[1]
+
+    async def write(self, label, page, line, data, ident, strobe=None):
+        strobes = None if strobe is None else [strobe]
+        what = f"write of page {page:#x} line {line}"
+        return await self._run(self.env.up.write(line_address(page, line), data, awid=ident, strobes=strobes),
+                               label, what)
+
+    async def read(self, label, page, line, ident):
+        what = f"read of page {page:#x} line {line}"
+        return await self._run(self.env.up.read(line_address(page, line), LINE_BYTES, arid=ident), label, what)
+
+
+async def all_answered(tasks):
+    answered = True
+    for task in tasks:
+        answered &= await task
+    return answered
+
+
+class SetTrial:
+    """The sequence on one set: its pages, when its reads start and how far apart they are."""
+
+    def __init__(self, label, rng, sets, target, number):
+        self.label = label
+        self.target = target
+        self.number = number
+        self.pages = [target + sets * way for way in range(SET_PAGES)]
+        self.delay = rng.randrange(READ_DELAY)
+        self.gaps = [rng.randrange(16) for _ in range(rng.choice((1, 2)))]
+        self.rng = random.Random(rng.getrandbits(32))
+        self.written = []
+
+    async def fill(self, watchdog):
+        """Write a full line of each of the first four pages, one at a time."""
+        for page in self.pages[:WAYS]:
+            if not await self.write(watchdog, page):
+                return False
+        return True
+
+    async def miss(self, env, watchdog):
+        """Read lines of the fifth page, the reads a few cycles apart."""
+        missing = self.pages[WAYS]
+        ident = READ_ID + 4 * self.number
+        await env.cycles(self.delay)
+        reads = [cocotb.start_soon(watchdog.read(self.label, missing, self.rng.randrange(PAGE_LINES), ident))]
+        for gap in self.gaps:
+            await env.cycles(gap)
+            ident += 1
+            reads.append(cocotb.start_soon(watchdog.read(self.label, missing, self.rng.randrange(PAGE_LINES), ident)))
+        return await all_answered(reads)
+
+    async def rewrite(self, watchdog):
+        """Write each of the four pages once more, one at a time, then read back every line written."""
+        for page in self.pages[1:WAYS] + self.pages[:1]:
+            if not await self.write(watchdog, page):
+                return False
+        ident = SET_ID + GROUP_SETS + 8 * self.number
+        reads = [cocotb.start_soon(watchdog.read(self.label, page, line, ident + index))
+                 for index, (page, line) in enumerate(self.written)]
+        return await all_answered(reads)
+
+    async def write(self, watchdog, page):
+        line = self.rng.randrange(PAGE_LINES)
+        self.written.append((page, line))
+        return await watchdog.write(self.label, page, line, self.rng.randbytes(LINE_BYTES), SET_ID + self.number)
+
+
+class Trial:
+    """Sets that run the sequence side by side under one downstream latency, and the traffic beside them."""
+
+    def __init__(self, index, rng, sets, targets, traffic_sets):
+        self.index = index
+        self.latency = rng.randint(10, 60)
+        self.sets = [SetTrial(f"trial {index} set {target} (latency {self.latency})", rng, sets, target, number)
+                     for number, target in enumerate(targets)]
+        others = [page for page in range(sets * SET_PAGES) if page % sets in traffic_sets]
+        self.traffic_pages = rng.sample(others, TRAFFIC_PAGES)
+        self.rng = random.Random(rng.getrandbits(32))
+
+    def describe(self):
+        return f"trial {self.index} (latency {self.latency}, sets {[one.target for one in self.sets]})"
+
+    async def traffic(self, watchdog, ident, stop):
+        """Single-beat bursts to the other pages until stopped, one in flight."""
+        rng = random.Random(self.rng.getrandbits(32))
+        label = f"trial {self.index} traffic (latency {self.latency})"
+        while not stop:
+            page = rng.choice(self.traffic_pages)
+            line = rng.randrange(PAGE_LINES)
+            if rng.random() < WRITE_SHARE:
+                strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
+                answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
+            else:
+                answered = await watchdog.read(label, page, line, ident)
+            if not answered:
+                return False
+        return True
+
+    async def run(self, env, watchdog):
+        """Dirty every set, miss on each beside other traffic, then write each way's page; False on a stop."""
+        if not await all_answered([cocotb.start_soon(one.fill(watchdog)) for one in self.sets]):
+            return False
+
+        # Start traffic to pages of other sets
+        stop = []
+        workers = [cocotb.start_soon(self.traffic(watchdog, ident, stop)) for ident in range(IN_FLIGHT)]
+        await env.cycles(TRAFFIC_CYCLES)
+
+        # Miss on each set's fifth page, then stop the traffic and drain it
+        answered = await all_answered([cocotb.start_soon(one.miss(env, watchdog)) for one in self.sets])
+        stop.append(True)
+        if not await all_answered(workers) or not answered:
+            return False
+
+        return await all_answered([cocotb.start_soon(one.rewrite(watchdog)) for one in self.sets])
+
+
+@cocotb.test()
+async def test_reservation_after_last_miss(dut):
+    """A dirty set's ways take writes again once the misses that reserved them have claimed a way."""
+    rng = random.Random(SEED + 281)
+    sets = set_count()
+    round_sets = sets // 2
+    env = Env(dut, pooled_config(sets * SET_PAGES))
+    watchdog = Watchdog(env)
+    env.note(f"{TRIALS} trials of {GROUP_SETS} sets out of {sets} sets of {SET_PAGES} pages, "
+             f"watchdog {WATCHDOG_CYCLES} cycles")
+
+    # Sets of one bring-up are used once, and the traffic keeps off all of them
+    targets = []
+    stopped = []
+    started = env.cycle()
+    for index in range(TRIALS):
+        fresh = not targets
+        if fresh:
+            targets = rng.sample(range(sets), round_sets)
+            traffic_sets = [number for number in range(sets) if number not in targets]
+        trial = Trial(index, rng, sets, targets[:GROUP_SETS], traffic_sets)
+        targets = targets[GROUP_SETS:]
+        env.dram.latency = trial.latency
+        if fresh:
+            await env.reset(neighbours=index > 0)
+            await env.bring_up()
+        trial_start = env.cycle()
+        stops = len(watchdog.stops)
+        if await trial.run(env, watchdog):
+            env.note(f"{trial.describe()}: passed in {env.cycle() - trial_start} cycles")
+            continue
+
+        # Bring the block up again after a stop, since the stuck burst is never answered
+        stopped.append(watchdog.first_stop(stops))
+        env.note(f"{trial.describe()}: STOPPED, first at {stopped[-1]}")
+        targets = []
+
+    env.note(f"{TRIALS} trials in {env.cycle() - started} cycles, {len(stopped)} stopped on an unanswered burst, "
+             f"{env.up.writes_done} writes and {env.up.reads_done} reads answered")
+    env.finish()
+    assert not stopped, f"{len(stopped)} of {TRIALS} trials stopped. " + "; ".join(stopped)
+
+
+async def random_worker(watchdog, label, rng, pick_page, count, ident, touched):
+    """Random single-beat bursts, two writes to every read, some of them partial."""
+    for _ in range(count):
+        page = pick_page(rng)
+        line = rng.randrange(PAGE_LINES)
+        touched[page] = watchdog.env.cycle()
+        if rng.random() < WRITE_CHANCE:
+            strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
+            answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
+        else:
+            answered = await watchdog.read(label, page, line, ident)
+        if not answered:
+            return False
+    return True
+
+
+async def rewrite_pages(watchdog, label, rng, pages, ident):
+    for page in pages:
+        if not await watchdog.write(label, page, rng.randrange(PAGE_LINES), line_data(rng), ident):
+            return False
+    return True
+
+
+@cocotb.test()
+async def test_random_dirty_sets(dut):
+    """Random traffic over 1,088 pages whose hot sets move, each hot set written again once its misses stop."""
+    rng = random.Random(SEED + 282)
+    sets = set_count()
+    env = Env(dut, EnvConfig(seed=SEED, page_count=RANDOM_PAGES, ring_entries=4096, pool_count=4096))
+    watchdog = Watchdog(env)
+    await env.reset()
+    await env.bring_up()
+    env.note(f"{RANDOM_PHASES} phases of {PHASE_OPERATIONS} bursts on {IN_FLIGHT} workers, "
+             f"{RANDOM_PAGES} pages in {sets} sets, watchdog {WATCHDOG_CYCLES} cycles")
+
+    for phase in range(RANDOM_PHASES):
+        hot = rng.sample(range(sets), HOT_SETS)
+        hot_pages = [page for number in hot
+                     for page in rng.sample(range(number, RANDOM_PAGES, sets), HOT_SET_PAGES)]
+        env.dram.latency = rng.randint(10, 60)
+        label = f"phase {phase} (hot sets {hot}, latency {env.dram.latency})"
+
+        def pick_page(worker_rng):
+            if worker_rng.random() < HOT_SHARE:
+                return worker_rng.choice(hot_pages)
+            return worker_rng.randrange(RANDOM_PAGES)
+
+        # Run the phase's traffic
+        started = env.cycle()
+        touched = {}
+        workers = [cocotb.start_soon(random_worker(watchdog, label, random.Random(rng.getrandbits(32)), pick_page,
+                                                   PHASE_OPERATIONS // IN_FLIGHT, ident, touched))
+                   for ident in range(IN_FLIGHT)]
+        if not await all_answered(workers):
+            break
+        env.note(f"{label}: traffic finished in {env.cycle() - started} cycles")
+
+        # Write every page of each hot set again, one at a time and the most recently used first
+        writers = []
+        for number, ident in zip(hot, range(SET_ID, SET_ID + HOT_SETS)):
+            ranked = sorted((page for page in hot_pages if page % sets == number),
+                            key=lambda page: touched.get(page, -1), reverse=True)
+            writers.append(cocotb.start_soon(rewrite_pages(watchdog, label, random.Random(rng.getrandbits(32)),
+                                                           ranked, ident)))
+        if not await all_answered(writers):
+            break
+        env.note(f"{label}: {len(hot_pages)} pages of the hot sets written again")
+
+    stop = watchdog.first_stop()
+    if stop is None:
+        await env.flush()
+        await env.check_image()
+    env.note(f"{env.up.writes_done} writes and {env.up.reads_done} reads answered, "
+             f"{len(watchdog.stops)} unanswered")
+    env.finish()
+    assert stop is None, stop
