@@ -32,7 +32,8 @@ and valid low within the cycle (see Reset), and ``o_apb_prdata`` and
    * - META_ENTRIES
      - 512
      - 128 to 1024, power of two
-     - Metadata cache entries (4 ways)
+     - Metadata cache entries (4 ways; page p is in set p mod
+       (META_ENTRIES / 4))
    * - READ_TRACKERS
      - 96
      - 32 to 96
