@@ -178,3 +178,73 @@ Review of the specification and unit design
 The tree cache rules were also checked in a Murphi model (see the model
 document), which showed that a miss must take fill buffers for its whole
 path at once and that FLUSH must leave the entries it writes clean.
+
+Review of the layout write rule
+-------------------------------
+
+Refusing region and DATA_PAGES writes while work is in flight, and the
+narrower idle that rule then needed, were reviewed in two rounds by working
+firmware sequences, held responses and same-cycle cases through the
+specification and the RTL, with probes in the engine's testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A base or DATA_PAGES is written while a FLUSH, fills, write-backs or
+       INIT still run with ENABLE clear. Their DRAM addresses come from the
+       live registers, so leaf write-backs land outside every region, a tag
+       block lands on protected data, and INIT loops over a shorter tree.
+     - data corruption
+     - The region registers and DATA_PAGES take a write only while ENABLE is
+       clear and the engine is idle, sampled in the wait state of the APB
+       access. Other writes are ignored.
+     - ``test_mee_layout_write``, the register unit's testbench
+   * - 18
+     - Firmware reads STATUS.IDLE set and writes the nine layout registers
+       while the fabric sends accesses that the disabled engine refuses.
+       Each refused access cleared idle for a few cycles, so one write was
+       ignored and ENABLE accepted a mixed layout.
+     - data corruption
+     - The upstream unit's idle counts only trackers with work for the
+       caches, the AES engine or DRAM. Lines refused at split and answers
+       waiting for RREADY or BREADY do not count.
+     - ``test_mee_quiet_reconfig.test_reconfigure_under_stray_traffic``,
+       the upstream unit's testbench
+   * - 19
+     - One refused read with RREADY held low, or an AW whose W never comes,
+       kept idle clear for as long as the fabric held it, so KEY_LOAD and
+       layout writes were refused.
+     - hang
+     - As for 18.
+     - ``test_mee_quiet_reconfig.test_held_response_does_not_block``
+   * - 20
+     - The specification did not say that only a layout write that is taken
+       clears INIT_DONE, nor which FAIL_LOCK value decides a lockdown for an
+       operation accepted before FAIL_LOCK changed.
+     - specification text
+     - Both are stated (Configuration rules, Lockdown).
+     - Reading
+   * - 21
+     - A write refused with SLVERR or DECERR at split still became the
+       newest write of its line. A later read returned its data with OKAY,
+       a partial write merged it into DRAM, and after a reconfiguration a
+       refused write's data showed in a line never written.
+     - data corruption
+     - A write refused at split is never a forwarding source or the newest
+       write of its line.
+     - ``test_mee_refused_write``, the upstream unit's testbench
+   * - 22
+     - A protected read whose data came before its keystream or tag is
+       checked through the read data store, which an R beat held by RREADY
+       can hold. STATUS.IDLE then stays clear while RREADY is low.
+     - hang
+     - The specification states it and asks firmware to let the fabric take
+       the R beats of protected reads before it waits for STATUS.IDLE.
+     - Not covered by a test; seen in a probe of the review
