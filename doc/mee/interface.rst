@@ -352,9 +352,11 @@ Line operations to one line take effect in the order the engine accepted them,
 reads in AR order and writes in AW order, with reads and writes of one line
 ordered by acceptance (an AR and an AW accepted in one cycle count the AW
 first). A read always returns the plaintext of the newest write accepted
-before it, or an error. A read or partial write behind a write to the same
-line that is still in flight takes that write's merged plaintext without
-reading DRAM, once that write's counter increment has succeeded. If that
+before it, or an error. A write that gets SLVERR or DECERR as it is split off
+its burst is not a write of its line for this ordering or for forwarding. A
+read or partial write behind a write to the same line that is still in
+flight takes that write's merged plaintext without reading DRAM, once that
+write's counter increment has succeeded. If that
 write fails, the operations behind it read the line themselves. Counters of
 one line only grow, in acceptance order. A write whose line must first be
 re-encrypted keeps its place: younger writes of the same line take their

@@ -293,6 +293,7 @@ module imc_mee_up_axi
     .i_wr_line(aw_op_line),
     .i_live(live),
     .i_free(free),
+    .i_wr_settle_class(wr_class_r),
     .o_line(line),
     .o_rd_settle(rd_settle),
     .o_rd_slot(rd_settle_slot),

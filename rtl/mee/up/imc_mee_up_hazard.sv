@@ -18,6 +18,7 @@ module imc_mee_up_hazard
   input line_addr_t i_wr_line,
   input logic [OPS-1:0] i_live,
   input logic [OPS-1:0] i_free,
+  input logic [1:0] i_wr_settle_class,
   output line_addr_t o_line[OPS],
   output logic o_rd_settle,
   output logic [SLOT_W-1:0] o_rd_slot,
@@ -32,6 +33,10 @@ module imc_mee_up_hazard
   output logic o_wr_src_valid,
   output logic [SLOT_W-1:0] o_wr_src
 );
+
+  // Region classes that refuse a line
+  localparam logic [1:0] CLASS_SLVERR = 2'd2;
+  localparam logic [1:0] CLASS_DECERR = 2'd3;
 
   // Line table and the youngest operation, and youngest write, of each line
   line_addr_t line_r[OPS];
@@ -51,6 +56,8 @@ module imc_mee_up_hazard
   logic [OPS-1:0] wr_match;
 
   // Settle vectors
+  logic wr_refused;
+  logic pair;
   logic [OPS-1:0] settle_mask;
   logic [OPS-1:0] rd_pred_vec;
   logic [OPS-1:0] rd_src_vec;
@@ -107,18 +114,23 @@ module imc_mee_up_hazard
 
   // Settle: the predecessor is the line's tail, the source its youngest write. An AW and
   // an AR of one line created together count the AW first.
+  // Keep a write refused at split (SLVERR or DECERR) out of its line's order, because it
+  // writes nothing. It takes no predecessor and becomes neither tail, so its W data is
+  // never forwarded.
+  assign wr_refused = (i_wr_settle_class == CLASS_SLVERR) || (i_wr_settle_class == CLASS_DECERR);
+  assign pair = pair_r && !wr_refused;
   assign settle_mask = i_live & ~i_free;
-  assign wr_pred_vec = wr_match_r & tail_r & settle_mask;
-  assign wr_src_vec = wr_match_r & write_tail_r & settle_mask;
-  assign rd_pred_vec = pair_r ? '0 : (rd_match_r & tail_r & settle_mask);
-  assign rd_src_vec = pair_r ? '0 : (rd_match_r & write_tail_r & settle_mask);
+  assign wr_pred_vec = wr_refused ? '0 : (wr_match_r & tail_r & settle_mask);
+  assign wr_src_vec = wr_refused ? '0 : (wr_match_r & write_tail_r & settle_mask);
+  assign rd_pred_vec = pair ? '0 : (rd_match_r & tail_r & settle_mask);
+  assign rd_src_vec = pair ? '0 : (rd_match_r & write_tail_r & settle_mask);
 
   assign o_rd_settle = rd_new_r;
   assign o_rd_slot = rd_slot_r;
-  assign o_rd_pred_valid = pair_r || (|rd_pred_vec);
-  assign o_rd_pred = pair_r ? wr_slot_r : encode(rd_pred_vec);
-  assign o_rd_src_valid = pair_r || (|rd_src_vec);
-  assign o_rd_src = pair_r ? wr_slot_r : encode(rd_src_vec);
+  assign o_rd_pred_valid = pair || (|rd_pred_vec);
+  assign o_rd_pred = pair ? wr_slot_r : encode(rd_pred_vec);
+  assign o_rd_src_valid = pair || (|rd_src_vec);
+  assign o_rd_src = pair ? wr_slot_r : encode(rd_src_vec);
   assign o_wr_settle = wr_new_r;
   assign o_wr_slot = wr_slot_r;
   assign o_wr_pred_valid = |wr_pred_vec;
@@ -140,8 +152,8 @@ module imc_mee_up_hazard
         if ((wr_new_r && wr_pred_vec[i]) || (rd_new_r && rd_pred_vec[i])) tail_nxt = 1'b0;
         if (wr_new_r && wr_src_vec[i]) write_tail_nxt = 1'b0;
         if (rd_new_r && rd_slot_r == SLOT_W'(i)) tail_nxt = 1'b1;
-        if (wr_new_r && wr_slot_r == SLOT_W'(i)) begin
-          tail_nxt = !(rd_new_r && pair_r);
+        if (wr_new_r && !wr_refused && wr_slot_r == SLOT_W'(i)) begin
+          tail_nxt = !(rd_new_r && pair);
           write_tail_nxt = 1'b1;
         end
         if (i_free[i] || (i_rd_new && i_rd_slot == SLOT_W'(i))
@@ -156,6 +168,18 @@ module imc_mee_up_hazard
   end
 
 `ifndef SYNTHESIS
+  // Mark the trackers that hold a write refused at split
+  logic [OPS-1:0] refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else begin
+      if (i_wr_new) refused_r[i_wr_slot] <= 1'b0;
+      if (wr_new_r && wr_refused) refused_r[wr_slot_r] <= 1'b1;
+    end
+  end
+
   a_one_pred_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_new_r |-> $onehot0(
       rd_pred_vec
@@ -181,6 +205,9 @@ module imc_mee_up_hazard
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rd_new |-> !is_write[i_rd_slot]) and (i_wr_new |-> is_write[i_wr_slot]))
   else $error("operation created in a tracker of the other kind");
+  a_refused_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((tail_r | write_tail_r) & refused_r) == '0)
+  else $error("write refused at split took a place in its line's order");
 `endif
 
 endmodule

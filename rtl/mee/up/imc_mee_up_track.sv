@@ -186,6 +186,14 @@ module imc_mee_up_track
   logic [SLOTS-1:0] fail_pad;
   logic [SLOTS-1:0] merged_pad;
 
+`ifndef SYNTHESIS
+  // Writes that may be forwarded from, by the checks
+  logic [  OPS-1:0] fwd_ok;
+  logic [SLOTS-1:0] fwd_ok_pad;
+
+  assign fwd_ok_pad = SLOTS'(fwd_ok);
+`endif
+
   assign chain_ctr_pad = SLOTS'(chain_ctr_r);
   assign chain_data_pad = SLOTS'(chain_data_r);
   assign chain_issue_pad = SLOTS'(chain_issue_r);
@@ -404,7 +412,10 @@ module imc_mee_up_track
       end
     end
 
-    assign o_need_move[j] = need_move_r && live_r && !move_out_r;
+    // A failure can land after the move request was registered. Drop the request then,
+    // because a forwarding read that has failed would run a late check on a line it never
+    // stored and report a tag mismatch.
+    assign o_need_move[j] = need_move_r && live_r && !move_out_r && !fail_r;
     assign o_move_rdata[j] = !IS_WRITE && (phase_r != PH_FWD);
     assign o_move_kind[j] = (phase_r == PH_FWD) ? MOVE_FWD
                             : ((ctr_known_r && ctr_zero_r) ? MOVE_ZERO : MOVE_LATE);
@@ -464,9 +475,10 @@ module imc_mee_up_track
     assign settled[j] = settled_r;
     assign pred_valid[j] = pred_valid_r;
     assign pred[j] = pred_r;
-    // Forward only from a write whose increment is done, so that a write refused by
-    // re-encryption is never seen
-    assign merged[j] = IS_WRITE && live_r && !bypass_r && !fail_r
+    // Forward only from a protected write whose increment is done. A write refused at split
+    // also ends in PH_END without a failure, and a write refused by re-encryption stays short
+    // of PH_ENC.
+    assign merged[j] = IS_WRITE && live_r && (class_r == CLASS_PROT) && !fail_r
                        && ((phase_r == PH_ENC) || (phase_r == PH_END));
 
     // Own steps for the chains
@@ -749,6 +761,27 @@ module imc_mee_up_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live_r && !error_op && resting |=> !live_r || resting)
     else $error("operation took up work again after it had none left");
+    a_move_unfailed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take_move |-> live_r && !fail_r)
+    else $error("line move for a failed operation");
+
+    // Record a successful increment apart from the phases, for the forwarding check
+    logic inc_ok_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || new_op) begin
+        inc_ok_r <= 1'b0;
+      end else if (ctr_rsp && inc_done_r && (i_ctr_rsp_status == CTR_OK) && !fail_r) begin
+        inc_ok_r <= 1'b1;
+      end
+    end
+
+    assign fwd_ok[j] = IS_WRITE && live_r && (class_r == CLASS_PROT) && inc_ok_r && !fail_r;
+
+    a_fwd_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_move && (phase_r == PH_FWD) |-> src_valid_r && fwd_ok_pad[src_r])
+    else $error("forwarding from a write that is not protected or has no successful increment");
 `endif
   end
 

@@ -254,13 +254,15 @@ module tb_up_env
 
   // Region of a line, written independently of the design
   function automatic int region(longint line);
+    longint pages;
+    pages = longint'(cfg.data_pages);
     if (!cfg.enable || cfg.lockdown) return CLASS_SLVERR;
-    if ((line >= CTR_LINE0 && line < CTR_LINE0 + PAGES)
-        || (line >= TAG_LINE0 && line < TAG_LINE0 + 8 * PAGES)
+    if ((line >= CTR_LINE0 && line < CTR_LINE0 + pages)
+        || (line >= TAG_LINE0 && line < TAG_LINE0 + 8 * pages)
         || (line >= TREE_LINE0 && line < TREE_LINE0 + TREE_LINES)) begin
       return CLASS_SLVERR;
     end
-    if (line >= DATA_LINE0 && line < DATA_LINE0 + 64 * PAGES) return CLASS_PROT;
+    if (line >= DATA_LINE0 && line < DATA_LINE0 + 64 * pages) return CLASS_PROT;
     return cfg.bypass_en ? CLASS_BYPASS : CLASS_DECERR;
   endfunction
 
@@ -1503,6 +1505,43 @@ module tb_up_env
     end
   endtask
 
+  // Change the configuration while the engine is disabled, as the registers allow
+  task automatic reconfigure(bit bypass_en, int pages);
+    cfg.enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    cfg.bypass_en  <= bypass_en;
+    cfg.data_pages <= PAGES_W'(pages);
+    repeat (4) @(posedge clk);
+    cfg.enable <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Queue a write while the engine is disabled, so it gets SLVERR at split
+  task automatic refused_write(longint line);
+    cfg.enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    line_burst(1'b1, line, 1'b0, 1'b0);
+    wait_handshake(1'b1);
+    repeat (4) @(posedge clk);
+    cfg.enable <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Read and partly write a line behind a refused write whose W beats are held back, then
+  // read it again once the W beats are in
+  task automatic behind_held_write(longint line);
+    line_burst(1'b0, line, 1'b0, 1'b0);
+    wait_handshake(1'b0);
+    repeat (100) @(posedge clk);
+    line_burst(1'b1, line, 1'b1, 1'b0);
+    wait_handshake(1'b1);
+    repeat (20) @(posedge clk);
+    line_burst(1'b0, line, 1'b0, 1'b0);
+    wait_handshake(1'b0);
+    repeat (20) @(posedge clk);
+    w_hold = 1'b0;
+  endtask
+
   // Idle stays set for a number of cycles
   task automatic expect_idle_for(string what, int cycles);
     repeat (cycles) begin
@@ -1689,6 +1728,45 @@ module tb_up_env
     line_burst(1'b1, hot, 1'b0, 1'b0);
     line_burst(1'b0, hot, 1'b0, 1'b0);
     wait_idle("rewrite after a write error");
+
+    // Refused writes: a write that gets an error at split changes nothing, so the reads
+    // and partial writes behind it see the line as it was
+    $display("[%s] refused writes", NAME);
+    set_clean(60);
+    hot = DATA_LINE0 + 64 * 22 + 4;
+    line_burst(1'b1, hot, 1'b0, 1'b0);
+    wait_idle("refused write setup");
+    w_hold = 1'b1;
+    refused_write(hot);
+    behind_held_write(hot);
+    wait_idle("read and partial write behind a refused write");
+
+    // Refuse a write while an older read of the line waits for DRAM
+    dn_lat_min = 1500;
+    dn_lat_max = 1500;
+    line_burst(1'b0, hot, 1'b0, 1'b0);
+    do @(posedge clk); while (!(dn_rd_valid && dn_rd_ready));
+    @(posedge clk);
+    dn_lat_min = 60;
+    dn_lat_max = 60;
+    refused_write(hot);
+    line_burst(1'b1, hot, 1'b1, 1'b0);
+    wait_handshake(1'b1);
+    if (count_of(dn_rd_open, hot) == 0) fail("slow read answered before the partial write");
+    line_burst(1'b0, hot, 1'b0, 1'b0);
+    wait_idle("partial write behind a refused write and a slow read");
+
+    // Give a write outside every region DECERR, then bring its line into the data region
+    hot = DATA_LINE0 + 64 * (PAGES - 1) + 9;
+    reconfigure(1'b0, PAGES - 1);
+    w_hold = 1'b1;
+    line_burst(1'b1, hot, 1'b0, 1'b0);
+    wait_handshake(1'b1);
+    repeat (4) @(posedge clk);
+    reconfigure(1'b1, PAGES);
+    behind_held_write(hot);
+    wait_idle("reads and partial write behind a DECERR write");
+    check_events("refused writes");
 
     // Re-encryption: overflow, park and replay; then a refused re-encryption
     $display("[%s] re-encryption", NAME);
