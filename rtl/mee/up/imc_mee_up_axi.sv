@@ -337,6 +337,7 @@ module imc_mee_up_axi
   logic event_move;
   logic dnw_acc;
   logic [SLOT_W-1:0] dnw_acc_slot;
+  logic dnw_drop;
   logic wdata_valid;
   logic [SLOT_W-1:0] wdata_slot;
   logic wdata_full;
@@ -420,6 +421,7 @@ module imc_mee_up_axi
     .i_event_move(event_move),
     .i_dnw_acc(dnw_acc),
     .i_dnw_acc_slot(dnw_acc_slot),
+    .i_dnw_drop(dnw_drop),
     .i_sig_valid(sig_valid),
     .i_sig_slot(op_slot(op_t'(i_dn_sig.tag))),
     .i_tw_take(tw_take),
@@ -637,6 +639,7 @@ module imc_mee_up_axi
     .i_dn_wr_ready(i_dn_wr_ready),
     .o_dnw_acc(dnw_acc),
     .o_dnw_acc_slot(dnw_acc_slot),
+    .o_dnw_drop(dnw_drop),
     .o_err_rd(o_err_rd),
     .o_busy(data_busy)
   );

@@ -76,6 +76,7 @@ module imc_mee_up_data
   input logic i_dn_wr_ready,
   output logic o_dnw_acc,
   output logic [SLOT_W-1:0] o_dnw_acc_slot,
+  output logic o_dnw_drop,
 
   output err_rpt_t o_err_rd,
   output logic o_busy
@@ -509,7 +510,7 @@ module imc_mee_up_data
     .o_index(dnw_index)
   );
 
-  assign out_pop = (o_dn_wr_valid && i_dn_wr_ready) || (!out_empty && i_lockdown && !out_offered_r);
+  assign out_pop = (o_dn_wr_valid && i_dn_wr_ready) || o_dnw_drop;
   assign out_room = (32'(out_count) + 32'(e1_valid_r) - 32'(out_pop)) < OUT_DEPTH;
   assign tag_room = (32'(i_tw_count) + 32'(sig_owed_r) + 32'(e1_valid_r) + 32'(out_count))
                     < TW_DEPTH - 1;
@@ -560,6 +561,7 @@ module imc_mee_up_data
   // Drop queued writes after lockdown, except one already offered, which must stay valid
   // until it is taken
   assign o_dn_wr_valid = !out_empty && (!i_lockdown || out_offered_r);
+  assign o_dnw_drop = !out_empty && i_lockdown && !out_offered_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_offered_r <= 1'b0;

@@ -81,6 +81,7 @@ module imc_mee_up_track
   input logic i_event_move,
   input logic i_dnw_acc,
   input logic [SLOT_W-1:0] i_dnw_acc_slot,
+  input logic i_dnw_drop,
   input logic i_sig_valid,
   input logic [SLOT_W-1:0] i_sig_slot,
   input logic i_tw_take,
@@ -238,6 +239,7 @@ module imc_mee_up_track
     logic rk_sent_r;
     logic dnw_pick_r;
     logic dnw_acc_r;
+    logic dnw_drop_r;
     logic sig_r;
     logic tag_written_r;
     logic b_have_r;
@@ -500,9 +502,11 @@ module imc_mee_up_track
                                     || (sig_r && !tag_written_r))));
     assign o_ctr_passed[j] = live_r && accessed_r;
 
-    // Wait for every answer before the tracker is reused
+    // Wait for every answer before the tracker is reused. A line write that was picked
+    // before a lockdown is still accepted when it was already offered, so it is owed until
+    // it is accepted or dropped.
     assign outstanding = out_ctr_r || out_tag_r || out_aes_r || out_dnr_r || move_out_r
-                         || wait_dnr_r || wait_rk_r
+                         || wait_dnr_r || wait_rk_r || (dnw_pick_r && !dnw_acc_r && !dnw_drop_r)
                          || (dnw_acc_r && !b_have_r) || (sig_r && !tag_written_r);
     assign finished = live_r && (phase_r == PH_END) && answered_r && !outstanding
                       && (!IS_WRITE || data_in_r);
@@ -536,7 +540,9 @@ module imc_mee_up_track
         out_aes_r <= 1'b0;
         out_dnr_r <= 1'b0;
         move_out_r <= 1'b0;
+        dnw_pick_r <= 1'b0;
         dnw_acc_r <= 1'b0;
+        dnw_drop_r <= 1'b0;
         sig_r <= 1'b0;
         tag_written_r <= 1'b0;
         b_have_r <= 1'b0;
@@ -568,6 +574,7 @@ module imc_mee_up_track
         rk_sent_r <= 1'b0;
         dnw_pick_r <= 1'b0;
         dnw_acc_r <= 1'b0;
+        dnw_drop_r <= 1'b0;
         sig_r <= 1'b0;
         tag_written_r <= 1'b0;
         b_have_r <= 1'b0;
@@ -699,6 +706,7 @@ module imc_mee_up_track
         // Downstream write and its answers
         if (take_dnw) dnw_pick_r <= 1'b1;
         if (i_dnw_acc && (i_dnw_acc_slot == SLOT_W'(j))) dnw_acc_r <= 1'b1;
+        if (i_dnw_drop && (i_dnw_acc_slot == SLOT_W'(j))) dnw_drop_r <= 1'b1;
         if (i_sig_valid && (i_sig_slot == SLOT_W'(j))) sig_r <= 1'b1;
         if (i_tw_take && (i_tw_slot == SLOT_W'(j))) tag_written_r <= 1'b1;
         if (i_b_valid && (i_b_slot == SLOT_W'(j))) begin
@@ -761,6 +769,11 @@ module imc_mee_up_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live_r && !error_op && resting |=> !live_r || resting)
     else $error("operation took up work again after it had none left");
+    a_dnw_picked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_dnw_acc || i_dnw_drop) && (i_dnw_acc_slot == SLOT_W'(j))
+      |-> live_r && dnw_pick_r && !dnw_acc_r && !dnw_drop_r)
+    else $error("line write accepted or dropped without one picked");
     a_move_unfailed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take_move |-> live_r && !fail_r)
     else $error("line move for a failed operation");
