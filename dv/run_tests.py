@@ -79,6 +79,7 @@ MEE_MODULES = [
     ("test_mee_lockdown", 1, "default"),
     ("test_mee_flush", 1, "default"),
     ("test_mee_layout_write", 1, "default"),
+    ("test_mee_refused_write", 1, "default"),
     ("test_mee_tamper", 1, "small"),
     ("test_mee_tamper_nodes", 1, "small"),
     ("test_mee_replay", 1, "small"),
