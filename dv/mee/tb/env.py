@@ -246,6 +246,18 @@ class Env:
         await self.regs.set_control(enable=False, fail_lock=self.fail_lock, bypass=self.bypass)
         self.enabled = False
 
+    def restart_model(self, key, geometry=None):
+        """Start the reference model afresh after KEY_LOAD and INIT, under a new key and, if given, a new layout."""
+        self.config.key = key
+        if geometry is not None:
+            self.geometry = geometry
+            self.config.geometry = geometry
+        self.engine = Engine(key)
+        self.golden = GoldenMemory(self.kind_of, self._initial_line)
+        self.master.memory = self.golden
+        self.up.memory = self.golden
+        self.previous_counters = {}
+
     def check_init_image(self):
         """Every leaf block and internal node exactly as INIT writes it."""
         geometry = self.geometry

@@ -5,9 +5,8 @@ from collections import deque
 
 import cocotb
 
-from model.crypto import Engine
 from model.geometry import OUTSIDE, Geometry
-from model.golden import DECERR, OKAY, SLVERR, GoldenMemory
+from model.golden import DECERR, OKAY, SLVERR
 from tb import regs as reg
 from tb.bursts import BurstMaster
 from tb.regs import DONE, ERROR, KEY_LOAD
@@ -136,18 +135,6 @@ async def check_layout(env, geometry, what):
                          f"{what}: TREE_LEVELS and TREE_BYTES read {shape}, "
                          f"expected {(geometry.levels, geometry.tree_bytes)}")
     return matched
-
-
-def restart_model(env, key, geometry):
-    """Start the reference model afresh after KEY_LOAD and INIT."""
-    env.config.key = key
-    env.geometry = geometry
-    env.config.geometry = geometry
-    env.engine = Engine(key)
-    env.golden = GoldenMemory(env.kind_of, env._initial_line)
-    env.master.memory = env.golden
-    env.up.memory = env.golden
-    env.previous_counters = {}
 
 
 async def wait_idle(env, limit=IDLE_LIMIT):
@@ -287,7 +274,7 @@ async def test_reconfigure_under_stray_traffic(dut):
     env.check(stray.counts["read"] and stray.counts["write"], f"stray traffic incomplete: {stray.counts}")
 
     # New layout in use
-    restart_model(env, key, new)
+    env.restart_model(key, new)
     env.check_init_image()
     await env.enable()
     await round_trip(env, rng, (0, 8, 64, 99), "new layout")
@@ -358,7 +345,7 @@ async def test_held_response_does_not_block(dut):
     item = await env.master.finish_read(reading)
     env.check(item.response == SLVERR, f"{what}: the held read got {item.response}, expected SLVERR")
     await init_taken(env, what)
-    restart_model(env, key, moved)
+    env.restart_model(key, moved)
     env.check_init_image()
     await wait_idle(env)
 
@@ -376,7 +363,7 @@ async def test_held_response_does_not_block(dut):
     response = await env.master.finish_write(writing)
     env.check(response == SLVERR, f"{what}: the write got {response}, expected SLVERR")
     await init_taken(env, what)
-    restart_model(env, key, shrunk)
+    env.restart_model(key, shrunk)
     env.check_init_image()
     await wait_idle(env)
 
@@ -396,7 +383,7 @@ async def test_held_response_does_not_block(dut):
     response = await env.master.finish_write(writing)
     env.check(response == SLVERR, f"{what}: the held write got {response}, expected SLVERR")
     await init_taken(env, what)
-    restart_model(env, key, raised)
+    env.restart_model(key, raised)
     env.check_init_image()
 
     # Last layout in use
@@ -489,7 +476,7 @@ async def test_idle_clear_while_reads_in_flight(dut):
     key = rng.randbytes(32)
     await key_load_taken(env, key, "once idle")
     await init_taken(env, "once idle")
-    restart_model(env, key, new)
+    env.restart_model(key, new)
     env.check_init_image()
     await env.enable()
     await round_trip(env, rng, (4, 50, 98), "new layout")

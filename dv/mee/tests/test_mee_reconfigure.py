@@ -4,9 +4,8 @@ import random
 
 import cocotb
 
-from model.crypto import Engine
 from model.geometry import Geometry
-from model.golden import OKAY, GoldenMemory
+from model.golden import OKAY
 from tb import regs as reg
 from tb.env import layout
 from scenarios import SEED, check_failures, started_env, write
@@ -44,14 +43,7 @@ async def start_tree(env, rng, geometry):
     key = rng.randbytes(32)
     await env.regs.key_load(key)
     await env.regs.init()
-    env.config.key = key
-    env.geometry = geometry
-    env.config.geometry = geometry
-    env.engine = Engine(key)
-    env.golden = GoldenMemory(env.kind_of, env._initial_line)
-    env.master.memory = env.golden
-    env.up.memory = env.golden
-    env.previous_counters = {}
+    env.restart_model(key, geometry)
     env.check_init_image()
     await env.enable()
 

@@ -6,9 +6,8 @@ from contextlib import contextmanager
 import cocotb
 
 from model.bursts import INCR, beat_addresses, lane_masks
-from model.crypto import Engine
 from model.geometry import COUNTER, DATA, OUTSIDE
-from model.golden import DECERR, FULL_STROBE, OKAY, RESP_NAMES, SLVERR, GoldenMemory, line_of, merge
+from model.golden import DECERR, FULL_STROBE, OKAY, RESP_NAMES, SLVERR, line_of, merge
 from tb import regs as reg
 from tb.env import layout
 from scenarios import SEED, check_failures, random_strobe, started_env
@@ -171,18 +170,6 @@ async def write_layout(env, geometry):
         env.check(seen == values[register] & mask, f"{field} reads {seen:#x}, expected {values[register] & mask:#x}")
 
 
-def restart_model(env, key, geometry):
-    """Start the model afresh after KEY_LOAD and INIT under a new key and layout."""
-    env.config.key = key
-    env.geometry = geometry
-    env.config.geometry = geometry
-    env.engine = Engine(key)
-    env.golden = GoldenMemory(env.kind_of, env._initial_line)
-    env.master.memory = env.golden
-    env.up.memory = env.golden
-    env.previous_counters = {}
-
-
 async def finish_test(env):
     """FLUSH, the DRAM image against the model, no error reports, and every fault."""
     await env.flush()
@@ -329,7 +316,7 @@ async def test_decoded_error_write_across_layout_change(dut):
     key = rng.randbytes(32)
     await env.regs.key_load(key)
     await env.regs.init(timeout=20000)
-    restart_model(env, key, new)
+    env.restart_model(key, new)
     env.check_init_image()
     await env.enable()
     env.note("new layout enabled with the W still held")

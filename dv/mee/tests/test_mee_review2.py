@@ -4,9 +4,8 @@ import random
 
 import cocotb
 
-from model.crypto import Engine
 from model.geometry import Geometry
-from model.golden import OKAY, POISONED, SLVERR, GoldenMemory
+from model.golden import OKAY, POISONED, SLVERR
 from tb import regs as reg
 from tb.env import build_parameters
 from tb.regs import DONE, ERROR, FLUSH, INIT, KEY_LOAD
@@ -18,19 +17,6 @@ from reencryption import (MINOR_LIMIT, check_page_counters, dram_leaf, evict_tag
 
 TWO_REKEYS_LIMIT = 1200
 COMMAND_SHIFT = {KEY_LOAD: 0, INIT: 4, FLUSH: 8}
-
-
-def restart_model(env, key, geometry=None):
-    """Start the reference model afresh after KEY_LOAD and INIT, under a new key and layout."""
-    env.config.key = key
-    if geometry is not None:
-        env.geometry = geometry
-        env.config.geometry = geometry
-    env.engine = Engine(key)
-    env.golden = GoldenMemory(env.kind_of, env._initial_line)
-    env.master.memory = env.golden
-    env.up.memory = env.golden
-    env.previous_counters = {}
 
 
 async def refused(env, command, what):
@@ -66,7 +52,7 @@ async def fresh_start(env, rng, geometry=None):
     key = rng.randbytes(32)
     await env.regs.key_load(key)
     await env.regs.init()
-    restart_model(env, key, geometry)
+    env.restart_model(key, geometry)
     env.check_init_image()
     await env.enable()
 
@@ -129,7 +115,7 @@ async def test_key_load_refused_while_busy(dut):
     writes = env.dram.requests_since(since, "write")
     env.check(not writes, f"{len(writes)} downstream writes after KEY_LOAD before INIT, first {writes[:3]}")
     await env.regs.init()
-    restart_model(env, new_key)
+    env.restart_model(new_key)
     env.check_init_image()
     await env.enable()
     items = await read_lines(env, [geometry.line_address(page, 5) for page in pages])
@@ -157,7 +143,7 @@ async def test_flush_refused_before_init(dut):
     writes = env.dram.requests_since(since, "write")
     env.check(not writes, f"{len(writes)} downstream writes after the refused FLUSH, first {writes[:3]}")
     await env.regs.init()
-    restart_model(env, key)
+    env.restart_model(key)
     completed = await env.regs.flush(allow_refusal=True)
     status = await env.regs.command_status()
     env.note(f"FLUSH after INIT: CMD_STATUS {status:#x}")
