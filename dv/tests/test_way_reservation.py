@@ -191,14 +191,7 @@ class Trial:
         rng = random.Random(self.rng.getrandbits(32))
         label = f"trial {self.index} traffic (latency {self.latency})"
         while not stop:
-            page = rng.choice(self.traffic_pages)
-            line = rng.randrange(PAGE_LINES)
-            if rng.random() < WRITE_SHARE:
-                strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
-                answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
-            else:
-                answered = await watchdog.read(label, page, line, ident)
-            if not answered:
+            if not await random_access(watchdog, label, rng, rng.choice(self.traffic_pages), ident, WRITE_SHARE):
                 return False
         return True
 
@@ -264,18 +257,21 @@ async def test_reservation_after_last_miss(dut):
     assert not stopped, f"{len(stopped)} of {TRIALS} trials stopped. " + "; ".join(stopped)
 
 
+async def random_access(watchdog, label, rng, page, ident, write_share):
+    """One single-beat read or write of a random line of the page, some writes partial; False on a stop."""
+    line = rng.randrange(PAGE_LINES)
+    if rng.random() < write_share:
+        strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
+        return await watchdog.write(label, page, line, line_data(rng), ident, strobe)
+    return await watchdog.read(label, page, line, ident)
+
+
 async def random_worker(watchdog, label, rng, pick_page, count, ident, touched):
     """Random single-beat bursts, two writes to every read, some of them partial."""
     for _ in range(count):
         page = pick_page(rng)
-        line = rng.randrange(PAGE_LINES)
         touched[page] = watchdog.env.cycle()
-        if rng.random() < WRITE_CHANCE:
-            strobe = partial_strobe(rng) if rng.random() < PARTIAL_SHARE else None
-            answered = await watchdog.write(label, page, line, line_data(rng), ident, strobe)
-        else:
-            answered = await watchdog.read(label, page, line, ident)
-        if not answered:
+        if not await random_access(watchdog, label, rng, page, ident, WRITE_CHANCE):
             return False
     return True
 
