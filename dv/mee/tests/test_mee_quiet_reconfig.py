@@ -16,20 +16,8 @@ HOLD_CYCLES = 3000
 SLOW_READ_CYCLES = 2500
 IDLE_LIMIT = 20000
 
-# Register, name and field mask of each layout register
-LAYOUT_REGISTERS = (
-    (reg.DATA_BASE_LO, "DATA_BASE_LO", 0xFFFFF000),
-    (reg.DATA_BASE_HI, "DATA_BASE_HI", 0xFF),
-    (reg.DATA_PAGES, "DATA_PAGES", 0x1FFFFFF),
-    (reg.CTR_BASE_LO, "CTR_BASE_LO", 0xFFFFFFC0),
-    (reg.CTR_BASE_HI, "CTR_BASE_HI", 0xFF),
-    (reg.TAG_BASE_LO, "TAG_BASE_LO", 0xFFFFFFC0),
-    (reg.TAG_BASE_HI, "TAG_BASE_HI", 0xFF),
-    (reg.TREE_BASE_LO, "TREE_BASE_LO", 0xFFFFFFC0),
-    (reg.TREE_BASE_HI, "TREE_BASE_HI", 0xFF),
-)
-NAMES = {register: name for register, name, _ in LAYOUT_REGISTERS}
-MASKS = {register: mask for register, _, mask in LAYOUT_REGISTERS}
+NAMES = {register: name for register, name, _ in reg.LAYOUT_FIELDS}
+MASKS = {register: mask for register, _, mask in reg.LAYOUT_FIELDS}
 
 # Layout with every region above 4 GiB and clear of the default one
 FAR_LAYOUT = Geometry(0x5A_C000_0000, 100, 0x3C_1234_5640, 0x3C_2000_0100, 0x7E_0000_00C0)

@@ -20,19 +20,6 @@ IDLE_LIMIT = 5000
 MIX_ROUNDS = 16
 MIX_SLOW_READ_CYCLES = 1200
 
-# Layout registers and their field masks
-LAYOUT_FIELDS = (
-    (reg.DATA_BASE_LO, "DATA_BASE_LO", 0xFFFFF000),
-    (reg.DATA_BASE_HI, "DATA_BASE_HI", 0xFF),
-    (reg.DATA_PAGES, "DATA_PAGES", 0x1FFFFFF),
-    (reg.CTR_BASE_LO, "CTR_BASE_LO", 0xFFFFFFC0),
-    (reg.CTR_BASE_HI, "CTR_BASE_HI", 0xFF),
-    (reg.TAG_BASE_LO, "TAG_BASE_LO", 0xFFFFFFC0),
-    (reg.TAG_BASE_HI, "TAG_BASE_HI", 0xFF),
-    (reg.TREE_BASE_LO, "TREE_BASE_LO", 0xFFFFFFC0),
-    (reg.TREE_BASE_HI, "TREE_BASE_HI", 0xFF),
-)
-
 
 @contextmanager
 def split_state(env, enabled, geometry):
@@ -165,7 +152,7 @@ async def write_layout(env, geometry):
         reg.TAG_BASE_LO: geometry.tag_base, reg.TAG_BASE_HI: geometry.tag_base >> 32,
         reg.TREE_BASE_LO: geometry.tree_base, reg.TREE_BASE_HI: geometry.tree_base >> 32,
     }
-    for register, field, mask in LAYOUT_FIELDS:
+    for register, field, mask in reg.LAYOUT_FIELDS:
         seen = await env.regs.read(register) & mask
         env.check(seen == values[register] & mask, f"{field} reads {seen:#x}, expected {values[register] & mask:#x}")
 
