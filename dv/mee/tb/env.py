@@ -258,6 +258,16 @@ class Env:
         self.up.memory = self.golden
         self.previous_counters = {}
 
+    async def wait_idle(self, limit, what=None):
+        """Poll STATUS.IDLE every 8 cycles; the cycles waited, or None after a fault once the limit has passed."""
+        started = self.cycle()
+        while self.cycle() - started < limit:
+            if await self.regs.status() & reg.IDLE:
+                return self.cycle() - started
+            await self.cycles(8)
+        self.fault(f"{what + ': ' if what else ''}STATUS.IDLE not set within {limit} cycles")
+        return None
+
     def check_init_image(self):
         """Every leaf block and internal node exactly as INIT writes it."""
         geometry = self.geometry

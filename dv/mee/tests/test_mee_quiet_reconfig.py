@@ -125,17 +125,6 @@ async def check_layout(env, geometry, what):
     return matched
 
 
-async def wait_idle(env, limit=IDLE_LIMIT):
-    """Poll STATUS.IDLE; returns the cycles waited, or None after a fault."""
-    started = env.cycle()
-    while env.cycle() - started < limit:
-        if await env.regs.status() & reg.IDLE:
-            return env.cycle() - started
-        await env.cycles(8)
-    env.fault(f"STATUS.IDLE not set within {limit} cycles")
-    return None
-
-
 async def wait_for(env, condition, limit):
     for _ in range(limit):
         if condition():
@@ -218,7 +207,7 @@ async def test_reconfigure_under_stray_traffic(dut):
     await env.flush()
     status = await env.regs.command_status()
     env.check(status & reg.command_bits(reg.FLUSH, DONE), f"FLUSH_DONE clear, CMD_STATUS {status:#x}")
-    waited = await wait_idle(env)
+    waited = await env.wait_idle(IDLE_LIMIT)
     env.note(f"disabled and flushed, STATUS.IDLE set after {waited} cycles")
 
     # Keep every request from here on
@@ -257,7 +246,7 @@ async def test_reconfigure_under_stray_traffic(dut):
     env.check(not early, f"{len(early)} downstream requests between the layout change and INIT, first {early[:3]}")
     await init_taken(env, "under stray traffic")
     env.note(f"INIT under stray traffic took {env.cycle() - init_started} cycles")
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
     await stray.stop()
     env.check(stray.counts["read"] and stray.counts["write"], f"stray traffic incomplete: {stray.counts}")
 
@@ -289,7 +278,7 @@ async def reconfigure_while_held(env, rng, what, register, value, held_since, st
     env.check(not state & reg.INIT_DONE, f"{what}: STATUS {state:#x} keeps INIT_DONE after the layout write")
     key = rng.randbytes(32)
     await key_load_taken(env, key, what)
-    await wait_idle(env, 1000)
+    await env.wait_idle(1000)
 
     # Hold to the end, checking idle
     samples = 0
@@ -315,7 +304,7 @@ async def test_held_response_does_not_block(dut):
     await round_trip(env, rng, (2, 11), "first layout")
     await env.disable()
     await env.flush()
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
 
     # Refused read, RREADY held low
     what = "R held"
@@ -335,7 +324,7 @@ async def test_held_response_does_not_block(dut):
     await init_taken(env, what)
     env.restart_model(key, moved)
     env.check_init_image()
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
 
     # AW taken, W withheld
     what = "W withheld"
@@ -353,7 +342,7 @@ async def test_held_response_does_not_block(dut):
     await init_taken(env, what)
     env.restart_model(key, shrunk)
     env.check_init_image()
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
 
     # Refused write, BREADY held low
     what = "B held"
@@ -453,7 +442,7 @@ async def test_idle_clear_while_reads_in_flight(dut):
     answered = env.cycle()
     env.enabled = False
     env.dram.extra_latency.clear()
-    waited = await wait_idle(env)
+    waited = await env.wait_idle(IDLE_LIMIT)
     env.note(f"reads answered by cycle {answered}, STATUS.IDLE set {waited} cycles later")
 
     # Layout taken once idle

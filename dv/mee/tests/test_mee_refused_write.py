@@ -116,16 +116,6 @@ async def accepted(env, access, what):
               f"{what}: not accepted within {ACCEPT_LIMIT} cycles")
 
 
-async def wait_idle(env, what):
-    started = env.cycle()
-    while env.cycle() - started < IDLE_LIMIT:
-        if await env.regs.status() & reg.IDLE:
-            return env.cycle() - started
-        await env.cycles(8)
-    env.fault(f"{what}: STATUS.IDLE not set within {IDLE_LIMIT} cycles")
-    return None
-
-
 def name(response):
     return RESP_NAMES.get(response, response)
 
@@ -297,7 +287,7 @@ async def test_decoded_error_write_across_layout_change(dut):
 
     # Reconfigure
     await env.disable()
-    waited = await wait_idle(env, "disabled with the W held")
+    waited = await env.wait_idle(IDLE_LIMIT, "disabled with the W held")
     env.note(f"disabled, STATUS.IDLE set after {waited} cycles")
     await write_layout(env, new)
     key = rng.randbytes(32)

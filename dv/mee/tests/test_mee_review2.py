@@ -16,6 +16,7 @@ from reencryption import (MINOR_LIMIT, check_page_counters, dram_leaf, evict_tag
                           tag_pages_needed, wait_until, write_lines_times, write_once, write_times)
 
 TWO_REKEYS_LIMIT = 1200
+IDLE_LIMIT = 20000
 COMMAND_SHIFT = {KEY_LOAD: 0, INIT: 4, FLUSH: 8}
 
 
@@ -36,15 +37,6 @@ async def enable_refused(env, what):
     env.note(f"{what}: CTRL {control:#x}, CMD_STATUS {status:#x}")
     env.check(not control & reg.ENABLE, f"{what}: ENABLE was taken")
     env.check(status & reg.ENABLE_ERROR, f"{what}: ENABLE_ERROR not set, CMD_STATUS {status:#x}")
-
-
-async def wait_idle(env, limit=20000):
-    for _ in range(limit // 8):
-        if await env.regs.status() & reg.IDLE:
-            return True
-        await env.cycles(8)
-    env.fault(f"STATUS.IDLE not set within {limit} cycles")
-    return False
 
 
 async def fresh_start(env, rng, geometry=None):
@@ -102,7 +94,7 @@ async def test_key_load_refused_while_busy(dut):
         env.check(await env.master.finish_write(item) == OKAY, f"parked write {index} failed")
     env.enabled = False
     env.dram.extra_latency.clear()
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
     for page, value in zip(pages, values):
         address = geometry.line_address(page, 5)
         ciphertext, _ = old_engine.seal_line(value, address >> 6, 0, 1)
@@ -134,7 +126,7 @@ async def test_flush_refused_before_init(dut):
         await write(env, env.geometry.line_address(3, line), rng.randbytes(64))
     await env.quiesce()
     await env.disable()
-    await wait_idle(env)
+    await env.wait_idle(IDLE_LIMIT)
     key = rng.randbytes(32)
     await env.regs.key_load(key)
     since = env.cycle()
