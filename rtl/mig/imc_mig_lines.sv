@@ -116,6 +116,8 @@ module imc_mig_lines
   logic rsp_taken;
   logic [CREDIT_W-1:0] credit_used_r;
   logic credit_free;
+  logic b_valid_r;
+  dn_b_t b_r;
   logic b_slot;
   logic b_to_init;
   logic code_report;
@@ -167,7 +169,7 @@ module imc_mig_lines
   assign w_load = !w_valid_r || i_w_ready;
   assign blk_pick = pick_of_two(i_slot_blk_valid, blk_last_r);
   assign blk_write = w_load && !i_init_busy && (i_slot_blk_valid != '0);
-  assign buf_drop = buf_valid && buf_error && !(i_b_valid && o_b_error);
+  assign buf_drop = buf_valid && buf_error && !(b_valid_r && o_b_error);
   assign buf_write = buf_valid && !buf_error && !i_slot_ret_pack[buf_slot] && w_load
                      && !i_init_busy && !blk_write;
   assign o_comp_valid = buf_valid && !buf_error && i_slot_ret_pack[buf_slot] && credit_free;
@@ -301,19 +303,30 @@ module imc_mig_lines
   assign o_w_valid = w_valid_r;
   assign o_w = w_r;
 
+  // Register each write response before it reaches the slots. Its valid comes late from
+  // the downstream ID match, and a failed write rewrites a whole range of the field array.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) b_valid_r <= 1'b0;
+    else b_valid_r <= i_b_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_r <= i_b;
+  end
+
   // Write responses go back to their slot by ID
-  assign b_slot = i_b.id[0];
-  assign o_b_error = i_b.resp[1];
+  assign b_slot = b_r.id[0];
+  assign o_b_error = b_r.resp[1];
   assign b_to_init = i_init_busy && !b_slot;
-  assign o_init_b_valid = i_b_valid && b_to_init;
+  assign o_init_b_valid = b_valid_r && b_to_init;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_b
-    assign o_slot_b_valid[slot] = i_b_valid && !b_to_init && (b_slot == 1'(slot));
+    assign o_slot_b_valid[slot] = b_valid_r && !b_to_init && (b_slot == 1'(slot));
   end
 
   // Errors, one a cycle. A failed line waits while a failed write is reported, and a slot's
   // invalid-code report waits for both, so every event gets its own report.
-  assign code_report = (i_slot_code_err != '0) && !(i_b_valid && o_b_error) && !buf_drop;
+  assign code_report = (i_slot_code_err != '0) && !(b_valid_r && o_b_error) && !buf_drop;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_code
     if (slot == 0) begin : g_first
@@ -329,7 +342,7 @@ module imc_mig_lines
       err_r <= '0;
     end else begin
       err_r <= '0;
-      if (i_b_valid && o_b_error) begin
+      if (b_valid_r && o_b_error) begin
         err_r.valid <= 1'b1;
         err_r.kind <= ERR_MIG_WRITE;
         err_r.addr <= i_init_err_valid ? i_init_err_addr : flat_addr(

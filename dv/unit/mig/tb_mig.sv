@@ -264,7 +264,9 @@ module tb_mig;
   int comp_stalls;
   int held_reports;
   always @(posedge clk) begin
-    if (u_dut.u_lines.buf_valid && u_dut.u_lines.buf_error && b_valid && b.resp[1]) held_reports++;
+    if (u_dut.u_lines.buf_valid && u_dut.u_lines.buf_error && u_dut.u_lines.b_valid_r
+        && u_dut.u_lines.b_r.resp[1])
+      held_reports++;
     if (u_dut.slot_active == 2'b11) both_slots++;
     if (r_valid == 2'b11) both_ports++;
     if (u_dut.u_queue.in_accept && u_dut.u_queue.in_merge) merges++;
