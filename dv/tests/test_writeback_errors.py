@@ -560,12 +560,15 @@ async def test_write_during_retry(dut):
     await env.up.wait_idle()
     errors, mark = await clear_reports(env)
     env.dram.inject_error("write", address)
+    flush_started = env.dram.cycle
     if await flush_result(env):
         failures.append("FLUSH with a failed write-back ended with CMD_DONE")
     _, mark = await check_reports(env, errors, mark, failures, "after the failed FLUSH", [PAGE])
 
-    # Grow the page as soon as the automatic retry of its entry has left
-    since = env.dram.cycle
+    # Grow the page as soon as the automatic retry of its entry has left. The retry can start
+    # in the cycle the FLUSH ends, before its CMD_ERROR is read, so look from the failed try on.
+    tries = env.dram.requests_since(flush_started, "write", address, address + 128)
+    since = tries[0][0] + 1 if tries else env.dram.cycle
     for _ in range(2 * entries):
         if env.dram.requests_since(since, "write", address, address + 128):
             break
