@@ -629,9 +629,11 @@ module imc_mee_regs
     enable_r |=> $stable({key_r, data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r,
                           bypass_en_r, fail_lock_r}))
     else $error("configuration changed while enabled");
+  // The reset itself moves the layout, so the edge after it is left out. A write in the first
+  // cycle out of reset is refused, because the reset clears the idle check.
   a_layout_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$stable({data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r})
-    |-> $past(!enable_r && !any_busy) && $past(!enable_r && !any_busy && i_idle, 2))
+    $past(i_rst_n) && !$stable({data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r})
+    |-> $past(!enable_r && !any_busy) && $past(i_rst_n && !enable_r && !any_busy && i_idle, 2))
     else $error("layout changed while enabled, with a command busy or with work in flight");
   a_one_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(cmd_start_r))

@@ -152,7 +152,8 @@ module tb_regs;
     end
   end
 
-  // Command units: busy for a while after a start, and on while held, then one done pulse
+  // Command units: busy for a while after a start, and on while held, then one done pulse.
+  // A reset ends the command with no done pulse, as it does in the engine.
   initial begin
     key_busy = 1'b0;
     key_done = 1'b0;
@@ -160,10 +161,10 @@ module tb_regs;
       @(posedge clk);
       if (rst_n && key_load) begin
         key_busy <= 1'b1;
-        repeat (command_cycles) @(posedge clk);
-        while (hold_commands) @(posedge clk);
+        for (int count = 0; count < command_cycles && rst_n; count++) @(posedge clk);
+        while (hold_commands && rst_n) @(posedge clk);
         key_busy <= 1'b0;
-        key_done <= 1'b1;
+        key_done <= rst_n;
         @(posedge clk);
         key_done <= 1'b0;
       end
@@ -178,11 +179,11 @@ module tb_regs;
       @(posedge clk);
       if (rst_n && init_start) begin
         init_busy <= 1'b1;
-        repeat (command_cycles) @(posedge clk);
-        while (hold_commands) @(posedge clk);
+        for (int count = 0; count < command_cycles && rst_n; count++) @(posedge clk);
+        while (hold_commands && rst_n) @(posedge clk);
         init_busy  <= 1'b0;
-        init_done  <= 1'b1;
-        init_error <= init_fails;
+        init_done  <= rst_n;
+        init_error <= rst_n && init_fails;
         @(posedge clk);
         init_done  <= 1'b0;
         init_error <= 1'b0;
@@ -198,11 +199,11 @@ module tb_regs;
       @(posedge clk);
       if (rst_n && flush_start) begin
         flush_busy <= 1'b1;
-        repeat (command_cycles) @(posedge clk);
-        while (hold_commands) @(posedge clk);
+        for (int count = 0; count < command_cycles && rst_n; count++) @(posedge clk);
+        while (hold_commands && rst_n) @(posedge clk);
         flush_busy  <= 1'b0;
-        flush_done  <= 1'b1;
-        flush_error <= flush_fails;
+        flush_done  <= rst_n;
+        flush_error <= rst_n && flush_fails;
         @(posedge clk);
         flush_done  <= 1'b0;
         flush_error <= 1'b0;
@@ -1242,6 +1243,86 @@ module tb_regs;
     hold_commands = 1'b0;
   endtask
 
+  // Reset for one clock edge while enabled, with a layout away from its reset values, a FLUSH
+  // busy, work in flight and reports arriving
+  task automatic check_short_reset();
+    longint unsigned bases[4] = '{
+        64'h10_0000_0000,
+        64'h20_0000_0000,
+        64'h30_0000_0000,
+        64'h40_0000_0000
+    };
+    logic [31:0] value;
+
+    // Bring the unit up on its own layout
+    reset_dut();
+    command_cycles = 5;
+    hold_commands = 1'b0;
+    idle = 1'b1;
+    set_layout(1000, bases);
+    write_reg(REG_CMD, CMD_KEY_LOAD);
+    wait_commands();
+    write_reg(REG_CMD, CMD_INIT);
+    wait_commands();
+    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
+    write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
+    read_reg(REG_CTRL, value);
+    if (!value[0]) fail("short reset: the bring-up layout was not enabled");
+
+    // Hold a FLUSH busy and let traffic run
+    hold_commands = 1'b1;
+    idle = 1'b0;
+    write_reg(REG_CMD, CMD_FLUSH);
+    expect_flush_busy("short reset");
+
+    // Drive reports and events every cycle, and pull the reset low at one edge among them
+    fork
+      for (int step = 0; step < 24; step++) begin
+        @(negedge clk);
+        for (int port = 0; port < ERR_PORTS; port++) begin
+          err[port] = ($urandom_range(0, 3) == 0) ? report(soft_kind(), step) : '0;
+        end
+        perf = perf_evt_t'(6'($urandom()));
+      end
+      begin
+        repeat ($urandom_range(4, 16)) @(negedge clk);
+        rst_n = 1'b0;
+        idle  = 1'b1;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    @(negedge clk);
+    err = '0;
+    perf = '0;
+    hold_commands = 1'b0;
+    settle();
+
+    // Configuration and commands back at their reset values, and the reports after the reset kept
+    expect_reg(REG_CTRL, FAIL_LOCK, "short reset");
+    expect_reg(REG_STATUS, ST_IDLE, "short reset");
+    expect_reg(REG_CMD_STATUS, 0, "short reset");
+    for (int index = 0; index < LAYOUT_REGS; index++) begin
+      expect_reg(layout_reg(index), (index == 2) ? 1 : 0, "short reset");
+    end
+    expect_reg(REG_TREE_LEVELS, 0, "short reset");
+    if (cfg.enable !== 1'b0 || key !== '0) fail("short reset: enable or key output not cleared");
+    expect_error_registers("short reset");
+
+    // The layout is writable again, and ENABLE follows a new KEY_LOAD and INIT
+    set_layout(1000, bases);
+    expect_reg(REG_DATA_PAGES, 1000, "short reset: pages written after the reset");
+    write_reg(REG_CMD, CMD_KEY_LOAD);
+    wait_commands();
+    write_reg(REG_CMD, CMD_INIT);
+    wait_commands();
+    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
+    write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
+    read_reg(REG_CTRL, value);
+    if (!value[0]) fail("short reset: ENABLE refused after the reset");
+    write_reg(REG_CTRL, FAIL_LOCK);
+  endtask
+
   // Lockdown: the cycle after a tag report under FAIL_LOCK, until reset
   task automatic check_lockdown();
     for (int kind = 0; kind < ERR_KINDS; kind++) begin
@@ -1591,6 +1672,8 @@ module tb_regs;
     check_lockdown();
     $display("layout writes while busy or not idle");
     check_layout_refusal();
+    $display("reset of one edge in mid-operation");
+    check_short_reset();
     $display("reset values after every test");
     reset_dut();
     check_reset_values();
