@@ -607,17 +607,18 @@ module imc_mee_regs
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_apb_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access && !ready_r |=> access && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
+    i_rst_n && access && !ready_r |=> access && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
     else $error("APB transfer changed in its wait state");
   a_access_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r |-> access)
     else $error("APB transfer dropped before it completed");
   a_setup_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup |=> access)
+    i_rst_n && setup |=> access)
     else $error("APB setup phase not followed by its access phase");
   a_lockdown_sticky: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lockdown_r |=> lockdown_r)
+    i_rst_n && lockdown_r |=> lockdown_r)
     else $error("lockdown cleared without reset");
   a_lockdown_cause: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !lockdown_r ##1 lockdown_r |-> $past(err_integrity && fail_lock_r))
@@ -626,8 +627,8 @@ module imc_mee_regs
     !enable_r ##1 enable_r |-> $past(enable_allowed))
     else $error("engine enabled with a failed check");
   a_config_frozen: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enable_r |=> $stable({key_r, data_base_r, data_pages_r, ctr_base_r, tag_base_r, tree_base_r,
-                          bypass_en_r, fail_lock_r}))
+    i_rst_n && enable_r |=> $stable({key_r, data_base_r, data_pages_r, ctr_base_r, tag_base_r,
+                                     tree_base_r, bypass_en_r, fail_lock_r}))
     else $error("configuration changed while enabled");
   // The reset itself moves the layout, so the edge after it is left out. A write in the first
   // cycle out of reset is refused, because the reset clears the idle check.
@@ -653,7 +654,7 @@ module imc_mee_regs
       else $error("error port %0d reports unknown kind %0d", port, i_err[port].kind);
   end
   a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    err_any |=> (err_status_r & $past(err_seen)) == $past(err_seen) && err_count_r != '0)
+    i_rst_n && err_any |=> (err_status_r & $past(err_seen)) == $past(err_seen) && err_count_r != '0)
     else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
 `endif
   // verilog_format: on

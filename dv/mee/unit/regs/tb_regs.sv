@@ -1243,9 +1243,25 @@ module tb_regs;
     hold_commands = 1'b0;
   endtask
 
+  // Pull the reset low at exactly one clock edge. A reset flop changes it right after the clock
+  // edges, and the other style changes it at falling edges.
+  task automatic reset_one_edge(logic flop_style);
+    if (flop_style) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+  endtask
+
   // Reset for one clock edge while enabled, with a layout away from its reset values, a FLUSH
   // busy, work in flight and reports arriving
-  task automatic check_short_reset();
+  task automatic check_short_reset(logic flop_style);
     longint unsigned bases[4] = '{
         64'h10_0000_0000,
         64'h20_0000_0000,
@@ -1280,16 +1296,14 @@ module tb_regs;
       for (int step = 0; step < 24; step++) begin
         @(negedge clk);
         for (int port = 0; port < ERR_PORTS; port++) begin
-          err[port] = ($urandom_range(0, 3) == 0) ? report(soft_kind(), step) : '0;
+          err[port] = ($urandom_range(0, 1) == 0) ? report(soft_kind(), step) : '0;
         end
         perf = perf_evt_t'(6'($urandom()));
       end
       begin
         repeat ($urandom_range(4, 16)) @(negedge clk);
-        rst_n = 1'b0;
-        idle  = 1'b1;
-        @(negedge clk);
-        rst_n = 1'b1;
+        idle = 1'b1;
+        reset_one_edge(flop_style);
       end
     join
     @(negedge clk);
@@ -1321,6 +1335,52 @@ module tb_regs;
     read_reg(REG_CTRL, value);
     if (!value[0]) fail("short reset: ENABLE refused after the reset");
     write_reg(REG_CTRL, FAIL_LOCK);
+  endtask
+
+  // Reset for one clock edge under lockdown, which the reset clears
+  task automatic check_short_reset_lockdown();
+    reset_dut();
+    @(negedge clk);
+    err[4] = report(ERR_DATA_TAG, 1);
+    @(negedge clk);
+    err = '0;
+    if (!cfg.lockdown) fail("short reset: no lockdown after a data tag report");
+    reset_one_edge(1'b1);
+    settle();
+    if (cfg.lockdown) fail("short reset: lockdown not cleared by a reset of one edge");
+    expect_reg(REG_STATUS, ST_IDLE, "short reset under lockdown");
+  endtask
+
+  // Reset for one clock edge in the setup phase, then in the wait state, of a write that the
+  // requester drops with the reset. The write is not taken.
+  task automatic check_short_reset_apb();
+    for (int phase = 0; phase < 2; phase++) begin
+      reset_dut();
+      @(negedge clk);
+      if (phase == 1) begin
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_IRQ_EN;
+        pwdata = 32'h1F;
+        pstrb = 4'hF;
+      end
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = (phase == 1);
+      pwrite = 1'b1;
+      paddr = REG_IRQ_EN;
+      pwdata = 32'h1F;
+      pstrb = 4'hF;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      psel <= 1'b0;
+      penable <= 1'b0;
+      settle();
+      expect_reg(REG_IRQ_EN, 0, $sformatf("write cut by a reset in phase %0d", phase));
+    end
   endtask
 
   // Lockdown: the cycle after a tag report under FAIL_LOCK, until reset
@@ -1672,8 +1732,14 @@ module tb_regs;
     check_lockdown();
     $display("layout writes while busy or not idle");
     check_layout_refusal();
-    $display("reset of one edge in mid-operation");
-    check_short_reset();
+    $display("reset of one edge in mid-operation, released at a falling edge");
+    check_short_reset(1'b0);
+    $display("reset of one edge in mid-operation, released after a clock edge");
+    check_short_reset(1'b1);
+    $display("reset of one edge under lockdown");
+    check_short_reset_lockdown();
+    $display("reset of one edge in an APB transfer");
+    check_short_reset_apb();
     $display("reset values after every test");
     reset_dut();
     check_reset_values();
