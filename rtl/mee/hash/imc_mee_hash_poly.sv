@@ -80,8 +80,9 @@ module imc_mee_hash_poly
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##HASH_LAT o_valid)
+    i_rst_n && i_valid |-> ##HASH_LAT o_valid)
     else $error("hash input without an output HASH_LAT cycles later");
   a_no_extra: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> $past(i_valid, HASH_LAT))

@@ -268,6 +268,26 @@ module tb_hash;
     idle(HASH_LAT + 2);
   endtask
 
+  // Reset for one clock edge in a back-to-back stream, driven as a reset flop drives it: low from
+  // just after one edge to just after the next. The beats in flight and the one sampled at the
+  // reset edge are lost, and the stream goes on in the next cycle.
+  task automatic short_reset_in_stream();
+    int unsigned reset_cycle;
+    int unsigned lead;
+    lead = $urandom_range(HASH_LAT, 3 * HASH_LAT);
+    repeat (lead) begin
+      step(1'b1, dn_kind_e'($urandom_range(3)), random_data(), random_mac());
+    end
+    @(posedge clk);
+    rst_n <= 1'b0;
+    step(1'b1, dn_kind_e'($urandom_range(3)), random_data(), random_mac());
+    reset_cycle = cycle;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    while (expected.size() != 0 && expected[$].due > reset_cycle) void'(expected.pop_back());
+    stream(BEATS_PER_KEY / 8, 100);
+  endtask
+
   initial begin
     errors = 0;
     checked = 0;
@@ -316,6 +336,13 @@ module tb_hash;
       $display("[%0d] hash key %h: %0d beats", cycle, h, BEATS_PER_KEY);
       stream(BEATS_PER_KEY / 2, 40);
       stream(BEATS_PER_KEY / 2, 100);
+    end
+
+    // Resets of one edge under a full stream
+    for (int trial = 0; trial < 8; trial++) begin
+      load_key(random_mac());
+      $display("[%0d] reset of one edge in a back-to-back stream", cycle);
+      short_reset_in_stream();
     end
 
     if (expected.size() != 0) begin
