@@ -275,8 +275,9 @@ module imc_mee_aes_engine
   a_grant_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_req_ready & ~i_req_valid) == '0)
     else $error("AES ready given to a source without a request");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> ##AES_LAT o_rsp_valid)
+    i_rst_n && accept |-> ##AES_LAT o_rsp_valid)
     else $error("AES request not answered AES_LAT cycles later");
   logic [AES_LAT-1:0] accept_history;
   always_ff @(posedge i_clk) begin

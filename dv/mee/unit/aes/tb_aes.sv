@@ -392,6 +392,39 @@ module tb_aes;
     end
   endtask
 
+  function automatic key_t random_key();
+    return {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+  endfunction
+
+  // Reset for one clock edge under full load, driven as a reset flop drives it: low from just
+  // after one edge to just after the next. The requests in flight and those taken at the reset
+  // edge are lost, the sources drop theirs, and the key is loaded again.
+  task automatic short_reset_in_traffic();
+    int unsigned lead;
+    lead = $urandom_range(1, 3 * AES_LAT);
+    valid_percent = 100;
+    repeat (lead) step();
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+    repeat (2) step();
+    while (pending.size() != 0 && pending[$].due > cycle) void'(pending.pop_back());
+    req_valid = '0;
+    valid_percent = 0;
+    repeat (AES_LAT + 2) step();
+    load_key(random_key());
+    valid_percent = 60;
+    traffic(REQUESTS_PER_KEY / 4);
+    drain();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -462,6 +495,11 @@ module tb_aes;
       valid_percent = 60;
       traffic(REQUESTS_PER_KEY);
       drain();
+    end
+
+    for (int trial = 0; trial < 4; trial++) begin
+      $display("[%0d] reset of one edge under full load", cycle);
+      short_reset_in_traffic();
     end
 
     $display("answered %0d requests: %0d data, %0d node; by source %0d %0d %0d", answered,
