@@ -48,8 +48,9 @@ module imc_skid #(
   end
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_hold_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data))
     else $error("skid output changed while stalled");
 `endif
 

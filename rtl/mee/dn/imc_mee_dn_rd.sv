@@ -241,8 +241,9 @@ module imc_mee_dn_rd
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_early_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_early_valid |-> ##RD_EARLY o_rsp_valid && o_rsp.src == $past(o_early.src, RD_EARLY)
+    i_rst_n && o_early_valid |-> ##RD_EARLY o_rsp_valid && o_rsp.src == $past(o_early.src, RD_EARLY)
                                    && o_rsp.tag == $past(o_early.tag, RD_EARLY))
     else $error("early notice not followed by its answer RD_EARLY cycles later");
   a_rsp_noticed: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -341,11 +341,12 @@ module imc_mee_dn_wr
   a_locked_no_new_aw: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_lockdown && o_awvalid |-> aw_held_r || hold_valid_r)
     else $error("new AW offered after lockdown");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr}))
+    i_rst_n && o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr}))
     else $error("AW changed while stalled");
   a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb}))
+    i_rst_n && o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb}))
     else $error("W changed while stalled");
   a_park_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hold_valid_r |-> slot_left && i_lockdown)

@@ -701,6 +701,21 @@ module tb_dn;
     if (!idle && !cfg.lockdown) fail($sformatf("%s: master not idle once quiet", phase));
   endtask
 
+  // Forget every request and answer in flight, as a reset does
+  task automatic clear_records();
+    reads.delete();
+    writes.delete();
+    for (int source = 0; source < SOURCES; source++) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        rd_tag_busy[source][tag] = 1'b0;
+        wr_tag_busy[source][tag] = 1'b0;
+        rsp_due[source][tag] = 1'b0;
+      end
+      rd_grants[source] = 0;
+      wr_grants[source] = 0;
+    end
+  endtask
+
   // Reset the master and the models, with a new hash key
   task automatic restart(int share);
     @(negedge clk);
@@ -713,17 +728,7 @@ module tb_dn;
     for (int power = 1; power < HASH_POWERS; power++) begin
       hash_pow[power] = gf_mul(hash_pow[power-1], hash_key);
     end
-    reads.delete();
-    writes.delete();
-    for (int source = 0; source < SOURCES; source++) begin
-      for (int tag = 0; tag < TAGS; tag++) begin
-        rd_tag_busy[source][tag] = 1'b0;
-        wr_tag_busy[source][tag] = 1'b0;
-        rsp_due[source][tag] = 1'b0;
-      end
-      rd_grants[source] = 0;
-      wr_grants[source] = 0;
-    end
+    clear_records();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -900,6 +905,29 @@ module tb_dn;
       fail($sformatf("lockdown stalled: %0d AWs sent but %0d W beats", aw_count, w_count));
   endtask
 
+  // Reset for one clock edge in mid-traffic. The reset changes just after clock edges, as a reset
+  // flop drives it, and the sources and the DRAM model drop what they hold with it. Traffic then
+  // goes on and every request after the reset is answered.
+  task automatic short_reset_phase(string phase, int cycles);
+    int reads_before;
+    int writes_before;
+    sources_on = 1'b1;
+    repeat (cycles) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    clear_records();
+    reads_before  = rd_answers;
+    writes_before = wr_answers;
+    repeat (cycles) @(negedge clk);
+    quiesce(phase);
+    $display("%s: %0d reads and %0d writes answered after the reset", phase,
+             rd_answers - reads_before, wr_answers - writes_before);
+    if (rd_answers == reads_before || wr_answers == writes_before)
+      fail($sformatf("%s: no traffic after the reset", phase));
+  endtask
+
   initial begin
     errors = 0;
     rd_answers = 0;
@@ -950,6 +978,13 @@ module tb_dn;
     lockdown_phase();
     lockdown_dram_error_phase();
     lockdown_stalled_phase();
+
+    $display("resets of one edge in mid-traffic");
+    restart(2);
+    for (int trial = 0; trial < 6; trial++) begin
+      set_traffic(70, 20 + 10 * trial, 1, 60, 5);
+      short_reset_phase($sformatf("reset of one edge %0d", trial), 300 + 37 * trial);
+    end
 
     restart(2);
     repeat (10) @(negedge clk);
