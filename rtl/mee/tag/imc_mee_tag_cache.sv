@@ -768,17 +768,18 @@ module imc_mee_tag_cache
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req))
+    i_rst_n && i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req))
     else $error("tag request changed while waiting");
   a_rk_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rk_req_valid && !o_rk_req_ready |=> i_rk_req_valid && $stable(i_rk_req))
+    i_rst_n && i_rk_req_valid && !o_rk_req_ready |=> i_rk_req_valid && $stable(i_rk_req))
     else $error("re-encryption tag request changed while waiting");
   a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_req_ready && o_rk_req_ready))
     else $error("both tag ports granted");
   a_rd_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
+    i_rst_n && o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
     else $error("fill read changed while waiting");
   a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> $onehot0(way_hit))

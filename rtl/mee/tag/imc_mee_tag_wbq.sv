@@ -185,8 +185,9 @@ module imc_mee_tag_wbq
   a_b_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_mine |-> busy_r[b_index] && i_b.tag < req_tag_t'(DEPTH))
     else $error("write response for a free write-back entry");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_wr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr))
+    i_rst_n && o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr))
     else $error("write-back request changed while waiting");
   // verilog_format: on
 `endif

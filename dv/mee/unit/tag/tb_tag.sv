@@ -585,6 +585,41 @@ module tb_tag #(
     $display("[%0d] %s: DRAM image checked on %0d written lines", cycle, NAME, checked);
   endtask
 
+  // Take DRAM as the reference for every line, once the cache has dropped its own
+  task automatic model_from_dram();
+    model_value.delete();
+    model_unknown.delete();
+    foreach (dram[block]) begin
+      for (int slot = 0; slot < 8; slot++) model_value[block*8+slot] = dram[block][64*slot+:64];
+    end
+  endtask
+
+  // Reset for one clock edge under traffic. The reset changes just after clock edges, as a reset
+  // flop drives it. The cache loses its lines, the requesters and the DRAM model drop what they
+  // hold, and DRAM is the reference again.
+  task automatic short_reset_in_traffic();
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+    repeat (2) step();
+    req_valid = '0;
+    req_taken_next = '0;
+    reads[0].delete();
+    reads[1].delete();
+    dram_reads.delete();
+    dram_writes.delete();
+    expected_err_rd.delete();
+    expected_err_wr.delete();
+    dn_rd_seen = 1'b0;
+    dn_wr_seen = 1'b0;
+    model_from_dram();
+  endtask
+
   task automatic set_dram(int rd_min, int rd_max, int wr_min, int wr_max, int ready, int rd_err,
                           int wr_err);
     read_latency_min = rd_min;
@@ -818,11 +853,7 @@ module tb_tag #(
       end
 
       // The dropped writes are gone, so DRAM is the reference again
-      model_value.delete();
-      model_unknown.delete();
-      foreach (dram[block]) begin
-        for (int slot = 0; slot < 8; slot++) model_value[block*8+slot] = dram[block][64*slot+:64];
-      end
+      model_from_dram();
       misses_before = miss_count;
       port_on = 2'b11;
       read_percent = 60;
@@ -836,6 +867,23 @@ module tb_tag #(
       flush(failed);
       check_dram_image();
     end
+
+    // Resets of one edge under traffic with backpressure, then traffic, FLUSH and the DRAM image
+    $display("[%0d] %s: resets of one edge under traffic", cycle, NAME);
+    set_dram(4, 40, 4, 60, 25, 0, 0);
+    port_on = 2'b11;
+    read_percent = 30;
+    valid_percent = 80;
+    window_blocks = 2 * ENTRIES;
+    for (int trial = 0; trial < 10; trial++) begin
+      run($urandom_range(200, 600));
+      short_reset_in_traffic();
+    end
+    run(2000);
+    quiesce();
+    flush(failed);
+    check_dram_image();
+    set_dram(4, 40, 4, 60, 80, 0, 0);
 
     if (copies_taken == 0 || merges == 0) begin
       $error("%s: %0d fills from queued write-backs and %0d merges into miss registers", NAME,
