@@ -399,21 +399,22 @@ module imc_mee_ctr_cache
   assign o_idle = walk_idle && !mshr_busy && wb_empty && !pipe_busy && !flush_active;
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+    i_rst_n && i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ))
   else $error("counter request changed while stalled");
   a_leaf_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_leaf_req_valid && !o_leaf_req_ready |=> i_leaf_req_valid && $stable(
+    i_rst_n && i_leaf_req_valid && !o_leaf_req_ready |=> i_leaf_req_valid && $stable(
       i_leaf_req
   ))
   else $error("leaf request changed while stalled");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid)
+    i_rst_n && o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid)
   else $error("mask request dropped while stalled");
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -327,9 +327,10 @@ module imc_mee_ctr_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_release & ~(valid_r & owned_by_release)) == '0)
   else $error("MSHR released by a walk that does not own it");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)
+    i_rst_n && o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid)
   else $error("node read dropped while stalled");
   logic alloc_twin;
 
@@ -345,7 +346,7 @@ module imc_mee_ctr_mshr
   else $error("node fetched twice");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_valid && !i_aes_grant |=> o_aes_valid)
+    i_rst_n && o_aes_valid && !i_aes_grant |=> o_aes_valid)
   else $error("node mask request dropped while stalled");
 `endif
 

@@ -660,9 +660,10 @@ module imc_mee_ctr_pipe
   a_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc |-> i_wb_space)
   else $error("write-back without a free slot");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_set_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    1'b1 |=> b_valid_r == $past(a_valid) && (!b_valid_r || b_set_r == $past(a_set)))
+    i_rst_n |=> b_valid_r == $past(a_valid) && (!b_valid_r || b_set_r == $past(a_set)))
   else $error("decision stage holds a set that was not read");
   a_pin_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -216,15 +216,16 @@ module imc_mee_ctr_wbq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_hit |-> state_r[b_slot] == SLOT_B && !(out_valid_r && out_slot_r == b_slot))
   else $error("write-back response without its write");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
+    i_rst_n && o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
       o_dn_wr
   ))
   else $error("write-back request dropped while stalled");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_valid && !i_aes_grant |=> o_aes_valid)
+    i_rst_n && o_aes_valid && !i_aes_grant |=> o_aes_valid)
   else $error("write-back mask request dropped while stalled");
 `endif
 

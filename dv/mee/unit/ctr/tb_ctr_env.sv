@@ -267,10 +267,11 @@ module tb_ctr_env
   int read_latency_min = 20;
   int read_latency_max = 90;
   bit dn_backpressure = 1;
+  bit dn_stall;
   int node_reads;
 
   always @(posedge clk) begin
-    dn_rd_ready  <= !dn_backpressure || ($urandom_range(3) != 0);
+    dn_rd_ready  <= !dn_stall && (!dn_backpressure || ($urandom_range(3) != 0));
     dn_rsp_valid <= 1'b0;
     if (!rst_n) begin
       reads.delete();
@@ -354,7 +355,7 @@ module tb_ctr_env
   int node_writes;
 
   always @(posedge clk) begin
-    dn_wr_ready <= !dn_backpressure || ($urandom_range(3) != 0);
+    dn_wr_ready <= !dn_stall && (!dn_backpressure || ($urandom_range(3) != 0));
     dn_b_valid  <= 1'b0;
     if (!rst_n) begin
       writes.delete();
@@ -709,9 +710,8 @@ module tb_ctr_env
   // ------------------------------------------------------------------
   // Start from an empty cache and INIT's image
 
-  task automatic restart(longint data_pages);
-    rst_n = 1'b0;
-    set_geometry(data_pages);
+  // Forget DRAM's written nodes and the expected counters, which INIT starts again
+  task automatic clear_models();
     dram.delete();
     read_fail.delete();
     write_fail.delete();
@@ -723,6 +723,12 @@ module tb_ctr_env
     bad_pages.delete();
     read_reports.delete();
     write_reports.delete();
+  endtask
+
+  task automatic restart(longint data_pages);
+    rst_n = 1'b0;
+    set_geometry(data_pages);
+    clear_models();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -1565,6 +1571,71 @@ module tb_ctr_env
     expect_no_reports();
   endtask
 
+  // Leaf GET and DROP pairs on one slot, beside the traffic of send(). The leaf port takes
+  // priority over the request port, so the leaf request changes early in the cycle, before send()
+  // looks at the request port's ready at the falling edge.
+  task automatic leaf_pairs(bit slot);
+    forever begin
+      for (int kind = 0; kind < 2; kind++) begin
+        @(posedge clk);
+        #0.25;
+        leaf_answered[slot] = 0;
+        leaf_req_valid = 1'b1;
+        leaf_req.slot = slot;
+        leaf_req.kind = (kind == 0) ? CTR_LEAF_GET : CTR_LEAF_DROP;
+        if (kind == 0) leaf_req.page = page_t'($urandom_range(4095));
+        do @(negedge clk); while (!leaf_req_ready);
+        @(posedge clk);
+        #0.25;
+        leaf_req_valid = 1'b0;
+        while (!leaf_answered[slot]) @(negedge clk);
+        leaf_answered[slot] = 0;
+      end
+    end
+  endtask
+
+  // Resets of one clock edge under traffic, with leaf requests waiting. The reset changes just
+  // after clock edges, as a reset flop drives it, and the requesters drop their requests with it.
+  // The reset clears the cache and the root, so each round goes on from INIT's image, as
+  // firmware does after a reset.
+  task automatic test_short_reset();
+    restart(20000);
+    $display("[%s %0d] resets of one edge under traffic", NAME, cycle);
+    for (int trial = 0; trial < 6; trial++) begin
+      fork
+        traffic(100000, 4096, 60);
+        leaf_pairs(1'(trial));
+      join_none
+      repeat ($urandom_range(600, 1200)) @(negedge clk);
+
+      // Hold the AES engine and DRAM not ready for a while, so requests wait at the reset edge
+      aes_stall = 1;
+      dn_stall  = 1;
+      repeat ($urandom_range(10, 40)) @(negedge clk);
+      disable fork;
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      aes_stall = 0;
+      dn_stall = 0;
+      req_valid = 1'b0;
+      leaf_req_valid = 1'b0;
+      for (int id = 0; id < 256; id++) ops[id].busy = 0;
+      free_ops.delete();
+      for (int id = 0; id < 256; id++) free_ops.push_back(id);
+      in_flight = 0;
+      leaf_answered = '{0, 0};
+      clear_models();
+    end
+    traffic(400, 4096, 60);
+    drain();
+    flush(0);
+    check_image();
+    expect_no_reports();
+  endtask
+
   initial begin
     finished = 1'b0;
     errors = 0;
@@ -1577,12 +1648,14 @@ module tb_ctr_env
     init_clear = 1'b0;
     flush_start = 1'b0;
     aes_stall = 0;
+    dn_stall = 0;
     for (int id = 0; id < 256; id++) free_ops.push_back(id);
     set_geometry(100);
     wait (start);
     $display("[%s] cache of %0d entries", NAME, ENTRIES);
     test_depths();
     test_random(4096, 1500);
+    test_short_reset();
     if (ENTRIES == 256) begin
       test_throughput();
       test_shared_ancestors();
