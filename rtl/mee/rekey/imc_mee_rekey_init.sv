@@ -283,11 +283,12 @@ module imc_mee_rekey_init
   a_b_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_arrive |-> tag_busy_r[TAG_W'(i_dn_b.tag)])
     else $error("B for write tag %0d that is not in flight", i_dn_b.tag);
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_aes_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
+    i_rst_n && o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
     else $error("AES request changed while stalled");
   a_wr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
+    i_rst_n && o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
     else $error("node write changed while stalled");
   a_write_after_issue: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_take |-> write_left_r)

@@ -72,8 +72,9 @@ module imc_mee_rekey_pick #(
   a_held_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hold_r |-> int'(held_r) < SOURCES && i_valid[held_r])
     else $error("stalled request withdrawn");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_held_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data))
     else $error("stalled request changed");
   a_grant_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> int'(grant) < SOURCES && i_valid[grant])

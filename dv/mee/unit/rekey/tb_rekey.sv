@@ -469,6 +469,30 @@ module tb_rekey;
            ));
   endtask
 
+  // Reset for one clock edge in the middle of an INIT. The reset changes just after clock edges,
+  // as a reset flop drives it. The INIT ends with no done pulse, the engine is idle again, and a
+  // new INIT writes the whole tree.
+  task automatic short_reset_in_init(string name, longint unsigned pages);
+    int wait_cycles;
+    set_shape(pages, 64'h1_0000_0000, 64'h2_0000_0000);
+    @(negedge clk);
+    init_start = 1'b1;
+    @(negedge clk);
+    init_start  = 1'b0;
+    wait_cycles = $urandom_range(20, 400);
+    repeat (wait_cycles) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (init_done || init_busy) fail($sformatf("%s: INIT still running after the reset", name));
+    end
+    if (!idle) fail($sformatf("%s: not idle after the reset", name));
+    run_init(name, pages);
+  endtask
+
   // Run one FLUSH with the caches done in the given order and errors
   task automatic run_flush(string name, int ctr_delay, int tag_delay, logic ctr_fails,
                            logic tag_fails);
@@ -585,6 +609,17 @@ module tb_rekey;
     b_latency_max = 200;
     foreign_pct   = 30;
     run_init("time, B latency 20 to 200", 30000, 1'b1);
+
+    $display("INIT cut by resets of one edge, with the AES engine and DRAM often not ready");
+    aes_ready_pct = 50;
+    wr_ready_pct  = 50;
+    b_latency_min = 1;
+    b_latency_max = 60;
+    for (int trial = 0; trial < 6; trial++) begin
+      short_reset_in_init($sformatf("reset of one edge %0d", trial), $urandom_range(2000, 20000));
+    end
+    aes_ready_pct = 70;
+    wr_ready_pct  = 70;
 
     $display("FLUSH");
     run_flush("counter cache first", 5, 30, 1'b0, 1'b0);
