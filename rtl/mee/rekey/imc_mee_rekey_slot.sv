@@ -814,20 +814,21 @@ module imc_mee_rekey_slot
   a_write_after_bump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dn_wr_valid |-> writing)
     else $error("slot %0d writes outside its write phase", SLOT);
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_leaf_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_leaf_req_valid && !i_leaf_req_ready |=> o_leaf_req_valid && $stable(o_leaf_req))
+    i_rst_n && o_leaf_req_valid && !i_leaf_req_ready |=> o_leaf_req_valid && $stable(o_leaf_req))
     else $error("slot %0d leaf request changed while stalled", SLOT);
   a_tag_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tag_req_valid && !i_tag_req_ready |=> o_tag_req_valid && $stable(o_tag_req))
+    i_rst_n && o_tag_req_valid && !i_tag_req_ready |=> o_tag_req_valid && $stable(o_tag_req))
     else $error("slot %0d tag request changed while stalled", SLOT);
   a_aes_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
+    i_rst_n && o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(o_aes_req))
     else $error("slot %0d AES request changed while stalled", SLOT);
   a_rd_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
+    i_rst_n && o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
     else $error("slot %0d read changed while stalled", SLOT);
   a_wr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
+    i_rst_n && o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(o_dn_wr))
     else $error("slot %0d write changed while stalled", SLOT);
   a_leaf_answer_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_leaf_rsp_valid |-> state_r == ST_LEAF || state_r == ST_BUMPED || state_r == ST_DROPPED)
@@ -868,7 +869,7 @@ module imc_mee_rekey_slot
     tw_read_r |-> !tw_full)
     else $error("slot %0d tag write queue overflow", SLOT);
   a_lock_until_done: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && !(o_done_valid && i_done_grant) |=> o_busy && $stable(o_page))
+    i_rst_n && o_busy && !(o_done_valid && i_done_grant) |=> o_busy && $stable(o_page))
     else $error("slot %0d dropped its page before done", SLOT);
 `endif
   // verilog_format: on

@@ -335,6 +335,7 @@ module tb_reenc;
   } leaf_answer_t;
 
   leaf_answer_t leaf_answers[$];
+  logic leaf_stall;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -425,7 +426,7 @@ module tb_reenc;
         leaf_rsp <= answer.rsp;
         leaf_answers.delete(0);
       end
-      leaf_req_ready <= $urandom_range(0, 99) < ready_pct;
+      leaf_req_ready <= !leaf_stall && $urandom_range(0, 99) < ready_pct;
     end
   end
 
@@ -1105,6 +1106,39 @@ module tb_reenc;
     $display("%s: two write errors reported, page completed", name);
   endtask
 
+  // Reset for one clock edge while a page is re-encrypted, some cycles after its request or, with
+  // no cycles given, while a leaf request waits. The reset changes just after clock edges, as a
+  // reset flop drives it. The page is neither answered nor locked after the reset, no report
+  // follows, and the next page is re-encrypted in full.
+  task automatic run_short_reset(string name, int cycles);
+    page_t page;
+    longint taken_at;
+    longint took;
+    report_t none[$];
+    page = 24'($urandom());
+    make_page(page, 64'($urandom_range(0, 2)), 20);
+    request(page, taken_at);
+    if (cycles == 0) begin
+      while (!leaf_req_valid) @(negedge clk);
+      leaf_stall = 1'b1;
+    end
+    repeat (cycles) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    leaf_stall = 1'b0;
+    repeat (50) begin
+      @(negedge clk);
+      if (rekey_lock != '0) fail($sformatf("%s: page locked after the reset", name));
+    end
+    foreach (dones[index]) fail($sformatf("%s: page %h answered after the reset", name, page));
+    dones.delete();
+    check_reports(name, none);
+    if (!idle) fail($sformatf("%s: not idle after the reset", name));
+    run_page($sformatf("%s, next page", name), 24'($urandom()), 64'd1, 20, took);
+  endtask
+
   initial begin
     longint took;
     errors = 0;
@@ -1115,6 +1149,7 @@ module tb_reenc;
     hold_drained = 1'b0;
     hold_unsent = 1'b0;
     unsent_writes = 0;
+    leaf_stall = 1'b0;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.data_base = 28'h0AB_C000 + 28'($urandom_range(0, 4095));
@@ -1185,6 +1220,16 @@ module tb_reenc;
     run_lockdown("lockdown in the write phase", "write");
     run_lockdown_unsent("lockdown with writes held back");
     run_page("clean after lockdown", 24'($urandom()), 64'd1, 0, took);
+
+    $display("Resets of one edge in the middle of a page, with random stalls");
+    ready_pct = 50;
+    drain_delay_max = 20;
+    for (int trial = 0; trial < 10; trial++) begin
+      run_short_reset($sformatf("reset of one edge %0d", trial), $urandom_range(5, 600));
+    end
+    for (int trial = 0; trial < 3; trial++) begin
+      run_short_reset($sformatf("reset of one edge with a leaf request waiting %0d", trial), 0);
+    end
 
     repeat (10) @(negedge clk);
     if (!idle) fail("not idle at the end");
