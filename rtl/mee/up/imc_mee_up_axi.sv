@@ -747,9 +747,10 @@ module imc_mee_up_axi
   assign unused_inputs = ^{i_up_wlast, ctr_passed};
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_up_arvalid && !o_up_arready |=> i_up_arvalid)
+    i_rst_n && i_up_arvalid && !o_up_arready |=> i_up_arvalid)
   else $error("AR withdrawn while stalled");
   a_rsp_src :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> $past(
@@ -765,7 +766,7 @@ module imc_mee_up_axi
   else $error("counter answer for a free tracker");
   a_b_err_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_valid && i_dn_b.error |=> o_err_wr.valid)
+    i_rst_n && b_valid && i_dn_b.error |=> o_err_wr.valid)
   else $error("write error not reported");
   a_idle_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

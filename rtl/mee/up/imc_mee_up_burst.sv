@@ -159,9 +159,10 @@ module imc_mee_up_burst
   end
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_addr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(
+    i_rst_n && i_valid && !o_ready |=> i_valid && $stable(
       i_addr
   ) && $stable(
       i_len

@@ -593,9 +593,10 @@ module imc_mee_up_data
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_valid_r |-> !out_full || out_pop)
   else $error("line write queue overflow");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
+    i_rst_n && o_dn_wr_valid && !i_dn_wr_ready |=> o_dn_wr_valid && $stable(
       o_dn_wr
   ))
   else $error("line write changed while stalled");

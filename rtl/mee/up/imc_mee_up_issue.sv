@@ -371,9 +371,10 @@ module imc_mee_up_issue
   a_aes_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aes_read_r |-> !aes_fifo_full)
   else $error("keystream request queue overflow");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(
+    i_rst_n && o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(
       o_aes_req
   ))
   else $error("keystream request changed while stalled");
@@ -381,25 +382,25 @@ module imc_mee_up_issue
   // lockdown or a failure
   a_dnr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(
+    i_rst_n && o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(
       o_dn_rd
   ))
   else $error("downstream read withdrawn while stalled");
   a_ctr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ctr_req_valid && !i_ctr_req_ready |=> o_ctr_req_valid && $stable(
+    i_rst_n && o_ctr_req_valid && !i_ctr_req_ready |=> o_ctr_req_valid && $stable(
       o_ctr_req
   ))
   else $error("counter request withdrawn while stalled");
   a_tag_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tag_req_valid && !i_tag_req_ready |=> o_tag_req_valid && $stable(
+    i_rst_n && o_tag_req_valid && !i_tag_req_ready |=> o_tag_req_valid && $stable(
       o_tag_req
   ))
   else $error("tag request withdrawn while stalled");
   a_rk_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rekey_req_valid && !i_rekey_req_ready |=> o_rekey_req_valid && $stable(
+    i_rst_n && o_rekey_req_valid && !i_rekey_req_ready |=> o_rekey_req_valid && $stable(
       o_rekey_req
   ))
   else $error("re-encryption request withdrawn while stalled");

@@ -121,10 +121,9 @@ module imc_mee_up_region
   assign o_wr_rline = region_line(i_cfg.data_base, i_wr_line);
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_data_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && i_cfg.enable && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_cfg.enable && $stable(
       i_cfg
   ) |=> data_end_r == {1'b0, i_cfg.data_base} + (PAGE_ADDR_W + 1)'(i_cfg.data_pages))
   else $error("region end out of step with the configuration");

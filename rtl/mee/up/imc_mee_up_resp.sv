@@ -382,9 +382,10 @@ module imc_mee_up_resp
   end
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_r_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rvalid && !i_rready |=> o_rvalid && $stable(
+    i_rst_n && o_rvalid && !i_rready |=> o_rvalid && $stable(
       o_rdata
   ) && $stable(
       o_rid
@@ -394,7 +395,7 @@ module imc_mee_up_resp
   else $error("R beat changed while stalled");
   a_b_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid && !i_bready |=> o_bvalid && $stable(
+    i_rst_n && o_bvalid && !i_bready |=> o_bvalid && $stable(
       o_bid
   ) && $stable(
       o_bresp

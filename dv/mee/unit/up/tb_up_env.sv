@@ -247,6 +247,7 @@ module tb_up_env
   int r_ready_pct = 100;
   int b_ready_pct = 100;
   int up_gap_pct = 0;
+  int rk_ready_pct = 70;
   int rk_ok = 1;
   bit strict_writes = 1'b1;
   bit w_hold = 1'b0;
@@ -1120,7 +1121,7 @@ module tb_up_env
       aes_req_ready <= ($urandom_range(99) < aes_ready_pct);
       dn_rd_ready <= ($urandom_range(99) < dn_rd_ready_pct);
       dn_wr_ready <= ($urandom_range(99) < dn_wr_ready_pct);
-      rekey_req_ready <= ($urandom_range(99) < 70);
+      rekey_req_ready <= ($urandom_range(99) < rk_ready_pct);
 
       // Counter answers
       ctr_rsp_valid <= 1'b0;
@@ -1553,6 +1554,62 @@ module tb_up_env
     end
   endtask
 
+  // Reset for one clock edge. The reset changes just after clock edges, as a reset flop drives
+  // it, and the fabric's master and every unit around the slave are reset with it. ENABLE clears
+  // with the reset and is set again some cycles later. Memory starts again from INIT's image, so
+  // every model is cleared.
+  task automatic short_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    cfg.enable <= 1'b0;
+    @(negedge clk);
+    ar_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    for (int id = 0; id < IDS; id++) begin
+      rexp[id].delete();
+      bexp[id].delete();
+    end
+    wexp.delete();
+    inc_q.delete();
+    ctr_at.delete();
+    tag_at.delete();
+    tag_line_at.delete();
+    tag_hit_at.delete();
+    aes_at.delete();
+    rsp_at.delete();
+    rsp_line_at.delete();
+    sig_at.delete();
+    b_at.delete();
+    b_line_at.delete();
+    dn_rd_open.delete();
+    dn_wr_open.delete();
+    tag_rd_open.delete();
+    lookup_taken.delete();
+    tw_owed.delete();
+    rk_state = 0;
+    rk_pending.delete();
+    model_m.delete();
+    model_bypass_m.delete();
+    dram_m.delete();
+    dram_bypass_m.delete();
+    ctr_m.delete();
+    tag_m.delete();
+    wlast_count = 0;
+    b_count = 0;
+    ops_read = 0;
+    ops_write = 0;
+    ops_bypass = 0;
+    evt_reads = 0;
+    evt_writes = 0;
+    evt_bypasses = 0;
+    repeat (8) @(posedge clk);
+    cfg.enable <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Test sequence
   initial begin
     line_ctr_t ctr_start;
@@ -1899,6 +1956,69 @@ module tb_up_env
     $display("[%s] idle checks: %0d cycles kept with errors only, %0d with requests open", NAME,
              idle_kept_checks, idle_busy_checks);
     if (idle_kept_checks < 2000 || idle_busy_checks < 10000) fail("idle rule checked too little");
+
+    // Resets of one edge under traffic, on spread and on hot lines, then traffic to check
+    $display("[%s] resets of one edge under traffic", NAME);
+    set_stress();
+    for (int round = 0; round < 8; round++) begin
+      if (round[1]) begin
+        aes_ready_pct = 50;
+        dn_rd_ready_pct = 30;
+        dn_wr_ready_pct = 30;
+        r_ready_pct = 30;
+        b_ready_pct = 30;
+      end
+      fork
+        random_bursts(400, 50, 30, 90, 5, round[0] ? 1 : 4, round[0] ? 4 : 16);
+      join_none
+      repeat ($urandom_range(100, 600)) @(posedge clk);
+      disable fork;
+      short_reset();
+      set_stress();
+    end
+
+    // A write error answered at the reset edge
+    begin
+      int waited;
+      bit due_now;
+      set_clean(30);
+      hot = DATA_LINE0 + 64 * 25 + 5;
+      b_error_line[hot] = 1'b1;
+      strict_writes = 1'b0;
+      line_burst(1'b1, hot, 1'b0, 1'b1);
+      due_now = 1'b0;
+      for (waited = 0; waited < 1000 && !due_now; waited++) begin
+        @(negedge clk);
+        foreach (b_at[due]) if (due == cyc + 1 && b_at[due].error) due_now = 1'b1;
+      end
+      if (!due_now) fail("no write error answered for the reset");
+      short_reset();
+      b_error_line.delete();
+      strict_writes = 1'b1;
+    end
+
+    // A re-encryption request waiting at the reset edge
+    begin
+      int waited;
+      hot = DATA_LINE0 + 64 * 33 + 2;
+      line_burst(1'b1, hot, 1'b0, 1'b0);
+      wait_idle("re-encryption request setup");
+      ctr_start = ctr_line(hot);
+      ctr_start.minor = 6'd63;
+      ctr_m[hot] = ctr_start;
+      dram_m[hot] = model_line(hot) ^ keystream(hot, nonce_of(ctr_start));
+      tag_m[hot] = hash_of(dram_m[hot]) ^ mask_of(hot, nonce_of(ctr_start));
+      rk_ready_pct = 0;
+      line_burst(1'b1, hot, 1'b0, 1'b0);
+      for (waited = 0; waited < 1000 && !rekey_req_valid; waited++) @(negedge clk);
+      if (!rekey_req_valid) fail("no re-encryption request for the reset");
+      short_reset();
+      rk_ready_pct = 70;
+    end
+    set_stress();
+    random_bursts(300, 40, 30, 70, 10, 4, 16);
+    wait_idle("traffic after resets of one edge");
+    check_events("resets of one edge");
 
     // Lockdown with operations in flight
     $display("[%s] lockdown", NAME);
