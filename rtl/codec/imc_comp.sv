@@ -426,8 +426,9 @@ module imc_comp
   a_valid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(o_valid))
     else $error("output valid unknown");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_rsp))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_rsp))
     else $error("compressed line changed while stalled");
   a_code_legal: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> code_is_valid(o_rsp.code) && o_rsp.code != CODE_POISON)

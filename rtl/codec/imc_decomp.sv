@@ -305,8 +305,9 @@ module imc_decomp
   a_slot_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !bypass |-> 3'(i_r.ctx.gran) + code_granules(code) <= 3'(LINE_GRANULES))
     else $error("slot of code %0d at granule %0d crosses the block", code, i_r.ctx.gran);
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_two_cycles: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !bypass |-> ##2 o_valid[1])
+    i_rst_n && i_valid && !bypass |-> ##2 o_valid[1])
     else $error("expansion port lost a line");
 `endif
   // verilog_format: on

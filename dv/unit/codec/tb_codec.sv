@@ -1037,6 +1037,23 @@ module tb_codec;
     wait_lines(200);
     drain();
 
+    // Resets of one edge, which change just after clock edges as a reset flop drives them
+    $display("codec: resets of one edge in mid-traffic");
+    phase = "reset of one edge";
+    comp_valid_pct = 90;
+    comp_ready_pct = 30;
+    dec_valid_pct = 70;
+    for (int trial = 0; trial < 8; trial++) begin
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    phase = "after resets of one edge";
+    comp_ready_pct = 80;
+    wait_lines(200);
+    drain();
+
     $display("codec: %0d lines compressed, %0d at latency %0d, %0d bypassed, %0d expanded",
              comp_checked, comp_exact_latency, COMP_LATENCY, dec_bypassed, dec_expanded);
     for (int code = 0; code <= RAW; code++) begin
