@@ -608,8 +608,9 @@ module imc_regs
   a_reserve_min: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reserve_r >= RESERVE_MIN)
     else $error("RESERVE below its minimum");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_apb_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable
+    i_rst_n && i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable
                                      && $stable({i_apb_paddr, i_apb_pwrite, i_apb_pwdata}))
     else $error("APB setup phase not followed by its access phase");
   for (genvar source = 0; source < ERR_SOURCES; source++) begin : g_err_check
@@ -642,11 +643,11 @@ module imc_regs
   end
 
   a_err_recorded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |err_valid |-> ##2 err_status_r != '0 && err_count_r != '0)
+    i_rst_n && |err_valid |-> ##2 err_status_r != '0 && err_count_r != '0)
     else $error("error report left no trace in ERR_STATUS or ERR_COUNT");
 
   a_err_counted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(write && addr_r == REG_ERR_COUNT)
+    i_rst_n && !(write && addr_r == REG_ERR_COUNT)
     |=> err_count_r == ((33'($past(err_count_r)) + 33'($countones($past(err_arriving, 2)))
                          > 33'(32'hFFFF_FFFF))
                         ? '1 : $past(err_count_r) + 32'($countones($past(err_arriving, 2)))))
@@ -655,7 +656,7 @@ module imc_regs
     |err_arriving |-> ##2 (err_status_r & $past(err_port_seen, 2)) == $past(err_port_seen, 2))
     else $error("a reported error kind has no bit in ERR_STATUS");
   a_err_addr_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(|err_arriving) && (err_status_r & ~err_clear) == '0 |=> |err_addr_hit)
+    i_rst_n && $past(|err_arriving) && (err_status_r & ~err_clear) == '0 |=> |err_addr_hit)
     else $error("ERR_ADDR does not hold the address of a first report");
 `endif
   // verilog_format: on

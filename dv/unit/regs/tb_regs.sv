@@ -780,6 +780,69 @@ module tb_regs;
     expect_error_registers("status cleared");
   endtask
 
+  // Resets of one clock edge, which change just after clock edges as a reset flop drives them:
+  // while reports arrive in every cycle, just after the first report into a clear ERR_STATUS,
+  // and in the setup phase of a write that the requester drops with the reset
+  task automatic check_short_resets();
+    err_report_t [ERR_SOURCES-1:0] reports;
+    int serial;
+    serial = 1000;
+    for (int trial = 0; trial < 6; trial++) begin
+      write_reg(REG_ERR_COUNT, 32'd500);
+      fork
+        begin
+          @(negedge clk);
+          for (int step = 0; step < 40; step++) begin
+            for (int source = 0; source < ERR_SOURCES; source++) begin
+              err[source] = ($urandom_range(0, 1) == 0) ?
+                  report($urandom_range(0, ERR_KINDS - 1), ++serial) : '0;
+            end
+            @(negedge clk);
+          end
+          err = '0;
+        end
+        begin
+          repeat ($urandom_range(5, 30)) @(posedge clk);
+          rst_n <= 1'b0;
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      join
+      expect_error_registers($sformatf("reports around a reset of one edge, trial %0d", trial));
+    end
+
+    write_reg(REG_ERR_STATUS, 32'h1FF);
+    reports = '0;
+    reports[2] = report(ERR_FILL, ++serial);
+    reports[5] = report(ERR_RING, ++serial);
+    @(negedge clk);
+    err = reports;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    err = '0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    expect_error_registers("first reports just before a reset of one edge");
+
+    write_reg(REG_ERR_COUNT, 32'd77);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = REG_ERR_COUNT;
+    pwdata = 32'd123;
+    pstrb = 4'hF;
+    @(posedge clk);
+    rst_n  <= 1'b1;
+    psel   <= 1'b0;
+    pwrite <= 1'b0;
+    @(negedge clk);
+    expect_error_registers("write cut by a reset of one edge in its setup phase");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -837,6 +900,8 @@ module tb_regs;
     check_error_reports();
     $display("counters");
     check_counters();
+    $display("resets of one edge");
+    check_short_resets();
 
     // Reset after every register was written, with the live counter inputs back at their reset values
     $display("reset clears the registers");
