@@ -397,8 +397,9 @@ module imc_dn_axi
     r_answer_r |-> (r_owner_r inside {OWNER_FG, OWNER_MIG} ? o_dec_valid
                     : r_owner_r == OWNER_META ? o_fill_r_valid : o_ring_r_valid))
     else $error("read response routed away from its requester");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_r_stray: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_stray_r |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
+    i_rst_n && r_stray_r |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
                   && o_err[DN_REPORT_R].kind == ERR_UNMATCHED)
     else $error("unmatched read beat not dropped, counted and reported");
   a_b_routed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -410,7 +411,7 @@ module imc_dn_axi
                     : b_owner_r == OWNER_RING ? o_ring_b_valid : o_mig_b_valid))
     else $error("write response routed away from its requester");
   a_b_stray: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_stray_r |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
+    i_rst_n && b_stray_r |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
                   && o_err[DN_REPORT_B].kind == ERR_UNMATCHED)
     else $error("unmatched write response not dropped, counted and reported");
 `endif

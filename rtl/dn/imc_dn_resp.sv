@@ -286,16 +286,17 @@ module imc_dn_resp
   a_b_one_route: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({o_meta_b_valid, o_ring_b_valid, o_mig_b_valid}))
     else $error("write response routed twice");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_r_drop_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_drop |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
+    i_rst_n && r_drop |=> o_dropped[DN_REPORT_R] && o_err[DN_REPORT_R].valid
                && o_err[DN_REPORT_R].kind == ERR_UNMATCHED)
     else $error("unmatched read beat not counted and reported");
   a_b_drop_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_drop |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
+    i_rst_n && b_drop |=> o_dropped[DN_REPORT_B] && o_err[DN_REPORT_B].valid
                && o_err[DN_REPORT_B].kind == ERR_UNMATCHED)
     else $error("unmatched write response not counted and reported");
   a_fg_error_reported: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_fg_error |=> o_err[DN_REPORT_R].valid && o_err[DN_REPORT_R].kind == ERR_FG_READ)
+    i_rst_n && r_fg_error |=> o_err[DN_REPORT_R].valid && o_err[DN_REPORT_R].kind == ERR_FG_READ)
     else $error("foreground read error not reported");
 `endif
   // verilog_format: on

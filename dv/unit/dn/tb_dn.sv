@@ -963,6 +963,21 @@ module tb_dn;
     run_cycles(2000);
     drain();
 
+    // Resets of one edge, which change just after clock edges as a reset flop drives them, each
+    // after the quiet period of the one before
+    $display("resets of one edge in mid-traffic, with unmatched responses");
+    traffic_on = 1;
+    stray_rate = 30;
+    for (int trial = 0; trial < 60; trial++) begin
+      run_cycles(QUIET + $urandom_range(10, 100));
+      rst_n <= 1'b0;
+      run_cycles(1);
+      rst_n <= 1'b1;
+    end
+    stray_rate = 3;
+    run_cycles(1000);
+    drain();
+
     $display("unmatched responses on both channels in every cycle");
     begin
       int drops_before;
