@@ -332,8 +332,9 @@ module imc_base_cache
   a_drained_stays_zero: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire_busy_r && drained_r |-> retire_zero)
     else $error("retiring base took a reference after its count drained");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_epoch_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ##1 EPOCH_W'(i_epoch_gen - $past(i_epoch_gen)) <= EPOCH_W'(1))
+    i_rst_n |=> EPOCH_W'(i_epoch_gen - $past(i_epoch_gen)) <= EPOCH_W'(1))
     else $error("read epoch advanced by more than one in a cycle");
   a_read_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({i_comp_read, i_decomp_read}))

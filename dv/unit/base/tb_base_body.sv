@@ -665,6 +665,33 @@ module tb_base_body
     wait_completion(entry, 2);
   endtask
 
+  // Resets of one clock edge during a retirement with a reference held. The reset and the epoch
+  // generation change just after clock edges, as the flops that drive them do, and the generation
+  // starts again at zero.
+  task automatic test_short_reset();
+    $display("%0d entries: resets of one edge", BASE_ENTRIES);
+    for (int trial = 0; trial < 4; trial++) begin
+      int entry;
+      entry = 2 * trial;
+      load(entry, random_data(), 1'b1);
+      take(entry);
+      next_cycle();
+      retire(entry, 1'b1);
+      repeat (2 + trial) advance_epoch();
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      epoch <= '0;
+      next_cycle();
+      settle();
+      if (any_loaded || (usable != '0) || retire_busy) fail("state left after a reset of one edge");
+      load(entry, random_data(), 1'b1);
+      retire(entry, 1'b1);
+      wait_completion(entry, 2);
+    end
+  endtask
+
   // Place a count in the cache and in the model, between clock edges with no request in flight
   task automatic place_count(input int entry, input longint value);
     u_dut.ref_count_r[entry] = value;
@@ -898,6 +925,7 @@ module tb_base_body
     test_review_case();
     test_draining();
     test_reset();
+    test_short_reset();
     test_wide_counts();
     test_read_in_load_cycle();
     test_random();
