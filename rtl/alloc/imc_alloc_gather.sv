@@ -199,9 +199,10 @@ module imc_alloc_gather
   a_write_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !write_queue_empty)
   else $error("ring write response without a write");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+    i_rst_n && o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w
   ))
   else $error("ring write changed while stalled");

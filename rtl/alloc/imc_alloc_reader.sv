@@ -139,9 +139,10 @@ module imc_alloc_reader
   a_read_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> read_busy_r && !ar_valid_r)
   else $error("ring read data without a read");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+    i_rst_n && o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
       o_ar
   ))
   else $error("ring read request changed while stalled");

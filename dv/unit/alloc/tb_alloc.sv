@@ -132,10 +132,11 @@ module tb_alloc;
   int write_delay_min = 3;
   int write_delay_max = 30;
   bit hold_writes;
+  bit hold_write_ready;
 
   always @(posedge clk) begin
     ar_ready <= !hold_reads && (!backpressure || ($urandom_range(3) != 0));
-    w_ready  <= !backpressure || ($urandom_range(3) != 0);
+    w_ready  <= !hold_write_ready && (!backpressure || ($urandom_range(3) != 0));
     r_valid  <= 1'b0;
     b_valid  <= 1'b0;
     if (!rst_n) begin
@@ -602,6 +603,23 @@ module tb_alloc;
     @(negedge clk);
   endtask
 
+  // Reset for one clock edge, which changes just after clock edges as a reset flop drives it
+  task automatic reset_allocator_one_edge();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    pool.delete();
+    lost.delete();
+    span_start.delete();
+    span_end.delete();
+    allocated.delete();
+    freed_epoch.delete();
+    held.delete();
+    claimed = 0;
+    @(negedge clk);
+  endtask
+
   task automatic wait_ring_errors(int count);
     while (ring_errors < count) @(negedge clk);
     repeat (4) @(negedge clk);
@@ -745,6 +763,26 @@ module tb_alloc;
 
     $display("[%0d] allocate the whole pool", cycle);
     allocate_all();
+    drain_and_flush();
+
+    $display("[%0d] resets of one edge in mid-traffic", cycle);
+    reset_allocator();
+    for (int trial = 0; trial < 8; trial++) begin
+      pool_add(chunk_t'(30000 + 1000 * trial), 200, 0);
+      traffic_on = 1;
+      repeat ($urandom_range(200, 800)) @(negedge clk);
+
+      // Hold the ring reads and writes not ready for a while, so they wait at the reset edge
+      hold_reads = 1;
+      hold_write_ready = 1;
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+      reset_allocator_one_edge();
+      hold_reads = 0;
+      hold_write_ready = 0;
+    end
+    pool_add(chunk_t'(40000), 200, 0);
+    traffic_on = 1;
+    repeat (2000) @(negedge clk);
     drain_and_flush();
 
     $display("[%0d] reset, then a pool that never reaches the ring", cycle);
