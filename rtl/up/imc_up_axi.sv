@@ -580,20 +580,22 @@ module imc_up_axi
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> (w_last == wr_beat_last))
   else $error("WLAST does not match the burst length");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_w_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_held_r && !w_room |=> w_held_r && $stable(
+    i_rst_n && w_held_r && !w_room |=> w_held_r && $stable(
       {w_held_data_r, w_held_strb_r, w_held_last_r}
   ))
   else $error("held W beat lost or changed before its line operation");
   a_lk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lk_out_valid && !i_lk_ready |=> lk_out_valid && $stable(
+    i_rst_n && lk_out_valid && !i_lk_ready |=> lk_out_valid && $stable(
       lk_out
   ))
   else $error("held lookup changed while stalled");
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && !o_arready |=> i_arvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_arvalid && !o_arready |=> i_arvalid)
   else $error("AR valid dropped before its handshake");
   a_rd_port_excl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -202,9 +202,10 @@ module imc_up_burst
     assign load_outside = first_outside;
 
 `ifndef SYNTHESIS
+    // Leave out the edge of a reset of one edge, which disable iff misses and where o_ready is low
     a_direct_take :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !active_r |-> (i_beat_take == (i_valid && o_ready)))
+      i_rst_n && !active_r |-> (i_beat_take == (i_valid && o_ready)))
     else $error("first beat and address handshake out of step");
 `endif
 
@@ -326,8 +327,10 @@ module imc_up_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_take |-> o_beat_valid)
   else $error("beat taken while none is offered");
 
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_addr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_valid && !o_ready |=> $stable(
       i_addr
   ) || !i_valid)
   else $error("burst address changed while stalled");

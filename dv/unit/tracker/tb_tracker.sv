@@ -1819,6 +1819,61 @@ module tb_tracker;
     $display("phase reset: AR, AW and W accepted in the first cycle after reset");
   endtask
 
+  // Directed: resets of one edge in traffic, and a read offered through the reset edge that
+  // another read replaces in the first cycle after it. The reset changes just after clock edges,
+  // as a reset flop drives it. The fabric's master and the units around the slave drop what they
+  // hold with it, and ENABLE clears with it as the registers do.
+  task automatic directed_short_reset();
+    phase_name = "reset of one edge";
+    p_park = 20;
+    p_error = 5;
+    p_partial = 30;
+    p_hot = 60;
+    p_oob = 5;
+    ready_pct = 40;
+    max_delay = 20;
+    max_len = 7;
+    for (int trial = 0; trial < 6; trial++) begin
+      enable = 1'b1;
+      phase_txns = 1000000;
+      issued_txns = 0;
+      repeat (200 + $urandom_range(400)) @(posedge clk);
+      probe_on = 1'b0;
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n  <= 1'b1;
+      enable <= 1'b0;
+      flush_all();
+      repeat (10) @(posedge clk);
+      probe_on = 1'b1;
+    end
+    $display("phase reset of one edge: six resets in traffic, at cycle %0d", cycle);
+
+    probe_on = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    force arvalid = 1'b1;
+    force araddr = ADDR_W'(64);
+    force arlen = '0;
+    force arsize = 3'd6;
+    force arburst = 2'd1;
+    force arid = '0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    flush_all();
+    force araddr = ADDR_W'(128);
+    @(posedge clk);
+    release arvalid;
+    release araddr;
+    release arlen;
+    release arsize;
+    release arburst;
+    release arid;
+    probe_on = 1'b1;
+    $display("phase reset of one edge: read replaced in the first cycle after the reset");
+  endtask
+
   initial begin
     cycle = 0;
     last_progress = 0;
@@ -1886,6 +1941,13 @@ module tb_tracker;
     drain();
     enable = 1'b1;
     run_phase("after reset", 400, 10, 2, 30, 60, 5, 70, 20, 7);
+    check_memory();
+
+    // Resets of one edge, then traffic to check
+    directed_short_reset();
+    drain();
+    enable = 1'b1;
+    run_phase("after resets of one edge", 400, 10, 2, 30, 60, 5, 70, 20, 7);
     check_memory();
 
     check_settled();
