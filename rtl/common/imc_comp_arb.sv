@@ -48,8 +48,9 @@ module imc_comp_arb
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_req))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_req))
     else $error("compressor request changed while stalled");
   a_one_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_fg_ready && o_mig_ready))
