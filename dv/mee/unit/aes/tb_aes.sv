@@ -398,9 +398,9 @@ module tb_aes;
     };
   endfunction
 
-  // Reset for one clock edge under full load, driven as a reset flop drives it: low from just
-  // after one edge to just after the next. The requests in flight and those taken at the reset
-  // edge are lost, the sources drop theirs, and the key is loaded again.
+  // Reset for one clock edge under full load. The reset changes just after clock edges, as a reset
+  // flop drives it. The requests in flight and those taken at the reset edge are lost, the
+  // sources drop theirs, and the key is loaded again.
   task automatic short_reset_in_traffic();
     int unsigned lead;
     lead = $urandom_range(1, 3 * AES_LAT);

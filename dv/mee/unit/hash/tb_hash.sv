@@ -268,9 +268,9 @@ module tb_hash;
     idle(HASH_LAT + 2);
   endtask
 
-  // Reset for one clock edge in a back-to-back stream, driven as a reset flop drives it: low from
-  // just after one edge to just after the next. The beats in flight and the one sampled at the
-  // reset edge are lost, and the stream goes on in the next cycle.
+  // Reset for one clock edge in a back-to-back stream. The reset changes just after clock edges,
+  // as a reset flop drives it. The beats in flight and the one sampled at the reset edge are
+  // lost, and the stream goes on in the next cycle.
   task automatic short_reset_in_stream();
     int unsigned reset_cycle;
     int unsigned lead;
