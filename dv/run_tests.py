@@ -96,6 +96,7 @@ MEE_MODULES = [
     ("test_mee_capacity", 1, "large"),
     ("test_mee_reencrypt", 1, "default"),
     ("test_mee_review2", 1, "small"),
+    ("test_mee_short_reset", 1, "default"),
 ]
 
 
