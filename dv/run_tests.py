@@ -28,6 +28,7 @@ MODULES = [
     ("test_random", 1, "default"),
     ("test_random", 2, "default"),
     ("test_reset", 1, "default"),
+    ("test_short_reset", 1, "default"),
     ("test_errors", 1, "default"),
     ("test_corners", 1, "default"),
     ("test_latency", 1, "default"),
