@@ -28,6 +28,7 @@ MODULES = [
     ("test_random", 1, "default"),
     ("test_random", 2, "default"),
     ("test_reset", 1, "default"),
+    ("test_short_reset", 1, "default"),
     ("test_errors", 1, "default"),
     ("test_corners", 1, "default"),
     ("test_latency", 1, "default"),
@@ -96,6 +97,7 @@ MEE_MODULES = [
     ("test_mee_capacity", 1, "large"),
     ("test_mee_reencrypt", 1, "default"),
     ("test_mee_review2", 1, "small"),
+    ("test_mee_short_reset", 1, "default"),
 ]
 
 
