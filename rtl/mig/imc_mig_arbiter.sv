@@ -206,9 +206,10 @@ module imc_mig_arbiter
   a_one_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_slot_claim_valid))
   else $error("two slots claim at once");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_lock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid && $stable(
+    i_rst_n && o_lock_req_valid && !i_lock_req_ready |=> o_lock_req_valid && $stable(
       o_lock_req_slot
   ) && $stable(
       o_lock_req_page
@@ -216,7 +217,7 @@ module imc_mig_arbiter
   else $error("lock request changed while stalled");
   a_unlock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unlock_valid && !i_unlock_ready |=> o_unlock_valid && $stable(
+    i_rst_n && o_unlock_valid && !i_unlock_ready |=> o_unlock_valid && $stable(
       o_unlock_slot
   ) && $stable(
       o_unlock_page
@@ -226,7 +227,7 @@ module imc_mig_arbiter
   else $error("unlock changed while stalled");
   a_free_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+    i_rst_n && o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       o_free_chunk
   ))
   else $error("free changed while stalled");

@@ -363,15 +363,16 @@ module imc_mig_lines
   assign o_err = err_r;
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+    i_rst_n && o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
       o_ar
   ))
   else $error("migration read changed while stalled");
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+    i_rst_n && o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w
   ))
   else $error("migration write changed while stalled");
@@ -386,7 +387,7 @@ module imc_mig_lines
   else $error("more compressed lines in flight than credits");
   a_comp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_comp_valid && !i_comp_ready |=> o_comp_valid && $stable(
+    i_rst_n && o_comp_valid && !i_comp_ready |=> o_comp_valid && $stable(
       o_comp
   ))
   else $error("compressor request changed while stalled");

@@ -201,9 +201,10 @@ module imc_mig_place
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume && granules != '0 |-> place[BUMP_W-1:5] <= taken_r)
   else $error("slot placed in a chunk not yet taken");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+    i_rst_n && o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w_addr
   ))
   else $error("block write changed while stalled");

@@ -388,9 +388,10 @@ module imc_mig_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !queue_empty |-> queue_valid_r[queue_head_r])
   else $error("request queue head is empty");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unpack_valid && !o_unpack_ready
+    i_rst_n && i_unpack_valid && !o_unpack_ready
     && !(i_written_valid && (i_written_page == i_unpack_page))
     |=> i_unpack_valid && $stable(
       i_unpack_page
@@ -422,7 +423,7 @@ module imc_mig_queue
   else $error("request started ahead of a write's unpack");
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_wait_check
     a_unpack_wait_full :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_active[slot] && page_waits(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_slot_active[slot] && page_waits(
         unpack_valid_r, unpack_page_r, i_slot_req[slot].page
     ) |=> o_unpack_wait[slot])
     else

@@ -207,9 +207,10 @@ module imc_mig_walker
   assign o_discard_mask = MAX_REGIONS'(changed_r);
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_visit_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_accept |=> o_valid && $stable(
+    i_rst_n && o_valid && !i_accept |=> o_valid && $stable(
       o_page
   ))
   else $error("walker visit changed while stalled");
