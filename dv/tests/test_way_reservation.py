@@ -8,7 +8,7 @@ from cocotb.triggers import SimTimeoutError, with_timeout
 
 from tb import Env, EnvConfig
 from tb import regs as reg
-from tb.env import build_parameters
+from tb.env import DEFAULT_PARAMETERS, build_parameters
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -42,6 +42,15 @@ HOT_SETS = 4
 HOT_SET_PAGES = 8
 HOT_SHARE = 0.8
 WRITE_CHANCE = 2 / 3
+
+# Thrashed sets: the report's four first, taken modulo the set count, then the rest in rounds
+THRASH_SETS = (42, 114, 81, 57)
+THRASH_ROUNDS = 8
+THRASH_PAGES = 8
+PAGE_WRITES = 4
+THRASH_LATENCY = 16
+BACKGROUND_WORKERS = 8
+FILL_WINDOW = 2000
 
 
 def line_address(page, line):
@@ -86,12 +95,13 @@ class Watchdog:
     def __init__(self, env):
         self.env = env
         self.stops = []
+        self.longest = 0
 
-    async def _run(self, burst, label, what):
+    async def _run(self, burst, label, what, results=None):
         env = self.env
         issued = env.cycle()
         try:
-            await with_timeout(burst, WATCHDOG_CYCLES * env.config.period_ns, "ns")
+            result = await with_timeout(burst, WATCHDOG_CYCLES * env.config.period_ns, "ns")
         except SimTimeoutError:
             busy = await env.regs.read(reg.CMD_BUSY)
             text = (f"{label}: {what} issued at cycle {issued} got no response within {WATCHDOG_CYCLES} cycles, "
@@ -99,6 +109,9 @@ class Watchdog:
             env.log.error("cycle %d: %s", env.cycle(), text)
             self.stops.append((issued, text))
             return False
+        self.longest = max(self.longest, env.cycle() - issued)
+        if results is not None:
+            results.append(result)
         return True
 
     def first_stop(self, since=0):
@@ -111,9 +124,11 @@ class Watchdog:
         return await self._run(self.env.up.write(line_address(page, line), data, awid=ident, strobes=strobes),
                                label, what)
 
-    async def read(self, label, page, line, ident):
+    async def read(self, label, page, line, ident, results=None):
+        """A checked read; results, when given, receives its response and data."""
         what = f"read of page {page:#x} line {line}"
-        return await self._run(self.env.up.read(line_address(page, line), LINE_BYTES, arid=ident), label, what)
+        return await self._run(self.env.up.read(line_address(page, line), LINE_BYTES, arid=ident), label, what,
+                               results)
 
 
 async def all_answered(tasks):
@@ -334,5 +349,116 @@ async def test_random_dirty_sets(dut):
         await env.check_image()
     env.note(f"{env.up.writes_done} writes and {env.up.reads_done} reads answered, "
              f"{len(watchdog.stops)} unanswered")
+    env.finish()
+    assert stop is None, stop
+
+
+async def read_and_compare(watchdog, label, page, line, ident, expected):
+    """A read that must return OKAY and the expected line; False when it is not answered in time."""
+    results = []
+    if not await watchdog.read(label, page, line, ident, results):
+        return False
+    response, data = results[0]
+    if response != 0 or data != expected:
+        watchdog.env.fault(f"{label}: read of page {page:#x} line {line} got response {response} and {data.hex()}, "
+                           f"last written {expected.hex()}")
+    return True
+
+
+async def background_traffic(watchdog, label, rng, pages, ident, stop):
+    """Random single-beat bursts to other pages until stopped, two writes to every read."""
+    while not stop:
+        if not await random_access(watchdog, label, rng, rng.choice(pages), ident, WRITE_CHANCE):
+            return False
+    return True
+
+
+def metadata_traffic(env, since, pages):
+    """Fills of each of some pages' metadata entries from a downstream model cycle on, and their write-backs."""
+    base = env.config.meta_base
+    fills = {}
+    write_backs = 0
+    for _, kind, address, _ in env.dram.requests_since(since, low=base, high=base + 128 * env.config.page_count):
+        page = (address - base) // 128
+        if page not in pages:
+            continue
+        if kind == "read":
+            fills[page] = fills.get(page, 0) + 1
+        else:
+            write_backs += 1
+    return fills, write_backs
+
+
+@cocotb.test()
+async def test_set_thrash(dut):
+    """Writes to eight pages of each of four metadata sets issued at once, then reads of every line.
+
+    Every burst must be answered within WATCHDOG_CYCLES cycles of its issue.
+    """
+    rng = random.Random(SEED + 283)
+    sets = set_count()
+    pages = RANDOM_PAGES * sets // (DEFAULT_PARAMETERS["META_ENTRIES"] // WAYS)
+    first = [number % sets for number in THRASH_SETS]
+    order = first + rng.sample([number for number in range(sets) if number not in first], sets - len(first))
+    round_sets = len(THRASH_SETS)
+    env = Env(dut, pooled_config(pages, latency=THRASH_LATENCY))
+    watchdog = Watchdog(env)
+    await env.reset()
+    await env.bring_up()
+    env.note(f"{THRASH_ROUNDS} rounds of {PAGE_WRITES} writes to each of {THRASH_PAGES} pages of {round_sets} "
+             f"sets out of {sets}, {pages} pages, downstream latency {THRASH_LATENCY}, "
+             f"watchdog {WATCHDOG_CYCLES} cycles")
+
+    for number in range(THRASH_ROUNDS):
+        targets = order[number * round_sets:(number + 1) * round_sets]
+        label = f"round {number} (sets {targets})"
+        started = env.cycle()
+
+        # Issue four writes to every page of the round in one cycle, each page on its own ID
+        writes = []
+        for index, target in enumerate(targets):
+            for way in range(THRASH_PAGES):
+                page = target + sets * way
+                ident = index * THRASH_PAGES + way
+                writes += [(page, line, line_data(rng), ident) for line in rng.sample(range(PAGE_LINES), PAGE_WRITES)]
+        tasks = [cocotb.start_soon(watchdog.write(label, page, line, data, ident))
+                 for page, line, data, ident in writes]
+
+        # Keep traffic going to pages of other sets while the round runs
+        others = [page for page in range(pages) if page % sets not in targets]
+        finished = []
+        traffic = [cocotb.start_soon(background_traffic(watchdog, label, random.Random(rng.getrandbits(32)), others,
+                                                        round_sets * THRASH_PAGES + worker, finished))
+                   for worker in range(BACKGROUND_WORKERS)]
+        answered = await all_answered(tasks)
+        written = env.cycle()
+
+        # Read every line back, again all at once; no other burst writes these sets
+        if answered:
+            answered = await all_answered([
+                cocotb.start_soon(read_and_compare(watchdog, label, page, line, ident, data))
+                for page, line, data, ident in writes])
+        finished.append(True)
+        answered &= await all_answered(traffic)
+        if not answered:
+            break
+        env.note(f"{label}: writes answered in {written - started} cycles, reads in "
+                 f"{env.cycle() - written}, longest wait so far {watchdog.longest} cycles")
+
+    # Show the metadata traffic of the stuck round's sets, else check the image
+    stop = watchdog.first_stop()
+    if stop is None:
+        await env.flush()
+        await env.check_image()
+    else:
+        for target in targets:
+            fills, write_backs = metadata_traffic(env, env.dram.cycle - FILL_WINDOW,
+                                                  {target + sets * way for way in range(THRASH_PAGES)})
+            counts = ", ".join(f"{page:#x} {count}" for page, count in sorted(fills.items()))
+            text = (f"set {target} had {sum(fills.values())} metadata fills ({counts}) and {write_backs} "
+                    f"write-backs in the last {FILL_WINDOW} cycles")
+            env.note(text)
+            if fills:
+                stop += f"; {text}"
     env.finish()
     assert stop is None, stop
