@@ -1060,12 +1060,29 @@ ring write can come after its CMD_DONE.
 A POISON line in a packed page owns no space. It is replaced by the next full
 write of the line.
 
+Metadata cache ways
+~~~~~~~~~~~~~~~~~~~
+
+A miss takes a way of its page's set for the fill. It replaces only a clean
+way that is not locked, not held by a write in progress and not taken by
+another miss. After a good fill the way stays with its miss until every
+operation that waited for that fill has looked the page up again, whatever
+the lookup then finds, or until INIT drops the cached entries. Each of them
+therefore finds the page, however many pages of the set miss at the same
+time. The operations that wait for a fill
+are the reads, writes and page locks whose lookup missed on the page while
+the fill was pending. A failed fill gives its way back at once.
+
+A miss that finds no way to take waits, and looks its page up again when a
+way is given back, a write-back ends, a write finishes or a page is
+unlocked.
+
 Failed metadata write-backs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A miss replaces only a clean way. When its set has none, the miss asks for
-the write-back of a dirty way whose last write-back did not fail, and looks
-its page up again when that write-back ends. From the moment the write-back
+When the set of a miss has no clean way to take, the miss asks for the
+write-back of a dirty way whose last write-back did not fail, and looks its
+page up again when that write-back ends. From the moment the write-back
 that the miss asked for is issued, the way is reserved for misses of the set.
 Writes and page locks of the way's page wait until a miss of the set claims a
 way, or until the write-back ends without cleaning the entry (it failed, or

@@ -198,6 +198,7 @@ module imc_meta_cache
 
   // Misses
   logic [MSHRS-1:0] mshr_valid;
+  logic [MSHRS-1:0] mshr_filling;
   page_t [MSHRS-1:0] mshr_page;
   logic mshr_hit;
   logic [MSHR_W-1:0] mshr_hit_idx;
@@ -213,6 +214,11 @@ module imc_meta_cache
   logic alloc_fail;
   logic set_failed;
   logic set_tried;
+  logic [WAITER_W-1:0] look_waiter;
+  logic look_park;
+  logic [MSHR_W-1:0] look_mshr;
+  logic release_valid;
+  logic [ROW_W-1:0] release_row;
 
   // Miss unit
   logic clean_found;
@@ -513,7 +519,7 @@ module imc_meta_cache
     mshr_free_found = 1'b0;
     mshr_free_idx = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr_valid[m] && (mshr_page[m] == l1_page_r)) begin
+      if (mshr_filling[m] && (mshr_page[m] == l1_page_r)) begin
         mshr_hit = 1'b1;
         mshr_hit_idx = MSHR_W'(m);
       end
@@ -531,6 +537,22 @@ module imc_meta_cache
   // A miss to a set whose every way keeps failing its write-back ends as a failed fill
   assign alloc_fail = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
                       && set_failed && set_tried;
+
+  // Name the operation of a lookup among those that can wait for a fill: a read by its tag, a
+  // write by its tag whether it reads the old line or writes, or a lock slot
+  always_comb begin
+    if (l1_src_r == LSRC_LOCK) begin
+      look_waiter = WAITER_W'(WAITER_LOCK_BASE) + WAITER_W'(l1_lock_slot_r);
+    end else if ((l1_src_r == LSRC_WR) || (l1_kind_r == 2'(LK_RMW))) begin
+      look_waiter = WAITER_W'(WAITER_WRITE_BASE) + WAITER_W'(l1_tag_r[WTAG_W-1:0]);
+    end else begin
+      look_waiter = WAITER_W'(l1_tag_r);
+    end
+  end
+
+  // A miss waits for the fill it joins or starts
+  assign look_park = alloc || alloc_fail || (l1_fire && !l1_hit && mshr_hit);
+  assign look_mshr = mshr_hit ? mshr_hit_idx : mshr_free_idx;
 
   // Stall a read hit on a busy read port and a write hit on a full write buffer. The conditions
   // leave out the field decode and the placement to keep them off the ready path. A miss never
@@ -617,6 +639,8 @@ module imc_meta_cache
     .i_inst_row(inst_row),
     .i_inst_page(inst_page),
     .i_inst_hdr(inst_entry.header),
+    .i_release(release_valid),
+    .i_release_row(release_row),
     .i_unlock_clear(unlock_done),
     .i_unlock_write(unlock_write_r),
     .i_unlock_we(unlock_we),
@@ -812,7 +836,15 @@ module imc_meta_cache
     .i_rst_n(i_rst_n),
     .i_meta_base(i_meta_base),
     .o_mshr_valid(mshr_valid),
+    .o_mshr_filling(mshr_filling),
     .o_mshr_page(mshr_page),
+    .i_look_valid(l1_fire),
+    .i_look_waiter(look_waiter),
+    .i_look_park(look_park),
+    .i_look_mshr(look_mshr),
+    .i_inval_pend(inval_pend_r),
+    .o_release_valid(release_valid),
+    .o_release_row(release_row),
     .i_alloc_valid(alloc || alloc_fail),
     .i_alloc_idx(mshr_free_idx),
     .i_alloc_page(l1_page_r),

@@ -90,12 +90,14 @@ module imc_meta_entries
   output page_t o_flush_page,
   output logic o_dirty_any,
 
-  // Fill install
+  // Fill install, and the way of a good fill given back once its waiters have looked it up
   input logic i_install,
   input logic i_inst_error,
   input logic [ROW_W-1:0] i_inst_row,
   input page_t i_inst_page,
   input header_t i_inst_hdr,
+  input logic i_release,
+  input logic [ROW_W-1:0] i_release_row,
 
   // Unlock, with or without a new entry
   input logic i_unlock_clear,
@@ -241,7 +243,9 @@ module imc_meta_entries
   // previous cycle's placement that is still held. Every way of the set is read from the set
   // register first and the late way choice only picks among four, to keep the choice off the
   // wide header mux. Only a clean way is replaced. A dirty one is written back first and stays
-  // resident until its write-back succeeds, so a failed write-back loses nothing.
+  // resident until its write-back succeeds, so a failed write-back loses nothing. A good fill
+  // keeps its claim until every operation that waited for it has looked the page up again, so
+  // a fresh page is never replaced before them.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       way_valid[way] = valid_r[{l1_set, 2'(way)}];
@@ -530,14 +534,16 @@ module imc_meta_entries
         dirty_r[o_victim_row] <= 1'b0;
       end
 
-      // Install a fill
+      // Install a fill, and give back the way of a failed one at once
       if (i_install) begin
-        claim_r[i_inst_row] <= 1'b0;
-        if (!i_inst_error) begin
+        if (i_inst_error) begin
+          claim_r[i_inst_row] <= 1'b0;
+        end else begin
           valid_r[i_inst_row] <= 1'b1;
           dirty_r[i_inst_row] <= 1'b0;
         end
       end
+      if (i_release) claim_r[i_release_row] <= 1'b0;
 
       // Unlock, with or without a new entry
       if (i_unlock_clear) begin
@@ -644,6 +650,10 @@ module imc_meta_entries
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_place_fire && i_commit |-> i_l1_row != i_commit_row)
   else $error("placement and field commit on one entry");
+  a_release_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release |-> claim_r[i_release_row] && valid_r[i_release_row])
+  else $error("way given back that no good fill claimed");
   a_lock_row_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_whole_lock |-> valid_r[i_whole_read_row] && lock_r[i_whole_read_row])

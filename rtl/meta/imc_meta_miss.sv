@@ -2,6 +2,7 @@
 
 module imc_meta_miss
   import imc_pkg::*;
+  import imc_meta_pkg::*;
 #(
   parameter int unsigned META_ENTRIES = 512,
   localparam int unsigned ROW_W = $clog2(META_ENTRIES),
@@ -17,7 +18,19 @@ module imc_meta_miss
 
   // MSHR view for the lookup
   output logic  [MSHRS-1:0] o_mshr_valid,
+  output logic  [MSHRS-1:0] o_mshr_filling,
   output page_t [MSHRS-1:0] o_mshr_page,
+
+  // Lookups that ended, each with the fill it now waits for
+  input logic i_look_valid,
+  input logic [WAITER_W-1:0] i_look_waiter,
+  input logic i_look_park,
+  input logic [MSHR_W-1:0] i_look_mshr,
+
+  // Way of a filled miss given back once its waiters have looked it up again
+  input logic i_inval_pend,
+  output logic o_release_valid,
+  output logic [ROW_W-1:0] o_release_row,
 
   // Allocation by the lookup
   input logic i_alloc_valid,
@@ -85,6 +98,7 @@ module imc_meta_miss
     MS_ADDR,
     MS_ISSUE,
     MS_DATA,
+    MS_HOLD,
     MS_RELEASE
   } mshr_state_e;
 
@@ -153,6 +167,21 @@ module imc_meta_miss
   logic [MSHR_W-1:0] b_slot;
   logic wb_take;
   logic unused_fill;
+
+  // Operations waiting for each fill
+  logic look_valid_r;
+  logic [WAITER_W-1:0] look_waiter_r;
+  logic look_park_r;
+  logic [MSHR_W-1:0] look_mshr_r;
+  logic [WAITERS-1:0] wait_valid_r;
+  logic [MSHR_W-1:0] wait_mshr_r[WAITERS];
+  logic [MSHRS-1:0] releasing;
+  logic [MSHRS-1:0] waited;
+  logic [MSHRS-1:0] release_ready;
+  logic release_found;
+  logic [MSHR_W-1:0] release_idx;
+  logic release_valid_r;
+  logic [MSHR_W-1:0] release_idx_r;
 
   // Entry address in the metadata table, from a low and a high half
   function automatic logic [LOW_W:0] addr_low(logic [LOW_W-1:0] base_low,
@@ -254,7 +283,10 @@ module imc_meta_miss
         inst_valid_r <= 1'b1;
         state_r[fail_idx] <= MS_DATA;
       end
-      if (inst_valid_r) state_r[inst_mshr_r] <= MS_RELEASE;
+
+      // Hold a good fill until its waiters have looked it up again
+      if (inst_valid_r) state_r[inst_mshr_r] <= inst_error_r ? MS_RELEASE : MS_HOLD;
+      if (release_valid_r) state_r[release_idx_r] <= MS_RELEASE;
       for (int m = 0; m < MSHRS; m++) begin
         if (state_r[m] == MS_RELEASE) state_r[m] <= MS_FREE;
       end
@@ -295,11 +327,85 @@ module imc_meta_miss
     end
   end
 
+  // Take each ended lookup a cycle late, so the late miss decision only loads a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) look_valid_r <= 1'b0;
+    else look_valid_r <= i_look_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    look_waiter_r <= i_look_waiter;
+    look_park_r   <= i_look_park;
+    look_mshr_r   <= i_look_mshr;
+  end
+
+  // Record the fill that each operation waits for. Its next lookup ends the wait, and an MSHR
+  // that is let go drops the waits on a failed fill, whose waiters never look up again.
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) releasing[m] = (state_r[m] == MS_RELEASE);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= '0;
+    end else begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (releasing[wait_mshr_r[waiter]]) wait_valid_r[waiter] <= 1'b0;
+        if (look_valid_r && (look_waiter_r == WAITER_W'(waiter))) begin
+          wait_valid_r[waiter] <= look_park_r && !releasing[look_mshr_r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_valid_r && look_park_r) wait_mshr_r[look_waiter_r] <= look_mshr_r;
+  end
+
+  // Find the fills that operations still wait for, counting the lookup taken this cycle
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      waited[m] = look_valid_r && look_park_r && (look_mshr_r == MSHR_W'(m));
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (wait_valid_r[waiter] && (wait_mshr_r[waiter] == MSHR_W'(m))) waited[m] = 1'b1;
+      end
+    end
+  end
+
+  // Let go of one held MSHR a cycle once nothing waits for it, or when an invalidate is pending,
+  // since lookups stop then. The choice is registered and its way is given back with the release.
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      release_ready[m] = (state_r[m] == MS_HOLD) && (!waited[m] || i_inval_pend)
+                         && !(release_valid_r && (release_idx_r == MSHR_W'(m)));
+    end
+    release_found = 1'b0;
+    release_idx   = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (release_ready[m]) begin
+        release_found = 1'b1;
+        release_idx   = MSHR_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_valid_r <= 1'b0;
+    else release_valid_r <= release_found;
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_idx_r <= release_idx;
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release_row = row_r[release_idx_r];
+
   // One write-back request waits at a time. A miss's own request goes first, and a dropped
   // one is asked for again when the waiting operation looks its page up after the next event.
   // An automatic retry that is still waiting when retries stop is dropped.
-  assign clean_stop   = clean_valid_r && clean_retry_r && i_retry_hold;
-  assign clean_open   = !clean_valid_r || i_clean_grant || i_clean_drop || clean_stop;
+  assign clean_stop = clean_valid_r && clean_retry_r && i_retry_hold;
+  assign clean_open = !clean_valid_r || i_clean_grant || i_clean_drop || clean_stop;
   assign o_retry_take = clean_open && !i_clean_req && i_retry_valid && !i_retry_hold;
 
   always_ff @(posedge i_clk) begin
@@ -385,11 +491,13 @@ module imc_meta_miss
     err_slot_r <= b_slot;
   end
 
-  // MSHR view
+  // MSHR view. A held MSHR's page is cached, so no miss joins it.
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       o_mshr_valid[m] = (state_r[m] != MS_FREE);
-      o_mshr_page[m]  = page_r[m];
+      o_mshr_filling[m] = (state_r[m] == MS_ADDR) || (state_r[m] == MS_ISSUE)
+                          || (state_r[m] == MS_DATA);
+      o_mshr_page[m] = page_r[m];
     end
   end
 
@@ -486,6 +594,16 @@ module imc_meta_miss
   a_b_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_meta |-> slot_busy_r[b_slot])
   else $error("write-back response for an idle slot");
+  a_park_on_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_look_valid && i_look_park |-> (state_r[i_look_mshr] != MS_HOLD)
+    && (state_r[i_look_mshr] != MS_RELEASE))
+  else $error("lookup waits for an MSHR whose fill has ended");
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_valid_r |-> (state_r[release_idx_r] == MS_HOLD)
+    && (!waited[release_idx_r] || i_inval_pend))
+  else $error("held MSHR let go while an operation waits for it");
 `endif
 
 endmodule

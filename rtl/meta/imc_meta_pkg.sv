@@ -18,4 +18,10 @@ package imc_meta_pkg;
     LSRC_LOCK
   } lookup_src_e;
 
+  // Operations that can wait for a fill: reads by tag, writes by tag and the lock slots
+  localparam int unsigned WAITER_WRITE_BASE = 2 ** imc_pkg::RTAG_W;
+  localparam int unsigned WAITER_LOCK_BASE = WAITER_WRITE_BASE + 2 ** imc_pkg::WTAG_W;
+  localparam int unsigned WAITERS = WAITER_LOCK_BASE + 2;
+  localparam int unsigned WAITER_W = $clog2(WAITERS);
+
 endpackage
