@@ -55,6 +55,7 @@ MODULES = [
     ("test_unpack_rules", 1, "default"),
     ("test_way_reservation", 1, "default"),
     ("test_way_reservation", 1, "small"),
+    ("test_meta_review", 1, "default"),
 ]
 
 TOP = "imc_top"
