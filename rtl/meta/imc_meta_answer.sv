@@ -60,6 +60,7 @@ module imc_meta_answer
   input logic [MSHR_W-1:0] i_inst_mshr,
   input addr_t i_inst_addr,
   input logic i_mshr_freed,
+  input logic i_way_lift,
   input logic i_wb_err_valid,
   input addr_t i_wb_err_addr,
   input logic i_wb_done,
@@ -172,7 +173,8 @@ module imc_meta_answer
       wake_r.fill <= i_install;
       wake_r.fill_error <= i_install && i_inst_error;
       wake_r.mshr_free <= i_mshr_freed;
-      wake_r.way_free <= i_mshr_freed || i_unlock_done || (i_commit && i_commit_last) || i_wb_done;
+      wake_r.way_free <= i_mshr_freed || i_way_lift || i_unlock_done || (i_commit && i_commit_last)
+                         || i_wb_done;
       wake_r.unlock <= i_unlock_done || i_lock_refuse;
       evict_valid_r <= i_alloc && i_victim_valid;
       hot_valid_r <= i_served && i_l1_packed && (count_up(

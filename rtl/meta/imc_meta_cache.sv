@@ -219,6 +219,11 @@ module imc_meta_cache
   logic [MSHR_W-1:0] look_mshr;
   logic release_valid;
   logic [ROW_W-1:0] release_row;
+  logic look_gated;
+  logic look_way;
+  logic look_stay;
+  logic victim_open;
+  logic way_lift;
 
   // Miss unit
   logic clean_found;
@@ -530,7 +535,9 @@ module imc_meta_cache
     end
   end
 
-  assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_found;
+  // A lookup kept off a served set takes no way, and waits for one as if the set had none
+  assign victim_open = victim_found && !look_gated;
+  assign alloc = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && victim_open;
   assign clean_req = l1_fire && !l1_hit && !mshr_hit && mshr_free_found && !victim_found
                      && clean_found && !(set_failed && set_tried);
 
@@ -553,6 +560,10 @@ module imc_meta_cache
   // A miss waits for the fill it joins or starts
   assign look_park = alloc || alloc_fail || (l1_fire && !l1_hit && mshr_hit);
   assign look_mshr = mshr_hit ? mshr_hit_idx : mshr_free_idx;
+
+  // A miss that takes no way waits for one, or for an MSHR first
+  assign look_stay = l1_fire && !l1_hit && !mshr_hit && !alloc && !alloc_fail;
+  assign look_way = look_stay && mshr_free_found;
 
   // Stall a read hit on a busy read port and a write hit on a full write buffer. The conditions
   // leave out the field decode and the placement to keep them off the ready path. A miss never
@@ -842,6 +853,14 @@ module imc_meta_cache
     .i_look_waiter(look_waiter),
     .i_look_park(look_park),
     .i_look_mshr(look_mshr),
+    .i_look_set(l1_set_r),
+    .i_look_way(look_way),
+    .i_look_stay(look_stay),
+    .o_look_gated(look_gated),
+    .i_drop_valid(refuse_take),
+    .i_drop_waiter(WAITER_W'(WAITER_LOCK_BASE) + WAITER_W'(lock_refuse_slot)),
+    .i_inval(inval_now),
+    .o_way_lift(way_lift),
     .i_inval_pend(inval_pend_r),
     .o_release_valid(release_valid),
     .o_release_row(release_row),
@@ -1030,7 +1049,7 @@ module imc_meta_cache
     .i_mshr_hit_idx(mshr_hit_idx),
     .i_mshr_free_found(mshr_free_found),
     .i_mshr_free_idx(mshr_free_idx),
-    .i_victim_found(victim_found),
+    .i_victim_found(victim_open),
     .i_alloc(alloc),
     .i_alloc_fail(alloc_fail),
     .i_victim_valid(victim_valid),
@@ -1049,6 +1068,7 @@ module imc_meta_cache
     .i_inst_mshr(inst_mshr),
     .i_inst_addr(inst_addr),
     .i_mshr_freed(mshr_freed),
+    .i_way_lift(way_lift),
     .i_wb_err_valid(wb_err_valid),
     .i_wb_err_addr(wb_err_addr),
     .i_wb_done(wb_done_valid),

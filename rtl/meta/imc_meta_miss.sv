@@ -6,6 +6,7 @@ module imc_meta_miss
 #(
   parameter int unsigned META_ENTRIES = 512,
   localparam int unsigned ROW_W = $clog2(META_ENTRIES),
+  localparam int unsigned SET_W = ROW_W - 2,
   localparam int unsigned MSHRS = 8,
   localparam int unsigned MSHR_W = 3,
   localparam int unsigned WB_SLOTS = 8,
@@ -26,6 +27,16 @@ module imc_meta_miss
   input logic [WAITER_W-1:0] i_look_waiter,
   input logic i_look_park,
   input logic [MSHR_W-1:0] i_look_mshr,
+  input logic [SET_W-1:0] i_look_set,
+  input logic i_look_way,
+  input logic i_look_stay,
+  output logic o_look_gated,
+
+  // Lock slot that stops without a lookup, and the cache dropped by INIT
+  input logic i_drop_valid,
+  input logic [WAITER_W-1:0] i_drop_waiter,
+  input logic i_inval,
+  output logic o_way_lift,
 
   // Way of a filled miss given back once its waiters have looked it up again
   input logic i_inval_pend,
@@ -183,6 +194,22 @@ module imc_meta_miss
   logic release_valid_r;
   logic [MSHR_W-1:0] release_idx_r;
 
+  // Operations waiting for a way, and the set whose waiters are served
+  logic look_way_r;
+  logic look_stay_r;
+  logic [SET_W-1:0] look_set_r;
+  logic look_keep;
+  logic [WAITERS-1:0] way_wait_r;
+  logic [WAITERS-1:0] way_first_r;
+  logic [SET_W-1:0] way_set_r[WAITERS];
+  logic [WAITER_W-1:0] turn_r;
+  logic serve_idle;
+  logic serve_pick_r;
+  logic serve_valid_r;
+  logic [SET_W-1:0] serve_set_r;
+  logic serve_end;
+  logic lift_r;
+
   // Entry address in the metadata table, from a low and a high half
   function automatic logic [LOW_W:0] addr_low(logic [LOW_W-1:0] base_low,
                                               logic [LOW_W-1:0] page_low);
@@ -337,6 +364,9 @@ module imc_meta_miss
     look_waiter_r <= i_look_waiter;
     look_park_r   <= i_look_park;
     look_mshr_r   <= i_look_mshr;
+    look_set_r    <= i_look_set;
+    look_way_r    <= i_look_way;
+    look_stay_r   <= i_look_stay;
   end
 
   // Record the fill that each operation waits for. Its next lookup ends the wait, and an MSHR
@@ -400,6 +430,80 @@ module imc_meta_miss
 
   assign o_release_valid = release_valid_r;
   assign o_release_row = row_r[release_idx_r];
+
+  // Record the operations that wait for a way. A lookup that finds no way to take records its
+  // operation and set, one that finds no MSHR keeps the record it has, and any other lookup
+  // ends it. A lock slot refused after a failed fill never looks up again, so its record goes.
+  assign look_keep = look_stay_r && way_wait_r[look_waiter_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_wait_r  <= '0;
+      way_first_r <= '0;
+    end else begin
+      if (serve_pick_r) begin
+        for (int waiter = 0; waiter < WAITERS; waiter++) begin
+          way_first_r[waiter] <= way_wait_r[waiter] && (way_set_r[waiter] == serve_set_r);
+        end
+      end
+      if (look_valid_r) begin
+        way_wait_r[look_waiter_r] <= look_way_r || look_keep;
+        if (!look_keep) way_first_r[look_waiter_r] <= 1'b0;
+      end
+      if (i_drop_valid) begin
+        way_wait_r[i_drop_waiter]  <= 1'b0;
+        way_first_r[i_drop_waiter] <= 1'b0;
+      end
+      if (i_inval) begin
+        way_wait_r  <= '0;
+        way_first_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_valid_r && look_way_r) way_set_r[look_waiter_r] <= look_set_r;
+  end
+
+  // Serve the waiters of one set at a time. While no set is served, the turn moves on one
+  // operation a cycle, and the first waiting one it meets names the set. Its waiters at that
+  // moment become the set's first waiters, and only they take a way of the set until each has
+  // taken one or found its page, so the group shrinks with every way given to it.
+  assign serve_idle = !serve_valid_r && !serve_pick_r && !i_inval_pend;
+  assign serve_end  = serve_valid_r && !(|way_first_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= '0;
+      serve_pick_r <= 1'b0;
+      serve_valid_r <= 1'b0;
+      lift_r <= 1'b0;
+    end else begin
+      serve_pick_r <= 1'b0;
+      if (serve_idle) begin
+        turn_r <= (turn_r == WAITER_W'(WAITERS - 1)) ? '0 : turn_r + 1'b1;
+        serve_pick_r <= way_wait_r[turn_r];
+      end
+      if (serve_pick_r) serve_valid_r <= 1'b1;
+      if (serve_end) serve_valid_r <= 1'b0;
+
+      // Wake the misses kept off the set once its waiters are served, a cycle after the last
+      // lookup that could be kept off, so the wake follows every such answer
+      lift_r <= serve_end || (i_inval && serve_valid_r);
+      if (i_inval) begin
+        serve_pick_r  <= 1'b0;
+        serve_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (serve_idle) serve_set_r <= way_set_r[turn_r];
+  end
+
+  // Keep a lookup of the served set from taking a way unless it is one of the first waiters
+  assign o_look_gated = serve_valid_r && (i_look_set == serve_set_r) && !way_first_r[i_look_waiter];
+  assign o_way_lift = lift_r;
 
   // One write-back request waits at a time. A miss's own request goes first, and a dropped
   // one is asked for again when the waiting operation looks its page up after the next event.
@@ -604,6 +708,18 @@ module imc_meta_miss
     release_valid_r |-> (state_r[release_idx_r] == MS_HOLD)
     && (!waited[release_idx_r] || i_inval_pend))
   else $error("held MSHR let go while an operation waits for it");
+  a_first_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (way_first_r & ~way_wait_r) == '0)
+  else $error("first waiter of a served set without a way wait");
+  a_first_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve_pick_r |=> (way_first_r & ~$past(
+      way_first_r
+  )) == '0)
+  else $error("waiter joined a served set after its waiters were taken");
+  a_first_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    look_valid_r && way_first_r[look_waiter_r] && look_way_r |-> look_set_r == serve_set_r)
+  else $error("first waiter of a served set looked up another set");
 `endif
 
 endmodule

@@ -241,6 +241,8 @@ module tb_meta_body
   bit wb_failed[page_t];
   bit wb_fail_always[page_t];
   bit way_miss_seen[int];
+  int way_waiter[int];
+  longint way_wait_end[int];
   longint model_cycle[page_t];
   longint wb_end_cycle[page_t];
   bit line_busy[int];
@@ -338,7 +340,8 @@ module tb_meta_body
       "error reports of one source back to back",
       "error reports of two sources in one cycle",
       "write to a full page replayed behind another page's unpack",
-      "miss waits while a page of its set is owed to its woken operations"
+      "miss waits while a page of its set is owed to its woken operations",
+      "miss kept off a free way for earlier waiters of its set"
   };
   bit chunk_avail_prev;
   bit unpack_busy_prev;
@@ -867,6 +870,24 @@ module tb_meta_body
     finish_op(uid);
   endfunction
 
+  // Find an operation of the set that waits for a way, or did until a few cycles ago, or a
+  // page lock of the set that may
+  function automatic bit earlier_way_waiter(int uid);
+    int set;
+    set = set_of(ops[uid].page);
+    foreach (way_waiter[other]) begin
+      if ((other != uid) && (way_waiter[other] == set)) return 1'b1;
+    end
+    if (way_wait_end.exists(set) && (cycle - way_wait_end[set] <= 4)) return 1'b1;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (lock_want_granted_check(1'(slot)) && !lock_refused[slot]
+          && (set_of(lock_page_of[slot]) == set)) begin
+        return 1'b1;
+      end
+    end
+    return lock_want && (set_of(lock_want_page) == set);
+  endfunction
+
   function automatic void check_miss_park(int uid, int reason, int mshr);
     op_t op;
     op = ops[uid];
@@ -893,16 +914,14 @@ module tb_meta_body
       PARK_MSHR_FREE:
       check(count_busy_mshrs() + 2 >= MSHRS, $sformatf(
             "PARK_MSHR_FREE with %0d MSHRs busy", count_busy_mshrs()));
-      PARK_WAY_FREE:
-      check(count_busy_ways(set_of(op.page)) >= 4, $sformatf(
-            "PARK_WAY_FREE with %0d ways busy in set %0d",
-            count_busy_ways(
-                set_of(op.page)
-            ),
-            set_of(
-                op.page
-            )
-            ));
+      PARK_WAY_FREE: begin
+        if (count_busy_ways(set_of(op.page)) < 4) begin
+          check(earlier_way_waiter(uid), $sformatf(
+                "PARK_WAY_FREE with %0d ways busy in set %0d and no earlier waiter",
+                count_busy_ways(set_of(op.page)), set_of(op.page)));
+          cover_hit("miss kept off a free way for earlier waiters of its set");
+        end
+      end
       default: fail($sformatf("miss answered with reason %0d", reason));
     endcase
   endfunction
@@ -1106,6 +1125,7 @@ module tb_meta_body
   // Match one answer to the oldest operation in the lookup
   function automatic void take_answer(meta_rsp_t rsp);
     int uid;
+    bit was_waiting;
     answers++;
 
     // Every lookup is answered in order
@@ -1127,6 +1147,13 @@ module tb_meta_body
     end
     settle_owed(uid);
 
+    // End the way wait of the operation, which a miss that finds no MSHR keeps
+    was_waiting = way_waiter.exists(uid);
+    if (was_waiting) begin
+      way_wait_end[way_waiter[uid]] = cycle;
+      way_waiter.delete(uid);
+    end
+
     // A write to a way reserved by a miss's write-back waits for the next freed way
     if ((rsp.status == MRSP_PARK) && (rsp.reason == PARK_WAY_FREE) && ops[uid].is_write
         && resident.exists(
@@ -1146,6 +1173,9 @@ module tb_meta_body
                                                           PARK_WAY_FREE})) begin
       check_miss_park(uid, rsp.reason, rsp.mshr);
       park(uid, rsp.reason, rsp.mshr);
+      if ((rsp.reason == PARK_WAY_FREE) || ((rsp.reason == PARK_MSHR_FREE) && was_waiting)) begin
+        way_waiter[uid] = set_of(ops[uid].page);
+      end
       return;
     end
     check(resident.exists(ops[uid].page) && resident[ops[uid].page], $sformatf(
@@ -2467,6 +2497,8 @@ module tb_meta_body
     err_expected.delete();
     err_optional.delete();
     way_miss_seen.delete();
+    way_waiter.delete();
+    way_wait_end.delete();
     flush_active = 1'b0;
     retries_seen = 0;
     read_tags.delete();
@@ -2608,6 +2640,64 @@ module tb_meta_body
     quiesce("read misses behind every fill");
   endtask
 
+  // Twelve reads at a time go round nineteen pages of one set, and a write to a twentieth page
+  // of the set misses among them. The woken reads look up again long before the woken write.
+  task automatic scenario_way_starved();
+    page_t page;
+    int uid;
+    int next_tag;
+    int ready_before;
+    int answered_at;
+    longint start;
+    $display("%0d entries, cycle %0d: a write among read misses of its set", META_ENTRIES, cycle);
+    page = make_page(140, 9);
+    for (int tag = 140; tag < 160; tag++) store_entry(make_page(tag, 9), '0);
+    ready_before = ready_pct;
+    ready_pct = 100;
+    fill_lat_min = 40;
+    fill_lat_max = 40;
+    wake_delay_lk = 3;
+    wake_delay_wr = 12;
+    uid = -1;
+    answered_at = -1;
+    next_tag = 141;
+    start = cycle;
+
+    // Keep twelve reads in flight, and send the write once the set's ways are taken
+    while (cycle - start < 4000) begin
+      if (READ_TAGS - read_tags.size() < 12) begin
+        void'(issue_read(make_page(next_tag, 9), 6'd0, 1'b0));
+        next_tag = (next_tag == 159) ? 141 : next_tag + 1;
+      end
+      if ((uid < 0) && (cycle - start == 200)) begin
+        write_line(page, 6'd0, CODE_RAW);
+        uid = next_uid;
+      end
+      @(posedge clk);
+      if ((uid >= 0) && (ops[uid].state == OP_FINISHED)) begin
+        answered_at = int'(cycle - start - 200);
+        break;
+      end
+    end
+
+    // The write's set is served after at most one service for each read waiting ahead of it,
+    // and a service of one way takes a fill and a wake, about 80 cycles here
+    check((answered_at >= 0) && (answered_at <= 1000), $sformatf(
+          "write to page %0h answered after %0d cycles among read misses of its set",
+          page,
+          (answered_at >= 0) ? answered_at : int'(cycle - start - 200)
+          ));
+    $display("  write answered after %0d cycles, %0d way parks so far", answered_at,
+             park_count[PARK_WAY_FREE]);
+    drain_or_reset("a write among read misses of its set");
+    wake_delay_lk = 0;
+    wake_delay_wr = 0;
+    fill_lat_min = 5;
+    fill_lat_max = 40;
+    ready_pct = ready_before;
+    quiesce("a write among read misses of its set");
+  endtask
+
   // Wait for every operation to end, well within the top-level tests' watchdog. Stuck operations
   // are never answered, so the block is reset then.
   task automatic drain_or_reset(string what);
@@ -2738,6 +2828,7 @@ module tb_meta_body
     scenario_random(500);
     scenario_set_contention();
     scenario_fill_stolen();
+    scenario_way_starved();
     scenario_flush();
 
     // Counts that follow from the answers
