@@ -2,9 +2,11 @@
 
 module imc_meta_miss
   import imc_pkg::*;
+  import imc_meta_pkg::*;
 #(
   parameter int unsigned META_ENTRIES = 512,
   localparam int unsigned ROW_W = $clog2(META_ENTRIES),
+  localparam int unsigned SET_W = ROW_W - 2,
   localparam int unsigned MSHRS = 8,
   localparam int unsigned MSHR_W = 3,
   localparam int unsigned WB_SLOTS = 8,
@@ -17,7 +19,29 @@ module imc_meta_miss
 
   // MSHR view for the lookup
   output logic  [MSHRS-1:0] o_mshr_valid,
+  output logic  [MSHRS-1:0] o_mshr_filling,
   output page_t [MSHRS-1:0] o_mshr_page,
+
+  // Lookups that ended, each with the fill it now waits for
+  input logic i_look_valid,
+  input logic [WAITER_W-1:0] i_look_waiter,
+  input logic i_look_park,
+  input logic [MSHR_W-1:0] i_look_mshr,
+  input logic [SET_W-1:0] i_look_set,
+  input logic i_look_way,
+  input logic i_look_stay,
+  output logic o_look_gated,
+
+  // Lock slot that stops without a lookup, and the cache dropped by INIT
+  input logic i_drop_valid,
+  input logic [WAITER_W-1:0] i_drop_waiter,
+  input logic i_inval,
+  output logic o_way_lift,
+
+  // Way of a filled miss given back once its waiters have looked it up again
+  input logic i_inval_pend,
+  output logic o_release_valid,
+  output logic [ROW_W-1:0] o_release_row,
 
   // Allocation by the lookup
   input logic i_alloc_valid,
@@ -85,6 +109,7 @@ module imc_meta_miss
     MS_ADDR,
     MS_ISSUE,
     MS_DATA,
+    MS_HOLD,
     MS_RELEASE
   } mshr_state_e;
 
@@ -153,6 +178,37 @@ module imc_meta_miss
   logic [MSHR_W-1:0] b_slot;
   logic wb_take;
   logic unused_fill;
+
+  // Operations waiting for each fill
+  logic look_valid_r;
+  logic [WAITER_W-1:0] look_waiter_r;
+  logic look_park_r;
+  logic [MSHR_W-1:0] look_mshr_r;
+  logic [WAITERS-1:0] wait_valid_r;
+  logic [MSHR_W-1:0] wait_mshr_r[WAITERS];
+  logic [MSHRS-1:0] releasing;
+  logic [MSHRS-1:0] waited;
+  logic [MSHRS-1:0] release_ready;
+  logic release_found;
+  logic [MSHR_W-1:0] release_idx;
+  logic release_valid_r;
+  logic [MSHR_W-1:0] release_idx_r;
+
+  // Operations waiting for a way, and the set whose waiters are served
+  logic look_way_r;
+  logic look_stay_r;
+  logic [SET_W-1:0] look_set_r;
+  logic look_keep;
+  logic [WAITERS-1:0] way_wait_r;
+  logic [WAITERS-1:0] way_first_r;
+  logic [SET_W-1:0] way_set_r[WAITERS];
+  logic [WAITER_W-1:0] turn_r;
+  logic serve_idle;
+  logic serve_pick_r;
+  logic serve_valid_r;
+  logic [SET_W-1:0] serve_set_r;
+  logic serve_end;
+  logic lift_r;
 
   // Entry address in the metadata table, from a low and a high half
   function automatic logic [LOW_W:0] addr_low(logic [LOW_W-1:0] base_low,
@@ -254,7 +310,10 @@ module imc_meta_miss
         inst_valid_r <= 1'b1;
         state_r[fail_idx] <= MS_DATA;
       end
-      if (inst_valid_r) state_r[inst_mshr_r] <= MS_RELEASE;
+
+      // Hold a good fill until its waiters have looked it up again
+      if (inst_valid_r) state_r[inst_mshr_r] <= inst_error_r ? MS_RELEASE : MS_HOLD;
+      if (release_valid_r) state_r[release_idx_r] <= MS_RELEASE;
       for (int m = 0; m < MSHRS; m++) begin
         if (state_r[m] == MS_RELEASE) state_r[m] <= MS_FREE;
       end
@@ -295,11 +354,162 @@ module imc_meta_miss
     end
   end
 
+  // Take each ended lookup a cycle late, so the late miss decision only loads a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) look_valid_r <= 1'b0;
+    else look_valid_r <= i_look_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    look_waiter_r <= i_look_waiter;
+    look_park_r   <= i_look_park;
+    look_mshr_r   <= i_look_mshr;
+    look_set_r    <= i_look_set;
+    look_way_r    <= i_look_way;
+    look_stay_r   <= i_look_stay;
+  end
+
+  // Record the fill that each operation waits for. Its next lookup ends the wait, and an MSHR
+  // that is let go drops the waits on a failed fill, whose waiters never look up again.
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) releasing[m] = (state_r[m] == MS_RELEASE);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= '0;
+    end else begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (releasing[wait_mshr_r[waiter]]) wait_valid_r[waiter] <= 1'b0;
+        if (look_valid_r && (look_waiter_r == WAITER_W'(waiter))) begin
+          wait_valid_r[waiter] <= look_park_r && !releasing[look_mshr_r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_valid_r && look_park_r) wait_mshr_r[look_waiter_r] <= look_mshr_r;
+  end
+
+  // Find the fills that operations still wait for, counting the lookup taken this cycle
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      waited[m] = look_valid_r && look_park_r && (look_mshr_r == MSHR_W'(m));
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (wait_valid_r[waiter] && (wait_mshr_r[waiter] == MSHR_W'(m))) waited[m] = 1'b1;
+      end
+    end
+  end
+
+  // Let go of one held MSHR a cycle once nothing waits for it, or when an invalidate is pending,
+  // since lookups stop then. The choice is registered and its way is given back with the release.
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      release_ready[m] = (state_r[m] == MS_HOLD) && (!waited[m] || i_inval_pend)
+                         && !(release_valid_r && (release_idx_r == MSHR_W'(m)));
+    end
+    release_found = 1'b0;
+    release_idx   = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (release_ready[m]) begin
+        release_found = 1'b1;
+        release_idx   = MSHR_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_valid_r <= 1'b0;
+    else release_valid_r <= release_found;
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_idx_r <= release_idx;
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release_row = row_r[release_idx_r];
+
+  // Record the operations that wait for a way. A lookup that finds no way to take records its
+  // operation and set, one that finds no MSHR keeps the record it has, and any other lookup
+  // ends it. A lock slot refused after a failed fill never looks up again, so its record goes.
+  assign look_keep = look_stay_r && way_wait_r[look_waiter_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_wait_r  <= '0;
+      way_first_r <= '0;
+    end else begin
+      if (serve_pick_r) begin
+        for (int waiter = 0; waiter < WAITERS; waiter++) begin
+          way_first_r[waiter] <= way_wait_r[waiter] && (way_set_r[waiter] == serve_set_r);
+        end
+      end
+      if (look_valid_r) begin
+        way_wait_r[look_waiter_r] <= look_way_r || look_keep;
+        if (!look_keep) way_first_r[look_waiter_r] <= 1'b0;
+      end
+      if (i_drop_valid) begin
+        way_wait_r[i_drop_waiter]  <= 1'b0;
+        way_first_r[i_drop_waiter] <= 1'b0;
+      end
+      if (i_inval) begin
+        way_wait_r  <= '0;
+        way_first_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_valid_r && look_way_r) way_set_r[look_waiter_r] <= look_set_r;
+  end
+
+  // Serve the waiters of one set at a time. While no set is served, the turn moves on one
+  // operation a cycle, and the first waiting one it meets names the set. Its waiters at that
+  // moment become the set's first waiters, and only they take a way of the set until each has
+  // taken one or found its page, so the group shrinks with every way given to it.
+  assign serve_idle = !serve_valid_r && !serve_pick_r && !i_inval_pend;
+  assign serve_end  = serve_valid_r && !(|way_first_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= '0;
+      serve_pick_r <= 1'b0;
+      serve_valid_r <= 1'b0;
+      lift_r <= 1'b0;
+    end else begin
+      serve_pick_r <= 1'b0;
+      if (serve_idle) begin
+        turn_r <= (turn_r == WAITER_W'(WAITERS - 1)) ? '0 : turn_r + 1'b1;
+        serve_pick_r <= way_wait_r[turn_r];
+      end
+      if (serve_pick_r) serve_valid_r <= 1'b1;
+      if (serve_end) serve_valid_r <= 1'b0;
+
+      // Wake the misses kept off the set once its waiters are served, a cycle after the last
+      // lookup that could be kept off, so the wake follows every such answer
+      lift_r <= serve_end || (i_inval && serve_valid_r);
+      if (i_inval) begin
+        serve_pick_r  <= 1'b0;
+        serve_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (serve_idle) serve_set_r <= way_set_r[turn_r];
+  end
+
+  // Keep a lookup of the served set from taking a way unless it is one of the first waiters
+  assign o_look_gated = serve_valid_r && (i_look_set == serve_set_r) && !way_first_r[i_look_waiter];
+  assign o_way_lift = lift_r;
+
   // One write-back request waits at a time. A miss's own request goes first, and a dropped
   // one is asked for again when the waiting operation looks its page up after the next event.
   // An automatic retry that is still waiting when retries stop is dropped.
-  assign clean_stop   = clean_valid_r && clean_retry_r && i_retry_hold;
-  assign clean_open   = !clean_valid_r || i_clean_grant || i_clean_drop || clean_stop;
+  assign clean_stop = clean_valid_r && clean_retry_r && i_retry_hold;
+  assign clean_open = !clean_valid_r || i_clean_grant || i_clean_drop || clean_stop;
   assign o_retry_take = clean_open && !i_clean_req && i_retry_valid && !i_retry_hold;
 
   always_ff @(posedge i_clk) begin
@@ -385,11 +595,13 @@ module imc_meta_miss
     err_slot_r <= b_slot;
   end
 
-  // MSHR view
+  // MSHR view. A held MSHR's page is cached, so no miss joins it.
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       o_mshr_valid[m] = (state_r[m] != MS_FREE);
-      o_mshr_page[m]  = page_r[m];
+      o_mshr_filling[m] = (state_r[m] == MS_ADDR) || (state_r[m] == MS_ISSUE)
+                          || (state_r[m] == MS_DATA);
+      o_mshr_page[m] = page_r[m];
     end
   end
 
@@ -486,6 +698,28 @@ module imc_meta_miss
   a_b_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_meta |-> slot_busy_r[b_slot])
   else $error("write-back response for an idle slot");
+  a_park_on_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_look_valid && i_look_park |-> (state_r[i_look_mshr] != MS_HOLD)
+    && (state_r[i_look_mshr] != MS_RELEASE))
+  else $error("lookup waits for an MSHR whose fill has ended");
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_valid_r |-> (state_r[release_idx_r] == MS_HOLD)
+    && (!waited[release_idx_r] || i_inval_pend))
+  else $error("held MSHR let go while an operation waits for it");
+  a_first_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (way_first_r & ~way_wait_r) == '0)
+  else $error("first waiter of a served set without a way wait");
+  a_first_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve_pick_r |=> (way_first_r & ~$past(
+      way_first_r
+  )) == '0)
+  else $error("waiter joined a served set after its waiters were taken");
+  a_first_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    look_valid_r && way_first_r[look_waiter_r] && look_way_r |-> look_set_r == serve_set_r)
+  else $error("first waiter of a served set looked up another set");
 `endif
 
 endmodule
