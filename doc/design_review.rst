@@ -496,3 +496,50 @@ reserved.
      - The section on failed metadata write-backs states every end of the
        wait.
      - Reading of the metadata cache's unit testbench trace
+
+Review of the held fills
+------------------------
+
+The hold of a good fill's way until its waiters have looked the page up again
+was reviewed by working the ends of every wait through the metadata cache
+(failed fills, INIT, page locks and their refusal, failed write-backs, FLUSH
+and every MSHR or way of a set held), and by top-level and unit-level runs of
+the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 45
+     - Eight reads at a time go round 19 pages of one set, and a write goes
+       to a 20th page. The write finds every way taken and waits for one.
+       Each way given back wakes every waiting miss, a woken read looks up
+       again within about 3 cycles and a woken write only after about 12
+       through the compressor, so the reads take every way and the write is
+       answered only after the reads stop.
+     - hang while the reads last
+     - The misses waiting for a way are served one set at a time, in turn,
+       and no other miss takes a way of a set under service (section
+       Metadata cache ways of the specification).
+     - ``test_meta_review.test_write_among_set_read_misses``, the metadata
+       cache's unit testbench (a write among twelve read misses of its set)
+   * - 46
+     - The specification said that a miss with no way looks up again, but
+       not who gets a freed way nor that a waiting miss ever gets one, so
+       the case above could not be verified from it.
+     - specification text
+     - The section states the service of the sets and its bound.
+     - ``test_meta_review.test_write_among_set_read_misses``
+   * - 47
+     - The operations that wait for a fill were given as those whose lookup
+       missed while the fill was pending, which leaves out the one whose
+       miss started it, and the section stood under Errors.
+     - specification text
+     - The section names the operation that started the fill and stands on
+       its own.
+     - ``test_way_reservation.test_set_thrash``

@@ -991,6 +991,43 @@ After reset, program the geometry, then:
 
 The geometry registers must not change while ENABLE is 1.
 
+Metadata cache ways
+-------------------
+
+A miss takes a way of its page's set for the fill. It replaces only a clean
+way that is not locked, not held by a write in progress and not taken by
+another miss. After a good fill the way stays with its miss until every
+operation that waited for that fill has looked the page up again, whatever
+the lookup then finds, or until INIT drops the cached entries. Each of them
+therefore finds the page, however many pages of the set miss at the same
+time. The operations that wait for a fill
+are the reads, writes and page locks whose lookup started the fill, or
+joined it while it was pending. A failed fill gives its way back at once.
+
+A miss that finds no way to take waits for a way. It looks its page up again
+when a way is given back, a write-back ends, a write finishes, a page is
+unlocked or the service of a set ends (below).
+
+The operations that wait for a way are served one set at a time. A turn goes
+round the 194 operations (the 128 read tags, the 64 write tags and the two
+page lock slots) and moves on by one operation a cycle while no set is
+served. When it reaches an operation that waits for a way, the service of that
+operation's set begins. Every operation that waits for a way of the set at
+that moment is a first waiter of the service. Until each first waiter has
+looked its page up again and taken a way, found its page, joined a pending
+fill or ended, no other miss takes a way of the set. Such a miss waits for a
+way as if the set had none, and becomes a waiter itself. A first waiter whose
+lookup again finds no way, or no free MSHR, stays a first waiter. The service
+ends when no first waiter is left, and the turn moves on from the operation
+that began it. Misses of other sets are not held back.
+
+Every way of the set that becomes free during a service goes to a first
+waiter, so the service ends after at most as many ways as it has first
+waiters. An operation that keeps waiting for a way becomes a first waiter
+within one round of the turn, that is after at most 194 services. A page lock
+that is refused after a failed fill stops waiting, and INIT ends every wait
+and every service.
+
 Errors
 ------
 
@@ -1059,43 +1096,6 @@ ring write can come after its CMD_DONE.
 
 A POISON line in a packed page owns no space. It is replaced by the next full
 write of the line.
-
-Metadata cache ways
-~~~~~~~~~~~~~~~~~~~
-
-A miss takes a way of its page's set for the fill. It replaces only a clean
-way that is not locked, not held by a write in progress and not taken by
-another miss. After a good fill the way stays with its miss until every
-operation that waited for that fill has looked the page up again, whatever
-the lookup then finds, or until INIT drops the cached entries. Each of them
-therefore finds the page, however many pages of the set miss at the same
-time. The operations that wait for a fill
-are the reads, writes and page locks whose lookup missed on the page while
-the fill was pending. A failed fill gives its way back at once.
-
-A miss that finds no way to take waits for a way. It looks its page up again
-when a way is given back, a write-back ends, a write finishes, a page is
-unlocked or the service of a set ends (below).
-
-The operations that wait for a way are served one set at a time. A turn goes
-round the 194 operations (the 128 read tags, the 64 write tags and the two
-page lock slots) and moves on by one operation a cycle while no set is
-served. When it reaches an operation that waits for a way, the service of that
-operation's set begins. Every operation that waits for a way of the set at
-that moment is a first waiter of the service. Until each first waiter has
-looked its page up again and taken a way, found its page, joined a pending
-fill or ended, no other miss takes a way of the set. Such a miss waits for a
-way as if the set had none, and becomes a waiter itself. A first waiter whose
-lookup again finds no way, or no free MSHR, stays a first waiter. The service
-ends when no first waiter is left, and the turn moves on from the operation
-that began it. Misses of other sets are not held back.
-
-Every way of the set that becomes free during a service goes to a first
-waiter, so the service ends after at most as many ways as it has first
-waiters. An operation that keeps waiting for a way becomes a first waiter
-within one round of the turn, that is after at most 194 services. A page lock
-that is refused after a failed fill stops waiting, and INIT ends every wait
-and every service.
 
 Failed metadata write-backs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
