@@ -17,6 +17,10 @@ module tb_meta_body
   localparam int unsigned WRITE_TAGS = 48;
   localparam int unsigned MSHRS = 8;
 
+  // Cycles a miss takes to give back its way once the last operation woken by its fill has had
+  // its answer, with a little slack
+  localparam int unsigned RELEASE_CYCLES = 6;
+
   // Operation states in the tracker stub
   localparam int OP_QUEUED = 0;
   localparam int OP_INFLIGHT = 1;
@@ -64,6 +68,11 @@ module tb_meta_body
     page_t page;
     bit error;
   } fill_item_t;
+
+  typedef struct {
+    longint due;
+    int uid;
+  } delayed_t;
 
   //--------------------------------------------------------------------------
   // DUT
@@ -254,6 +263,12 @@ module tb_meta_body
   page_t fill_page[int];
   bit fill_active[int];
   bit fill_done_wait[int];
+  int owed_mshr[int];
+  int owed_page[page_t];
+  int owed_by_mshr[int];
+  longint owed_page_end[page_t];
+  longint owed_mshr_end[int];
+  delayed_t delayed[$];
   bit fill_error_page[page_t];
   bit fill_error_always[page_t];
   bit wb_error_next;
@@ -273,6 +288,11 @@ module tb_meta_body
   int b_lat_min;
   int b_lat_max;
   int wb_b_lat;
+  int wake_delay_lk;
+  int wake_delay_wr;
+  bit miss_on_fill;
+  int miss_on_fill_set;
+  int miss_on_fill_next;
   int ready_pct;
   int chunk_mode;
   bit hold_fg_b;
@@ -317,7 +337,8 @@ module tb_meta_body
       "lock refused",
       "error reports of one source back to back",
       "error reports of two sources in one cycle",
-      "write to a full page replayed behind another page's unpack"
+      "write to a full page replayed behind another page's unpack",
+      "miss waits while a page of its set is owed to its woken operations"
   };
   bit chunk_avail_prev;
   bit unpack_busy_prev;
@@ -737,6 +758,9 @@ module tb_meta_body
         busy[ops[parked[i]].page] = 1'b1;
       end
     end
+    foreach (owed_page[page]) begin
+      if (page_owed(page) && (set_of(page) == set)) busy[page] = 1'b1;
+    end
 
     // A zero write ahead in the lookup may hold a pin without an answer yet
     foreach (inflight[i]) begin
@@ -752,7 +776,52 @@ module tb_meta_body
     foreach (fill_active[m]) if (fill_active[m] || fill_done_wait[m]) busy[m] = 1'b1;
     foreach (parked[i])
     if (ops[parked[i]].reason == PARK_MSHR_FILL) busy[ops[parked[i]].mshr] = 1'b1;
+    foreach (owed_by_mshr[m]) begin
+      if ((owed_by_mshr[m] > 0)
+          || (owed_mshr_end.exists(m) && (cycle - owed_mshr_end[m] <= RELEASE_CYCLES))) begin
+        busy[m] = 1'b1;
+      end
+    end
     return busy.num();
+  endfunction
+
+  // A filled page stays with its miss until every operation woken by the fill has looked it up
+  // again, and for the few cycles that the miss takes to let it go
+  function automatic bit page_owed(page_t page);
+    return (owed_page.exists(page) && (owed_page[page] > 0))
+        || (owed_page_end.exists(page) && (cycle - owed_page_end[page] <= RELEASE_CYCLES));
+  endfunction
+
+  // Send a woken operation back to the lookup after the delay of its port, and record what its
+  // fill owes it
+  function automatic void wake_op(int uid);
+    int delay;
+    if (ops[uid].reason == PARK_MSHR_FILL) begin
+      owed_mshr[uid] = ops[uid].mshr;
+      if (!owed_page.exists(ops[uid].page)) owed_page[ops[uid].page] = 0;
+      owed_page[ops[uid].page]++;
+      if (!owed_by_mshr.exists(ops[uid].mshr)) owed_by_mshr[ops[uid].mshr] = 0;
+      owed_by_mshr[ops[uid].mshr]++;
+    end
+    delay = ops[uid].is_write ? wake_delay_wr : wake_delay_lk;
+    if (delay == 0) begin
+      replay(uid);
+    end else begin
+      ops[uid].state = OP_PARKED;
+      delayed.push_back('{due: cycle + delay, uid: uid});
+    end
+  endfunction
+
+  // Settle what a fill owed to an operation once the operation has looked up again
+  function automatic void settle_owed(int uid);
+    int m;
+    if (!owed_mshr.exists(uid)) return;
+    m = owed_mshr[uid];
+    owed_mshr.delete(uid);
+    owed_page[ops[uid].page]--;
+    if (owed_page[ops[uid].page] == 0) owed_page_end[ops[uid].page] = cycle;
+    owed_by_mshr[m]--;
+    if (owed_by_mshr[m] == 0) owed_mshr_end[m] = cycle;
   endfunction
 
   function automatic bit event_now(op_t op);
@@ -776,7 +845,7 @@ module tb_meta_body
     ops[uid].mshr   = mshr;
     park_count[reason]++;
     if (reason == PARK_REPLAY) begin
-      replay(uid);
+      wake_op(uid);
       return;
     end
     if ((reason == PARK_MSHR_FILL) && event_now(
@@ -786,7 +855,7 @@ module tb_meta_body
       return;
     end
     if (event_now(ops[uid])) begin
-      replay(uid);
+      wake_op(uid);
       return;
     end
     ops[uid].state = OP_PARKED;
@@ -811,7 +880,14 @@ module tb_meta_body
         break;
       end
     end
-    if (reason == PARK_WAY_FREE) way_miss_seen[set_of(op.page)] = 1'b1;
+    if (reason == PARK_WAY_FREE) begin
+      way_miss_seen[set_of(op.page)] = 1'b1;
+      foreach (owed_page[page]) begin
+        if ((owed_page[page] > 0) && (set_of(page) == set_of(op.page))) begin
+          cover_hit("miss waits while a page of its set is owed to its woken operations");
+        end
+      end
+    end
     case (reason)
       PARK_MSHR_FILL: check(mshr < MSHRS, "MSHR index out of range");
       PARK_MSHR_FREE:
@@ -1049,6 +1125,7 @@ module tb_meta_body
            ));
       return;
     end
+    settle_owed(uid);
 
     // A write to a way reserved by a miss's write-back waits for the next freed way
     if ((rsp.status == MRSP_PARK) && (rsp.reason == PARK_WAY_FREE) && ops[uid].is_write
@@ -1336,6 +1413,9 @@ module tb_meta_body
             "page %0h evicted while its write-back runs", evict_page));
       check(dram_entry(evict_page) == get_model(evict_page), $sformatf(
             "page %0h evicted with its DRAM entry behind the model", evict_page));
+      check(!(owed_page.exists(evict_page) && (owed_page[evict_page] > 0)), $sformatf(
+            "page %0h evicted before every operation woken by its fill looked it up again",
+            evict_page));
       resident[evict_page] = 1'b0;
     end
 
@@ -1356,6 +1436,12 @@ module tb_meta_body
         end else begin
           resident[page] = 1'b1;
           model_dirty[page] = 1'b0;
+
+          // Send a read of another page of the set right behind each fill there
+          if (miss_on_fill && (set_of(page) == miss_on_fill_set)) begin
+            void'(issue_read(make_page(miss_on_fill_next, miss_on_fill_set), 6'd0, 1'b0));
+            miss_on_fill_next = (miss_on_fill_next == 159) ? 141 : miss_on_fill_next + 1;
+          end
         end
         foreach (parked[i]) begin
           if ((ops[parked[i]].reason == PARK_MSHR_FILL) && (ops[parked[i]].mshr == m)) begin
@@ -1483,7 +1569,15 @@ module tb_meta_body
         fail_parked(uid);
       end else if (event_now(ops[uid]) || ((ops[uid].reason == PARK_CHUNK) && chunk_avail)) begin
         parked.delete(i);
-        replay(uid);
+        wake_op(uid);
+      end
+    end
+
+    // Woken operations whose delay has passed look up again, the oldest first
+    for (int i = delayed.size() - 1; i >= 0; i--) begin
+      if (delayed[i].due <= cycle) begin
+        replay(delayed[i].uid);
+        delayed.delete(i);
       end
     end
 
@@ -1681,10 +1775,7 @@ module tb_meta_body
     while (idle < 60) begin
       @(posedge clk);
       limit++;
-      if ((lk_queue.size() == 0) && (wr_queue.size() == 0) && (inflight.size() == 0)
-          && (parked.size() == 0) && (b_queue.size() == 0) && (fill_queue.size() == 0)
-          && (exp_w.num() == 0) && !unlock_want && !lock_want
-          && (unpack_jobs.size() == 0) && !unpack_valid && all_writes_done()) begin
+      if (stub_idle()) begin
         idle++;
       end else begin
         idle = 0;
@@ -1716,6 +1807,13 @@ module tb_meta_body
 
   function automatic bit all_writes_done();
     return wait_by_tag.num() == 0;
+  endfunction
+
+  function automatic bit stub_idle();
+    return (lk_queue.size() == 0) && (wr_queue.size() == 0) && (inflight.size() == 0)
+        && (parked.size() == 0) && (delayed.size() == 0) && (b_queue.size() == 0)
+        && (fill_queue.size() == 0) && (exp_w.num() == 0) && !unlock_want && !lock_want
+        && (unpack_jobs.size() == 0) && !unpack_valid && all_writes_done();
   endfunction
 
   // Read every line of a page
@@ -2354,6 +2452,12 @@ module tb_meta_body
     unpack_jobs.delete();
     fill_active.delete();
     fill_done_wait.delete();
+    owed_mshr.delete();
+    owed_page.delete();
+    owed_by_mshr.delete();
+    owed_page_end.delete();
+    owed_mshr_end.delete();
+    delayed.delete();
     fill_error_mark.delete();
     wb_pending.delete();
     wb_failed.delete();
@@ -2416,6 +2520,115 @@ module tb_meta_body
     quiesce("reads after reset");
   endtask
 
+  // Eight pages of one set miss together. A woken write takes as long to look up again as one
+  // through the compressor, and a woken read or read of a partial write a few cycles.
+  task automatic scenario_set_contention();
+    page_t set_pages[8];
+    page_t page;
+    longint start;
+    int ready_before;
+    int pick;
+    $display("%0d entries, cycle %0d: misses of eight pages of one set, woken lookups delayed",
+             META_ENTRIES, cycle);
+    ready_before = ready_pct;
+    for (int index = 0; index < 8; index++) begin
+      set_pages[index] = make_page(120 + index, 30);
+      store_entry(set_pages[index], build_packed(1'b0, '0, 30, 1'b0));
+    end
+    fill_lat_min = 16;
+    fill_lat_max = 16;
+    ready_pct = 100;
+    chunk_mode = 0;
+    wake_delay_lk = 3;
+    wake_delay_wr = 12;
+
+    // Keep up to 32 operations in flight, two writes to every read and some of the writes partial
+    start = cycle;
+    while (cycle - start < 3000) begin
+      page = set_pages[$urandom_range(0, 7)];
+      if ((WRITE_TAGS - write_tags.size()) + (READ_TAGS - read_tags.size()) < 32) begin
+        pick = $urandom_range(0, 9);
+        if (pick < 3) void'(issue_read(page, line_t'($urandom), 1'b0));
+        else if (pick < 5) void'(issue_read(page, line_t'($urandom), 1'b1));
+        else void'(issue_write(page, line_t'($urandom), random_code(1'b0), 1'b0));
+      end
+      @(posedge clk);
+    end
+
+    drain_or_reset("operations on eight pages of one set");
+    wake_delay_lk = 0;
+    wake_delay_wr = 0;
+    fill_lat_min = 5;
+    fill_lat_max = 40;
+    ready_pct = ready_before;
+    quiesce("eight pages of one set");
+  endtask
+
+  // A write misses, and each fill of its set brings a read miss of another page of the set
+  // before the woken write looks up again. The write's own fill waits for it.
+  task automatic scenario_fill_stolen();
+    page_t page;
+    int uid;
+    int waited;
+    int ready_before;
+    $display("%0d entries, cycle %0d: a read miss of the set behind every fill", META_ENTRIES,
+             cycle);
+    page = make_page(140, 31);
+    for (int tag = 140; tag < 160; tag++) store_entry(make_page(tag, 31), '0);
+    ready_before = ready_pct;
+    ready_pct = 100;
+    fill_lat_min = 40;
+    fill_lat_max = 40;
+    wake_delay_lk = 3;
+    wake_delay_wr = 12;
+
+    // Fill the other three ways, then miss with the write
+    miss_on_fill_set = 31;
+    miss_on_fill_next = 144;
+    for (int tag = 141; tag < 144; tag++) void'(issue_read(make_page(tag, 31), 6'd0, 1'b0));
+    wait_cycles(4);
+    miss_on_fill = 1'b1;
+    write_line(page, 6'd0, CODE_RAW);
+    uid = next_uid;
+
+    // The write ends within a few fills
+    for (waited = 0; (waited < 500) && (ops[uid].state != OP_FINISHED); waited++) begin
+      @(posedge clk);
+    end
+    check(ops[uid].state == OP_FINISHED, $sformatf(
+          "write to page %0h unanswered after %0d cycles of read misses behind its set's fills",
+          page, waited));
+    miss_on_fill = 1'b0;
+    drain_or_reset("read misses behind every fill");
+    wake_delay_lk = 0;
+    wake_delay_wr = 0;
+    fill_lat_min = 5;
+    fill_lat_max = 40;
+    ready_pct = ready_before;
+    quiesce("read misses behind every fill");
+  endtask
+
+  // Wait for every operation to end, well within the top-level tests' watchdog. Stuck operations
+  // are never answered, so the block is reset then.
+  task automatic drain_or_reset(string what);
+    int waited;
+    for (waited = 0; (waited < 20000) && !stub_idle(); waited++) @(posedge clk);
+    if (!stub_idle()) begin
+      fail($sformatf("%s: operations unanswered after %0d cycles", what, waited));
+      foreach (parked[i]) begin
+        $display("  parked uid %0d page %0h line %0d write %0d reason %0d mshr %0d", parked[i],
+                 ops[parked[i]].page, ops[parked[i]].line, ops[parked[i]].is_write,
+                 ops[parked[i]].reason, ops[parked[i]].mshr);
+      end
+      @(negedge clk);
+      rst_n = 1'b0;
+      reset_stub();
+      wait_cycles(2);
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+  endtask
+
   // Flush writes every dirty entry back, then the DRAM image matches the model
   task automatic scenario_flush();
     $display("%0d entries, cycle %0d: flush", META_ENTRIES, cycle);
@@ -2458,6 +2671,11 @@ module tb_meta_body
     b_lat_min = 2;
     b_lat_max = 30;
     wb_b_lat = 20;
+    wake_delay_lk = 0;
+    wake_delay_wr = 0;
+    miss_on_fill = 1'b0;
+    miss_on_fill_set = 0;
+    miss_on_fill_next = 0;
     ready_pct = 80;
     chunk_mode = 0;
     hold_fg_b = 1'b0;
@@ -2518,6 +2736,8 @@ module tb_meta_body
     scenario_random(1500);
     scenario_reset(50);
     scenario_random(500);
+    scenario_set_contention();
+    scenario_fill_stolen();
     scenario_flush();
 
     // Counts that follow from the answers
