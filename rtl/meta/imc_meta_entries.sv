@@ -172,6 +172,12 @@ module imc_meta_entries
   logic clean_gone_r;
   logic [ROW_W-1:0] clean_check_row_r;
 
+  // Field commit of the previous cycle, for the pin and dirty flags
+  logic commit_flag_r;
+  logic [ROW_W-1:0] commit_flag_row_r;
+  logic commit_flag_last_r;
+  logic commit_at_wb_done;
+
   // Write-back state of the flush rows, held from the previous cycle
   logic flush_busy_r;
   logic flush_check_busy_r;
@@ -344,6 +350,7 @@ module imc_meta_entries
   assign clean_gain = (i_wb_done && (i_wb_done_row == i_clean_row))
                       || (hdr_place_we_r && (hdr_place_row_r == i_clean_row))
                       || (i_commit && (i_commit_row == i_clean_row))
+                      || (commit_flag_r && (commit_flag_row_r == i_clean_row))
                       || (i_unlock_clear && i_unlock_write && (i_unlock_row == i_clean_row));
 
   always_ff @(posedge i_clk) begin
@@ -467,6 +474,23 @@ module imc_meta_entries
     wb_clear_row_r <= i_wb_row;
   end
 
+  // Take a field commit to the pin and dirty flags a cycle late. The commit settles after the
+  // lookup's bank choice, and decoding it to every entry's flags in that cycle missed the clock.
+  // Its pin only drops, which is safe a cycle late, and the checks that read the dirty flag
+  // count the commit on its way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) commit_flag_r <= 1'b0;
+    else commit_flag_r <= i_commit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_flag_row_r  <= i_commit_row;
+    commit_flag_last_r <= i_commit_last;
+  end
+
+  // Count a commit still on its way to the flags as a change of the entry that a write-back ends
+  assign commit_at_wb_done = commit_flag_r && (commit_flag_row_r == i_wb_done_row);
+
   // Reserve a way from the start of its write-back for a miss, so writes and locks of the entry
   // wait and cannot dirty it again. The mark stays after a write-back that left the entry clean,
   // and every mark of the set goes when a miss there claims a way.
@@ -475,7 +499,8 @@ module imc_meta_entries
       reserved_r <= '0;
     end else begin
       for (int row = 0; row < META_ENTRIES; row++) begin
-        if (i_wb_done && (i_wb_done_row == ROW_W'(row)) && (i_wb_done_error || dirty_r[row])) begin
+        if (i_wb_done && (i_wb_done_row == ROW_W'(row))
+            && (i_wb_done_error || dirty_r[row] || commit_at_wb_done)) begin
           reserved_r[row] <= 1'b0;
         end
       end
@@ -512,16 +537,17 @@ module imc_meta_entries
         end
       end
 
-      // Update recency, pins and dirty state; a placement pins its entry a cycle late, with
-      // its header write, so the placement outcome stays off the enables of every flag
+      // Update recency, pins and dirty state. A placement pins its entry a cycle late, with
+      // its header write, so the placement outcome stays off the enables of every flag. A
+      // commit comes first, so the pin of a placement in the same cycle stands.
       if (i_served) plru_r[l1_set] <= plru_touch(plru_r[l1_set], l1_way);
+      if (commit_flag_r) begin
+        pinned_r[commit_flag_row_r] <= !commit_flag_last_r;
+        dirty_r[commit_flag_row_r]  <= 1'b1;
+      end
       if (hdr_place_we_r) begin
         pinned_r[hdr_place_row_r] <= 1'b1;
         dirty_r[hdr_place_row_r]  <= 1'b1;
-      end
-      if (i_commit) begin
-        pinned_r[i_commit_row] <= !i_commit_last;
-        dirty_r[i_commit_row]  <= 1'b1;
       end
 
       // Set the lock of a lock lookup
