@@ -194,6 +194,8 @@ module imc_meta_cache
   logic place_fire;
   logic w_issue;
   dn_w_t w_req;
+  slot_write_t w_slot;
+  slot_write_t w_out;
   logic w_ready;
 
   // Misses
@@ -497,18 +499,28 @@ module imc_meta_cache
   assign w_issue = place_write && (place == PL_ISSUE);
   assign place_fire = l1_fire && place_write && ((place == PL_ISSUE) || (place == PL_ZERO));
 
+  // Buffer the write with its data at granule 0, and move the data and strobes to the slot's
+  // granule at the output. The shift follows the placement, whose slot settles late.
+  assign w_slot = '{w: w_req, gran: place_gran};
+
   imc_skid #(
-    .WIDTH($bits(dn_w_t))
+    .WIDTH($bits(slot_write_t))
   ) u_w_skid (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(l1_fire && w_issue),
-    .i_data (w_req),
+    .i_data (w_slot),
     .o_ready(w_ready),
     .o_valid(o_fg_w_valid),
-    .o_data (o_fg_w),
+    .o_data (w_out),
     .i_ready(i_fg_w_ready)
   );
+
+  always_comb begin
+    o_fg_w = w_out.w;
+    o_fg_w.data = w_out.w.data << (GRANULE_BYTES * 8 * w_out.gran);
+    o_fg_w.strb = w_out.w.strb << (GRANULE_BYTES * w_out.gran);
+  end
 
   assign o_chunk_take = place_fire && need_chunk;
 

@@ -264,10 +264,6 @@ module imc_meta_miss
       inst_valid_r <= 1'b0;
 
       if (addr_pending_r) state_r[addr_idx_r] <= MS_ISSUE;
-      if (i_alloc_valid) begin
-        state_r[i_alloc_idx] <= MS_ADDR;
-        fail_r[i_alloc_idx]  <= i_alloc_fail;
-      end
       addr_pending_r <= i_alloc_valid;
 
       // Hold the fill request until taken, then load the next
@@ -289,6 +285,13 @@ module imc_meta_miss
       if (release_valid_r) state_r[release_idx_r] <= MS_RELEASE;
       for (int m = 0; m < MSHRS; m++) begin
         if (state_r[m] == MS_RELEASE) state_r[m] <= MS_FREE;
+      end
+
+      // Take a free MSHR for a new miss. Every other change above is to an MSHR in use, so the
+      // late miss decision only drives the last select.
+      if (i_alloc_valid) begin
+        state_r[i_alloc_idx] <= MS_ADDR;
+        fail_r[i_alloc_idx]  <= i_alloc_fail;
       end
     end
   end

@@ -18,6 +18,12 @@ package imc_meta_pkg;
     LSRC_LOCK
   } lookup_src_e;
 
+  // Foreground write in the write buffer, its data and strobes still at granule 0
+  typedef struct packed {
+    imc_pkg::dn_w_t w;
+    logic [1:0] gran;
+  } slot_write_t;
+
   // Operations that can wait for a fill: reads by tag, writes by tag and the lock slots
   localparam int unsigned WAITER_WRITE_BASE = 2 ** imc_pkg::RTAG_W;
   localparam int unsigned WAITER_LOCK_BASE = WAITER_WRITE_BASE + 2 ** imc_pkg::WTAG_W;

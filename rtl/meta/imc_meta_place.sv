@@ -31,21 +31,28 @@ module imc_meta_place
   logic [BUMP_W-1:0] bump_at;
   logic [2:0] skipped;
   logic [OFFSET_W-1:0] offset;
+  chunk_t [PAGE_CHUNKS-1:0] grow_ptr;
   chunk_t ptr;
   logic unused_offset;
 
-  // Strobes of a slot of the given granules at a granule offset
-  function automatic strb_t slot_strobes(logic [1:0] gran, logic [GRAN_W-1:0] granules);
-    strb_t mask;
+  // Strobes of a slot of the given granules at granule 0
+  function automatic strb_t slot_strobes(logic [GRAN_W-1:0] granules);
     unique case (granules)
-      3'd0:    mask = '0;
-      3'd1:    mask = strb_t'({16{1'b1}});
-      3'd2:    mask = strb_t'({32{1'b1}});
-      3'd3:    mask = strb_t'({48{1'b1}});
-      default: mask = '1;
+      3'd0:    slot_strobes = '0;
+      3'd1:    slot_strobes = strb_t'({16{1'b1}});
+      3'd2:    slot_strobes = strb_t'({32{1'b1}});
+      3'd3:    slot_strobes = strb_t'({48{1'b1}});
+      default: slot_strobes = '1;
     endcase
-    slot_strobes = mask << (GRANULE_BYTES * gran);
   endfunction
+
+  // Put the offered chunk in as the next pointer of the page, so the pointer of a bump slot is
+  // chosen by its offset alone and the chunk test stays off the address
+  always_comb begin
+    for (int index = 0; index < PAGE_CHUNKS; index++) begin
+      grow_ptr[index] = (COUNT_W'(index) == i_hdr.chunks) ? i_chunk : i_ptr[index];
+    end
+  end
 
   // Choose the slot and the new header
   always_comb begin
@@ -85,7 +92,7 @@ module imc_meta_place
       end
       o_need_chunk = !bump_at[BUMP_W-1] && ({1'b0, bump_at[7:5]} == i_hdr.chunks);
       offset = bump_at[OFFSET_W-1:0];
-      ptr = o_need_chunk ? i_chunk : i_ptr[bump_at[7:5]];
+      ptr = grow_ptr[bump_at[7:5]];
       o_field = '{code: i_code, offset: bump_at[OFFSET_W-1:0]};
       if (bump_at[BUMP_W-1]) begin
         o_place = PL_UNPACK;
@@ -103,7 +110,8 @@ module imc_meta_place
   assign o_gran = offset[1:0];
   assign unused_offset = ^offset[7:5];
 
-  // Downstream write of the slot
+  // Downstream write of the slot, with its data and strobes at granule 0. The caller moves
+  // them to the slot's granule, o_gran, after its output register.
   always_comb begin
     o_w.addr = addr_t'({ptr, offset[4:2], 6'b0});
     o_w.id   = DNID_RMW_BASE | id_t'(i_wtag);
@@ -113,8 +121,8 @@ module imc_meta_place
       o_w.data = i_raw;
       o_w.strb = '1;
     end else begin
-      o_w.data = i_data << (GRANULE_BYTES * 8 * offset[1:0]);
-      o_w.strb = slot_strobes(offset[1:0], g_new);
+      o_w.data = i_data;
+      o_w.strb = slot_strobes(g_new);
     end
   end
 
