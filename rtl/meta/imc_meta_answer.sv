@@ -344,9 +344,10 @@ module imc_meta_answer
   a_grant_or_refuse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lock_grant && i_lock_refuse))
   else $error("lock grant and refusal in one cycle");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_unpack_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpack_valid && !i_unpack_ready && !unpack_drop |=> o_unpack_valid && $stable(
+    i_rst_n && o_unpack_valid && !i_unpack_ready && !unpack_drop |=> o_unpack_valid && $stable(
       o_unpack_page
   ))
   else $error("unpack request changed while stalled");

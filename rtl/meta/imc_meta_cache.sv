@@ -1141,9 +1141,10 @@ module imc_meta_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     l1_valid_r && (l1_src_r == LSRC_WR) && w_ready && !pw_hold |-> l1_fire)
   else $error("write held in lookup stage 1 with its write buffer free");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_unpack_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    l1_fire && place_write && (answer_place == PL_UNPACK)
+    i_rst_n && l1_fire && place_write && (answer_place == PL_UNPACK)
     |=> o_unpack_valid && (o_unpack_page == $past(
       l1_page_r
   )))
@@ -1155,7 +1156,7 @@ module imc_meta_cache
   else $error("write to a full page replayed while its request could be taken");
   a_fg_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(
+    i_rst_n && o_fg_ar_valid && !i_fg_ar_ready |=> o_fg_ar_valid && $stable(
       o_fg_ar.addr
   ) && $stable(
       o_fg_ar.id
@@ -1163,7 +1164,7 @@ module imc_meta_cache
   else $error("read request changed while stalled");
   a_unlock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unlock_valid && !o_unlock_ready |=> i_unlock_valid && $stable(
+    i_rst_n && i_unlock_valid && !o_unlock_ready |=> i_unlock_valid && $stable(
       i_unlock_slot
   ) && $stable(
       i_unlock_write

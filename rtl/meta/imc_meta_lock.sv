@@ -222,13 +222,14 @@ module imc_meta_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(owner[0] && owner[1] && (page_r[0] == page_r[1])))
   else $error("two lock slots own one page");
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_held_until_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r[0] == LS_HELD) && !(i_unlock_take && !i_unlock_slot) |=> (state_r[0] == LS_HELD))
+    i_rst_n && (state_r[0] == LS_HELD) && !(i_unlock_take && !i_unlock_slot) |=> (state_r[0] == LS_HELD))
   else $error("lock slot 0 left its lock without an unlock");
   a_held_until_unlock_1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r[1] == LS_HELD) && !(i_unlock_take && i_unlock_slot) |=> (state_r[1] == LS_HELD))
+    i_rst_n && (state_r[1] == LS_HELD) && !(i_unlock_take && i_unlock_slot) |=> (state_r[1] == LS_HELD))
   else $error("lock slot 1 left its lock without an unlock");
 `endif
 

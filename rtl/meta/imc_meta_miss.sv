@@ -659,15 +659,16 @@ module imc_meta_miss
   assign o_wb_done_row = slot_row_r[err_slot_r];
 
 `ifndef SYNTHESIS
+  // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_fill_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_ar_valid && !i_fill_ar_ready |=> o_fill_ar_valid && $stable(
+    i_rst_n && o_fill_ar_valid && !i_fill_ar_ready |=> o_fill_ar_valid && $stable(
       o_fill_ar
   ))
   else $error("fill request changed while stalled");
   a_wb_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wb_w_valid && !i_wb_w_ready |=> o_wb_w_valid && $stable(
+    i_rst_n && o_wb_w_valid && !i_wb_w_ready |=> o_wb_w_valid && $stable(
       o_wb_w
   ))
   else $error("write-back beat changed while stalled");
