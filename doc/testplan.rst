@@ -356,6 +356,10 @@ made it fail. Row 16 is outside the specification, and
      - 23
      - BASE_LOAD completes while the compressor or decompressor presents
        the same index
+   * - ``c_review45_miss_kept_off_served_set``
+     - 45
+     - A miss that has an MSHR and a free way waits, because its set is
+       being served to earlier waiters
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -416,6 +420,8 @@ ends.
      - Reset falls while a command is busy
    * - ``c_reset_apb_transfer``
      - Reset falls during an APB transfer
+   * - ``c_reset_one_edge``
+     - A reset of one clock edge falls in mid-traffic
    * - ``c_first_cycle_up_read``
      - An upstream AR is accepted in the first cycle after reset
    * - ``c_first_cycle_up_write``

@@ -69,6 +69,7 @@ module imc_cover
   input meta_rsp_t i_mrsp,
   input logic i_wdone_valid,
   input meta_wdone_t i_wdone,
+  input logic i_meta_kept_off,
   input logic i_place_fire,
   input logic [2:0] i_place,
   input header_t i_place_hdr,
@@ -190,7 +191,12 @@ module imc_cover
   logic first_cycle;
   logic reset_falls;
 
-  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+  logic rst_n_r2;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r  <= i_rst_n;
+    rst_n_r2 <= rst_n_r;
+  end
 
   assign first_cycle = i_rst_n && !rst_n_r;
   assign reset_falls = !i_rst_n && rst_n_r;
@@ -514,6 +520,8 @@ module imc_cover
   cover property (@(posedge i_clk) i_cmd_done[CMD_BASE_LOAD] && !cmd_failed[CMD_BASE_LOAD]
                                    && ((i_comp_base_idx == i_cmd_args.base_index)
                                        || (i_dec_base_idx == i_cmd_args.base_index)));
+  c_review45_miss_kept_off_served_set :
+  cover property (@(posedge i_clk) i_meta_kept_off);
 
   // Error responses
   c_up_read_slverr :
@@ -556,6 +564,8 @@ module imc_cover
   cover property (@(posedge i_clk) reset_falls && (i_cmd_busy != '0));
   c_reset_apb_transfer :
   cover property (@(posedge i_clk) reset_falls && i_apb_psel);
+  c_reset_one_edge :
+  cover property (@(posedge i_clk) first_cycle && rst_n_r2 && reset_in_traffic_r);
 
   // Accesses in the first cycle after a reset
   c_first_cycle_up_read :

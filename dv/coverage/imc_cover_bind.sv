@@ -57,6 +57,7 @@ bind imc_top imc_cover #(
   .i_mrsp(mrsp),
   .i_wdone_valid(wdone_valid),
   .i_wdone(wdone),
+  .i_meta_kept_off(u_meta.look_way && u_meta.victim_found),
   .i_place_fire(u_meta.place_fire),
   .i_place(u_meta.place),
   .i_place_hdr(u_meta.place_hdr),
