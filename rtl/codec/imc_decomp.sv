@@ -32,6 +32,10 @@ module imc_decomp
   localparam int unsigned VARIANT_BASE_BYTES[DELTA_VARIANTS] = '{8, 8, 8, 4, 4, 2};
   localparam int unsigned VARIANT_DELTA_BYTES[DELTA_VARIANTS] = '{1, 2, 4, 1, 2, 1};
 
+  // Deltas this wide take the carries into their bytes from the beat, in stage 1
+  localparam int unsigned EARLY_DELTA_W = 32;
+  localparam int unsigned CARRY_BLOCK_W = 8;
+
   logic [3:0] code;
   logic response_error;
   logic bypass;
@@ -162,6 +166,8 @@ module imc_decomp
     localparam int unsigned HIGH_W = ELEMENT_W - DELTA_W;
     localparam int unsigned ELEMENTS = LINE_BYTES / VARIANT_BASE_BYTES[variant];
     localparam int unsigned DELTAS_AT = ELEMENT_W + ELEMENTS;
+    localparam int unsigned BLOCKS = DELTA_W / CARRY_BLOCK_W;
+    localparam int unsigned SLOT_BITS = DELTAS_AT + ELEMENTS * DELTA_W;
 
     logic [ELEMENT_W-1:0] base;
     logic [ELEMENTS-1:0] zero_base;
@@ -194,6 +200,50 @@ module imc_decomp
       .o_carry(unused_down_carry)
     );
 
+    // Find the carry into every byte of each wide element, at every granule offset
+    // The offset picks last, as for the mask counts, and the data comes early from
+    // the response register. This leaves stage 2 a byte-wide add for the low bits.
+    if (DELTA_W >= EARLY_DELTA_W) begin : g_early
+      logic [LINE_GRANULES-1:0][ELEMENTS-1:0][BLOCKS:1] candidate_carry;
+      logic [ELEMENTS-1:0][BLOCKS:1] s1_carry_r;
+
+      for (genvar offset = 0; offset < LINE_GRANULES; offset++) begin : g_carry_offset
+        localparam int unsigned AT = offset * GRANULE_BITS;
+
+        // Leave out the offsets where the slot would cross the block
+        if (AT + SLOT_BITS > DATA_W) begin : g_outside
+          assign candidate_carry[offset] = '0;
+        end else begin : g_inside
+          for (genvar element = 0; element < ELEMENTS; element++) begin : g_carry_element
+            logic [BLOCKS:0] carry;
+
+            assign carry[0] = 1'b0;
+
+            for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+              localparam int unsigned BASE_AT = AT + block * CARRY_BLOCK_W;
+              localparam int unsigned DELTA_AT = BASE_AT + DELTAS_AT + element * DELTA_W;
+
+              logic [CARRY_BLOCK_W-1:0] delta_part;
+              logic [CARRY_BLOCK_W-1:0] base_part;
+              logic [  CARRY_BLOCK_W:0] total;
+
+              assign delta_part = i_r.data[DELTA_AT+:CARRY_BLOCK_W];
+              assign base_part = i_r.data[BASE_AT+:CARRY_BLOCK_W];
+              assign total = {1'b0, delta_part} + {1'b0, base_part};
+              assign carry[block+1] = total[CARRY_BLOCK_W]
+                  || (&(delta_part ^ base_part) && carry[block]);
+            end
+
+            assign candidate_carry[offset][element] = carry[BLOCKS:1];
+          end
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_valid) s1_carry_r <= candidate_carry[i_r.ctx.gran];
+      end
+    end
+
     // Add each delta to the low bits, and take the high bits by its sign and carry
     // The adder always takes the base, and an element against a zero base picks the bare
     // delta after it. This keeps the zero-base bit and its fanout out of the carry chain.
@@ -208,15 +258,33 @@ module imc_decomp
       assign delta = s1_slot_r[DELTAS_AT+element*DELTA_W+:DELTA_W];
       assign sign  = delta[DELTA_W-1];
 
-      imc_comp_adder #(
-        .WIDTH(DELTA_W)
-      ) u_add (
-        .i_a(delta),
-        .i_b(base[DELTA_W-1:0]),
-        .i_carry(1'b0),
-        .o_sum(sum),
-        .o_carry(carry)
-      );
+      if (DELTA_W >= EARLY_DELTA_W) begin : g_byte_add
+        // Add each byte with its carry from stage 1
+        for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+          logic carry_in;
+
+          if (block == 0) begin : g_first
+            assign carry_in = 1'b0;
+          end else begin : g_later
+            assign carry_in = g_early.s1_carry_r[element][block];
+          end
+
+          assign sum[block*CARRY_BLOCK_W+:CARRY_BLOCK_W] = delta[block*CARRY_BLOCK_W+:CARRY_BLOCK_W]
+              + base[block*CARRY_BLOCK_W+:CARRY_BLOCK_W] + CARRY_BLOCK_W'(carry_in);
+        end
+
+        assign carry = g_early.s1_carry_r[element][BLOCKS];
+      end else begin : g_full_add
+        imc_comp_adder #(
+          .WIDTH(DELTA_W)
+        ) u_add (
+          .i_a(delta),
+          .i_b(base[DELTA_W-1:0]),
+          .i_carry(1'b0),
+          .o_sum(sum),
+          .o_carry(carry)
+        );
+      end
 
       always_comb begin
         if (zero_base[element]) begin
@@ -233,6 +301,7 @@ module imc_decomp
       assign delta_line[variant][element*ELEMENT_W+:ELEMENT_W] = {high, low};
     end
   end
+
   // Rank each byte among the differing bytes of a BASE mask
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
