@@ -2552,6 +2552,18 @@ module tb_meta_body
     quiesce("reads after reset");
   endtask
 
+  // Drain the operations of a crowded-set scenario, restore the wake delays, fill latencies and
+  // ready rate, and wait for quiescence
+  task automatic end_crowded_set(string drained, string quiet, int ready_before);
+    drain_or_reset(drained);
+    wake_delay_lk = 0;
+    wake_delay_wr = 0;
+    fill_lat_min = 5;
+    fill_lat_max = 40;
+    ready_pct = ready_before;
+    quiesce(quiet);
+  endtask
+
   // Eight pages of one set miss together. A woken write takes as long to look up again as one
   // through the compressor, and a woken read or read of a partial write a few cycles.
   task automatic scenario_set_contention();
@@ -2587,13 +2599,7 @@ module tb_meta_body
       @(posedge clk);
     end
 
-    drain_or_reset("operations on eight pages of one set");
-    wake_delay_lk = 0;
-    wake_delay_wr = 0;
-    fill_lat_min = 5;
-    fill_lat_max = 40;
-    ready_pct = ready_before;
-    quiesce("eight pages of one set");
+    end_crowded_set("operations on eight pages of one set", "eight pages of one set", ready_before);
   endtask
 
   // A write misses, and each fill of its set brings a read miss of another page of the set
@@ -2631,13 +2637,7 @@ module tb_meta_body
           "write to page %0h unanswered after %0d cycles of read misses behind its set's fills",
           page, waited));
     miss_on_fill = 1'b0;
-    drain_or_reset("read misses behind every fill");
-    wake_delay_lk = 0;
-    wake_delay_wr = 0;
-    fill_lat_min = 5;
-    fill_lat_max = 40;
-    ready_pct = ready_before;
-    quiesce("read misses behind every fill");
+    end_crowded_set("read misses behind every fill", "read misses behind every fill", ready_before);
   endtask
 
   // Twelve reads at a time go round nineteen pages of one set, and a write to a twentieth page
@@ -2689,13 +2689,7 @@ module tb_meta_body
           ));
     $display("  write answered after %0d cycles, %0d way parks so far", answered_at,
              park_count[PARK_WAY_FREE]);
-    drain_or_reset("a write among read misses of its set");
-    wake_delay_lk = 0;
-    wake_delay_wr = 0;
-    fill_lat_min = 5;
-    fill_lat_max = 40;
-    ready_pct = ready_before;
-    quiesce("a write among read misses of its set");
+    end_crowded_set("a write among read misses of its set", "a write among read misses of its set", ready_before);
   endtask
 
   // Wait for every operation to end, well within the top-level tests' watchdog. Stuck operations
