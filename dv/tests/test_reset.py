@@ -419,6 +419,29 @@ async def poll_registers(env):
         await env.regs.read(reg.CMD_BUSY)
 
 
+async def first_cycle_after_reset(env, dut, failures):
+    """Check every ready in the first cycle after reset, then finish the APB read set up in it.
+
+    Return PREADY of its access phase and PRDATA (None without PREADY)."""
+    await FallingEdge(env.clock)
+    ready = {name: _high(getattr(dut, name)) for name in UPSTREAM_READY + DOWNSTREAM_READY}
+    env.note("first cycle after reset: " + ", ".join(f"{name} {int(value)}" for name, value in ready.items()))
+    for name, value in ready.items():
+        if not value:
+            failures.append(f"{name} low in the first cycle after reset")
+    await RisingEdge(env.clock)
+    dut.i_dn_rvalid.value = 0
+    dut.i_dn_bvalid.value = 0
+    dut.i_apb_penable.value = 1
+    await FallingEdge(env.clock)
+    pready = _high(dut.o_apb_pready)
+    prdata = int(dut.o_apb_prdata.value) if pready else None
+    await RisingEdge(env.clock)
+    dut.i_apb_psel.value = 0
+    dut.i_apb_penable.value = 0
+    return pready, prdata
+
+
 @cocotb.test()
 async def test_reset_with_neighbours(dut):
     """Reset of the block together with the fabric's master, the DRAM controller and the APB requester under full traffic.
@@ -502,22 +525,7 @@ async def test_reset_with_neighbours(dut):
     activity.counting = True
 
     # First cycle: APB setup phase, upstream AW, W and AR valid, a response on each downstream channel
-    await FallingEdge(env.clock)
-    ready = {name: _high(getattr(dut, name)) for name in UPSTREAM_READY + DOWNSTREAM_READY}
-    env.note("first cycle after reset: " + ", ".join(f"{name} {int(value)}" for name, value in ready.items()))
-    for name, value in ready.items():
-        if not value:
-            failures.append(f"{name} low in the first cycle after reset")
-    await RisingEdge(env.clock)
-    dut.i_dn_rvalid.value = 0
-    dut.i_dn_bvalid.value = 0
-    dut.i_apb_penable.value = 1
-    await FallingEdge(env.clock)
-    pready = _high(dut.o_apb_pready)
-    prdata = int(dut.o_apb_prdata.value) if pready else None
-    await RisingEdge(env.clock)
-    dut.i_apb_psel.value = 0
-    dut.i_apb_penable.value = 0
+    pready, prdata = await first_cycle_after_reset(env, dut, failures)
     await reset_task
     env.note(f"APB read of ID started in the first cycle: PREADY in its access phase {int(pready)}, PRDATA {prdata}")
     if not pready or prdata != reg.ID_VALUE:

@@ -12,7 +12,7 @@ from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.bursts import BurstMaster, random_beats
 from tb.env import RESET_QUIET_OUTPUTS
-from test_reset import DOWNSTREAM_READY, UPSTREAM_READY, DownstreamActivity, quiet_cycles, random_job
+from test_reset import DownstreamActivity, _high, first_cycle_after_reset, quiet_cycles, random_job
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -88,13 +88,6 @@ MOVED_BEFORE_RESET = [
 ] + [name for name, _, _ in MOVED_REGISTERS]
 
 RESET_STATUS = reg.STATUS_POOL_LOW | reg.STATUS_QUIET
-
-
-def _high(signal):
-    try:
-        return int(signal.value) == 1
-    except ValueError:
-        return False
 
 
 @cocotb.test()
@@ -181,22 +174,7 @@ async def test_one_edge_reset(dut):
     activity.counting = True
 
     # First cycle: APB setup phase of a STATUS read, upstream AW, W and AR valid, a response on each downstream channel
-    await FallingEdge(env.clock)
-    ready = {name: _high(getattr(dut, name)) for name in UPSTREAM_READY + DOWNSTREAM_READY}
-    env.note("first cycle after reset: " + ", ".join(f"{name} {int(value)}" for name, value in ready.items()))
-    for name, value in ready.items():
-        if not value:
-            failures.append(f"{name} low in the first cycle after reset")
-    await RisingEdge(env.clock)
-    dut.i_dn_rvalid.value = 0
-    dut.i_dn_bvalid.value = 0
-    dut.i_apb_penable.value = 1
-    await FallingEdge(env.clock)
-    pready = _high(dut.o_apb_pready)
-    status = int(dut.o_apb_prdata.value) if pready else None
-    await RisingEdge(env.clock)
-    dut.i_apb_psel.value = 0
-    dut.i_apb_penable.value = 0
+    pready, status = await first_cycle_after_reset(env, dut, failures)
     await reset_task
     env.note(f"APB read of STATUS started in the first cycle: PREADY in its access phase {int(pready)}, "
              f"PRDATA {status}")
