@@ -1259,6 +1259,19 @@ module tb_regs;
     end
   endtask
 
+  // Load a key, INIT the layout and set ENABLE, which must be taken
+  task automatic key_init_enable(string refused);
+    logic [31:0] value;
+    write_reg(REG_CMD, CMD_KEY_LOAD);
+    wait_commands();
+    write_reg(REG_CMD, CMD_INIT);
+    wait_commands();
+    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
+    write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
+    read_reg(REG_CTRL, value);
+    if (!value[0]) fail(refused);
+  endtask
+
   // Reset for one clock edge while enabled, with a layout away from its reset values, a FLUSH
   // busy, work in flight and reports arriving
   task automatic check_short_reset(logic flop_style);
@@ -1276,14 +1289,7 @@ module tb_regs;
     hold_commands = 1'b0;
     idle = 1'b1;
     set_layout(1000, bases);
-    write_reg(REG_CMD, CMD_KEY_LOAD);
-    wait_commands();
-    write_reg(REG_CMD, CMD_INIT);
-    wait_commands();
-    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
-    write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
-    read_reg(REG_CTRL, value);
-    if (!value[0]) fail("short reset: the bring-up layout was not enabled");
+    key_init_enable("short reset: the bring-up layout was not enabled");
 
     // Hold a FLUSH busy and let traffic run
     hold_commands = 1'b1;
@@ -1326,14 +1332,7 @@ module tb_regs;
     // The layout is writable again, and ENABLE follows a new KEY_LOAD and INIT
     set_layout(1000, bases);
     expect_reg(REG_DATA_PAGES, 1000, "short reset: pages written after the reset");
-    write_reg(REG_CMD, CMD_KEY_LOAD);
-    wait_commands();
-    write_reg(REG_CMD, CMD_INIT);
-    wait_commands();
-    write_reg(REG_CMD_STATUS, CMD_STATUS_ALL);
-    write_reg(REG_CTRL, ENABLE | FAIL_LOCK);
-    read_reg(REG_CTRL, value);
-    if (!value[0]) fail("short reset: ENABLE refused after the reset");
+    key_init_enable("short reset: ENABLE refused after the reset");
     write_reg(REG_CTRL, FAIL_LOCK);
   endtask
 
