@@ -192,6 +192,28 @@ Tests
        increments, a failed leaf bump, two re-encryptions in one counter
        cache set, and forwarding from an abandoned write
      - Review findings 6 to 16
+   * - ``test_mee_layout_write``
+     - CTR_BASE, TAG_BASE, TREE_BASE or DATA_PAGES written while FLUSH runs,
+       region registers written while reads and writes that miss both caches
+       are in flight and while INIT runs: each write is ignored and the
+       engine keeps the layout of its INIT
+     - Configuration rules, review finding 17
+   * - ``test_mee_quiet_reconfig``
+     - A new layout, KEY_LOAD and INIT taken while refused single accesses
+       keep arriving, STATUS.IDLE kept set by refused accesses whose RREADY,
+       W or BREADY is held, and kept clear by reads waiting in DRAM
+     - Configuration rules, review findings 18 and 19
+   * - ``test_mee_refused_write``
+     - Writes refused while disabled or outside every region, with their W
+       held across ENABLE and layout changes, beside reads and partial writes
+       of the same line: no read or partial write takes their data
+     - Same-line ordering, review finding 21
+   * - ``test_mee_short_reset``
+     - Resets of one clock edge in mid-traffic and during INIT, KEY_LOAD,
+       FLUSH and lockdown, after a bring-up away from every reset value, and
+       one reset of two edges: the reset state, accesses in the first cycle
+       after reset, and checked traffic after a new bring-up
+     - Reset
 
 Every test without tampering or injected errors also checks that ERR_STATUS
 and ERR_COUNT stay zero, so a false integrity failure fails it.
