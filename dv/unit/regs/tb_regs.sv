@@ -794,8 +794,11 @@ module tb_regs;
           @(negedge clk);
           for (int step = 0; step < 40; step++) begin
             for (int source = 0; source < ERR_SOURCES; source++) begin
-              err[source] = ($urandom_range(0, 1) == 0) ?
-                  report($urandom_range(0, ERR_KINDS - 1), ++serial) : '0;
+              err[source] = '0;
+              if ($urandom_range(0, 1) == 0) begin
+                serial++;
+                err[source] = report($urandom_range(0, ERR_KINDS - 1), serial);
+              end
             end
             @(negedge clk);
           end
