@@ -1077,7 +1077,7 @@ module tb_mig;
       // reports meet at the engine
       if (writes.size() != 0 && writes[0].due <= cycle && (!align_errors || !writes[0].error
           || (cycle - error_r_cycle) == align_delay || cycle > writes[0].due + 200)) begin
-        align_delay = $urandom_range(6, 2);
+        align_delay = $urandom_range(6, 1);
         b_valid <= 1'b1;
         b.id <= writes[0].id;
         b.resp <= writes[0].error ? RESP_SLVERR : RESP_OKAY;
