@@ -244,6 +244,9 @@ pipeline model covers lines that share a row), two page operations at once,
 PACK and REPACK, base lines, regions, the walker and the policy, errors on
 metadata write-backs and free-ring accesses, the prefetch buffer and gather
 line of the allocator (free chunks are a set), AXI bursts and the response
-order per ID, and livelock, since the checker assumes no fairness. The page
+order per ID, and livelock, since the checker assumes no fairness. The
+message model still writes a dirty victim back at its eviction and frees a
+way at its fill, without the write-back retry, the hold of a filled way for
+its waiters or the service of misses waiting for a way. The page
 operation configuration has two line operations on two tracker slots instead
 of three, because three ran past five minutes.
