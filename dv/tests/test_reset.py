@@ -419,6 +419,17 @@ async def poll_registers(env):
         await env.regs.read(reg.CMD_BUSY)
 
 
+async def check_quiet_after_reset(env, activity, released, quiet, failures):
+    """Wait out the quiet period and 200 cycles more, with no downstream request before INIT."""
+    while env.cycle() - released < quiet + 200:
+        await RisingEdge(env.clock)
+    env.note(f"first {env.cycle() - released} cycles after reset: {activity.valid_cycles} cycles with a downstream "
+             f"request valid, handshakes {activity.handshakes}")
+    if activity.valid_cycles or any(activity.handshakes.values()):
+        failures.append(f"downstream requests before INIT after the reset: {activity.valid_cycles} valid cycles, "
+                        f"{activity.handshakes}")
+
+
 async def first_cycle_after_reset(env, dut, failures):
     """Check every ready in the first cycle after reset, then finish the APB read set up in it.
 
@@ -560,13 +571,7 @@ async def test_reset_with_neighbours(dut):
             failures.append(f"{name} reads {value:#x} after reset")
 
     # Quiet period, then no downstream request until firmware starts INIT
-    while env.cycle() - released < quiet + 200:
-        await RisingEdge(env.clock)
-    env.note(f"first {env.cycle() - released} cycles after reset: {activity.valid_cycles} cycles with a downstream "
-             f"request valid, handshakes {activity.handshakes}")
-    if activity.valid_cycles or any(activity.handshakes.values()):
-        failures.append(f"downstream requests before INIT after the reset: {activity.valid_cycles} valid cycles, "
-                        f"{activity.handshakes}")
+    await check_quiet_after_reset(env, activity, released, quiet, failures)
 
     # Bring the block up again and run checked traffic on the same IDs
     await env.bring_up()

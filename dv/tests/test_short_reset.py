@@ -12,7 +12,8 @@ from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.bursts import BurstMaster, random_beats
 from tb.env import RESET_QUIET_OUTPUTS
-from test_reset import DownstreamActivity, _high, first_cycle_after_reset, quiet_cycles, random_job
+from test_reset import (DownstreamActivity, _high, check_quiet_after_reset, first_cycle_after_reset, quiet_cycles,
+                        random_job)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -207,13 +208,7 @@ async def test_one_edge_reset(dut):
         failures.append("after reset: " + ", ".join(wrong))
 
     # Quiet period, then no downstream request until firmware starts INIT
-    while env.cycle() - released < quiet + 200:
-        await RisingEdge(env.clock)
-    env.note(f"first {env.cycle() - released} cycles after reset: {activity.valid_cycles} cycles with a downstream "
-             f"request valid, handshakes {activity.handshakes}")
-    if activity.valid_cycles or any(activity.handshakes.values()):
-        failures.append(f"downstream requests before INIT after the reset: {activity.valid_cycles} valid cycles, "
-                        f"{activity.handshakes}")
+    await check_quiet_after_reset(env, activity, released, quiet, failures)
 
     # Bring the block up again and run checked traffic
     await env.bring_up()
