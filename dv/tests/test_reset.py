@@ -419,6 +419,24 @@ async def poll_registers(env):
         await env.regs.read(reg.CMD_BUSY)
 
 
+def first_access_issuer(dut, port, rng, idents, apb_address, first):
+    """Return a function that offers, for the first cycle after reset, an upstream write and read of
+    one line (kept in first), the setup phase of an APB read of apb_address, and an R beat and a B
+    on unknown IDs downstream."""
+    def issue_first_accesses():
+        address = 3 * PAGE_BYTES + 5 * LINE_BYTES
+        data, strobes = random_beats(rng, address, 6, 1, INCR, strobe_rate=1.0)
+        first["write"] = port.start_write(address, 6, 1, INCR, data, strobes, ident=idents[0])
+        first["read"] = port.start_read(address, 6, 1, INCR, ident=idents[1])
+        for name, value in (("i_apb_psel", 1), ("i_apb_penable", 0), ("i_apb_pwrite", 0),
+                            ("i_apb_paddr", apb_address)):
+            getattr(dut, name).value = value
+        for name, value in (("i_dn_rvalid", 1), ("i_dn_rid", 7), ("i_dn_rresp", 0), ("i_dn_rlast", 1),
+                            ("i_dn_bvalid", 1), ("i_dn_bid", 9), ("i_dn_bresp", 0)):
+            getattr(dut, name).value = value
+    return issue_first_accesses
+
+
 async def check_quiet_after_reset(env, activity, released, quiet, failures):
     """Wait out the quiet period and 200 cycles more, with no downstream request before INIT."""
     while env.cycle() - released < quiet + 200:
@@ -516,16 +534,7 @@ async def test_reset_with_neighbours(dut):
     # Reset with the neighbours; the first accesses after it go out in its first cycle
     first = {}
 
-    def issue_first_accesses():
-        address = 3 * PAGE_BYTES + 5 * LINE_BYTES
-        data, strobes = random_beats(rng, address, 6, 1, INCR, strobe_rate=1.0)
-        first["write"] = port.start_write(address, 6, 1, INCR, data, strobes, ident=idents[0])
-        first["read"] = port.start_read(address, 6, 1, INCR, ident=idents[1])
-        for name, value in (("i_apb_psel", 1), ("i_apb_penable", 0), ("i_apb_pwrite", 0), ("i_apb_paddr", reg.ID)):
-            getattr(dut, name).value = value
-        for name, value in (("i_dn_rvalid", 1), ("i_dn_rid", 7), ("i_dn_rresp", 0), ("i_dn_rlast", 1),
-                            ("i_dn_bvalid", 1), ("i_dn_bid", 9), ("i_dn_bresp", 0)):
-            getattr(dut, name).value = value
+    issue_first_accesses = first_access_issuer(dut, port, rng, idents, reg.ID, first)
 
     poller.cancel()
     env.dram.hold_write_data = False

@@ -12,8 +12,8 @@ from tb import Env, EnvConfig
 from tb import regs as reg
 from tb.bursts import BurstMaster, random_beats
 from tb.env import RESET_QUIET_OUTPUTS
-from test_reset import (DownstreamActivity, _high, check_quiet_after_reset, first_cycle_after_reset, quiet_cycles,
-                        random_job)
+from test_reset import (DownstreamActivity, _high, check_quiet_after_reset, first_access_issuer,
+                        first_cycle_after_reset, quiet_cycles, random_job)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -151,17 +151,7 @@ async def test_one_edge_reset(dut):
     # Reset for one edge; the first accesses after it go out in its first cycle
     first = {}
 
-    def issue_first_accesses():
-        address = 3 * PAGE_BYTES + 5 * LINE_BYTES
-        data, strobes = random_beats(rng, address, 6, 1, INCR, strobe_rate=1.0)
-        first["write"] = port.start_write(address, 6, 1, INCR, data, strobes, ident=idents[0])
-        first["read"] = port.start_read(address, 6, 1, INCR, ident=idents[1])
-        for name, value in (("i_apb_psel", 1), ("i_apb_penable", 0), ("i_apb_pwrite", 0),
-                            ("i_apb_paddr", reg.STATUS)):
-            getattr(dut, name).value = value
-        for name, value in (("i_dn_rvalid", 1), ("i_dn_rid", 7), ("i_dn_rresp", 0), ("i_dn_rlast", 1),
-                            ("i_dn_bvalid", 1), ("i_dn_bid", 9), ("i_dn_bresp", 0)):
-            getattr(dut, name).value = value
+    issue_first_accesses = first_access_issuer(dut, port, rng, idents, reg.STATUS, first)
 
     await RisingEdge(env.clock)
     reset_task = cocotb.start_soon(env.reset(cycles=1, neighbours=True, before_release=issue_first_accesses))
