@@ -24,7 +24,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@$(SYNTH_ENV) SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_FIGURES= \
 	  SYNTH_PARAMS='$(PNR_PARAMS_$*)' SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/eq/stages) \
 	  gatesyn $(SYNTH_SCRIPT) $(SYNTH_TOP_$*) $(PNR_DIR)/$*/synth $(PNR_SDC) \
-	  $(SYNTH_COMMON) -f $(SYNTH_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  $(or $(SYNTH_COMMON_$*),$(SYNTH_COMMON)) -f $(SYNTH_LIST_$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
 	  || { echo "pnr: $* synthesis failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
 	@echo "pnr: $* layout started"
 	@macros="$$(grep -o -w -E 'fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
@@ -37,7 +37,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@echo "pnr: $* equivalence check started"
 	@tools/pnr_equiv.sh $(PNR_DIR)/$*/eq $(SYNTH_TOP_$*) \
 	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v '$(PNR_PARAMS_$*)' \
-	  $(SYNTH_COMMON) -f $(SYNTH_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
+	  $(or $(SYNTH_COMMON_$*),$(SYNTH_COMMON)) -f $(SYNTH_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
 	exit $${PIPESTATUS[0]}
 
 # Gate-level checks of the synthesized top from unknown state: the system
