@@ -12,6 +12,7 @@ PNR_RUNS += mee_regs mee_verify mee_sign mee_ctr mee_tag mee_rekey mee_dn mee_ae
 # Core utilization of units whose port count sets the die, in percent
 PNR_UTILIZATION_dn := 20
 PNR_UTILIZATION_regs := 45
+PNR_UTILIZATION_mee_regs := 30
 
 # Reduced sizes of the units past what one layout run takes
 PNR_PARAMS_meta := META_ENTRIES=128
