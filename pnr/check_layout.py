@@ -3,6 +3,7 @@
 
 import json
 import pathlib
+import re
 import sys
 
 # Metrics that must be present, with the rule each must meet
@@ -23,10 +24,69 @@ RULES = [
     ("5_2_route.json", "detailedroute__route__net__special", "count"),
 ]
 
+# The slow and fast corners, each checked on its own
+CORNERS = ("WC", "BC")
+for corner in CORNERS:
+    for check in ("setup", "hold"):
+        RULES.append(("6_report.json", f"finish__timing__{check}__ws__corner:{corner}", "slack"))
+        RULES.append(("6_report.json", f"finish__timing__{check}__tns__corner:{corner}", "zero"))
+
 
 def fail(run, message):
     print(f"layout {run}: FAIL {message}")
     sys.exit(1)
+
+
+def unconstrained_ports(work):
+    """List the data ports of the final netlist that lack a minimum or maximum delay."""
+    netlists = list(work.glob("results/asap7/*/base/6_final.v"))
+    constraints = list(work.glob("results/asap7/*/base/6_final.sdc"))
+    if len(netlists) != 1 or len(constraints) != 1:
+        return None
+
+    # Expand the port declarations of the netlist to single bits
+    ports = []
+    declaration = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);")
+    for line in netlists[0].read_text().splitlines():
+        if line.startswith("endmodule"):
+            break
+        match = declaration.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, name = match.groups()
+        if msb is None:
+            ports.append((direction, name))
+        else:
+            low, high = sorted((int(msb), int(lsb)))
+            ports.extend((direction, f"{name}[{bit}]") for bit in range(low, high + 1))
+
+    # Collect the clock ports and the delays of the constraints in force
+    clocks = set()
+    delays = set()
+    targets = re.compile(r"\[get_ports \{([^}]*)\}\]")
+    for line in constraints[0].read_text().splitlines():
+        found = targets.search(line)
+        if not found:
+            continue
+        names = found.group(1).split()
+        words = line.split()
+        if words[0] == "create_clock":
+            clocks.update(names)
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            kind = "input" if words[0] == "set_input_delay" else "output"
+            for bound in ("-min", "-max"):
+                if bound in words:
+                    delays.update((kind, bound, name) for name in names)
+    if not clocks:
+        return [f"no clock in {constraints[0].name}"]
+
+    missing = []
+    for direction, name in ports:
+        if name in clocks:
+            continue
+        if any((direction, bound, name) not in delays for bound in ("-min", "-max")):
+            missing.append(name)
+    return missing
 
 
 def main():
@@ -71,6 +131,14 @@ def main():
     if routed != values["finish__design__nets"]:
         problems.append(f"{routed} nets routed of {values['finish__design__nets']}")
 
+    # Every data port carries a minimum and a maximum delay
+    missing = unconstrained_ports(work)
+    if missing is None:
+        problems.append("no final netlist or constraints")
+    elif missing:
+        problems.append(f"{len(missing)} ports without minimum and maximum delay, "
+                        f"first {missing[0]}")
+
     # The router's own violation report must exist and be empty
     drc = reports[0] / "5_route_drc.rpt"
     if not drc.is_file():
@@ -78,10 +146,15 @@ def main():
     elif drc.read_text().strip():
         problems.append("router violation report is not empty")
 
+    slacks = " ".join(
+        f"{check} slack "
+        + " ".join(f"{corner} {values[f'finish__timing__{check}__ws__corner:{corner}']:.1f}"
+                   for corner in CORNERS)
+        + " ps"
+        for check in ("setup", "hold"))
     print(f"layout {run}: cells {values['finish__design__instance__count__stdcell']} "
           f"macros {values['finish__design__instance__count__macros']} "
-          f"setup slack {values['finish__timing__setup__ws']:.1f} ps "
-          f"hold slack {values['finish__timing__hold__ws']:.1f} ps "
+          f"{slacks} "
           f"router violations {values['detailedroute__route__drc_errors']} "
           f"nets {routed}/{values['finish__design__nets']}")
     if problems:

@@ -20,6 +20,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Slack of each corner in the final metrics, for the layout check
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_slack.tcl
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION),45)
 export CORE_ASPECT_RATIO = 1
