@@ -12,7 +12,11 @@ PNR_MACRO_DIR = $(PLATFORM_DIR)
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(PNR_HALO),2 2)
+
+# Macro pins halfway between the tracks of the layer above, so the router
+# reaches them from beside and not through one column of vias
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_tracks.tcl
 
 # Slow and fast corners
 export CORNER = WC
