@@ -30,7 +30,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@macros="$$(grep -o -w -E 'fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
 	$(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) PNR_RUN=$* PNR_TOP=$(SYNTH_TOP_$*) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) PNR_SDC=$(abspath $(PNR_SDC)) \
-	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(PNR_UTILIZATION_$*) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(PNR_UTILIZATION_$*) PNR_HALO="$(PNR_HALO_$*)" \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { echo "pnr: $* layout failed, see $(PNR_DIR)/$*/flow.log"; tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@python3 pnr/check_layout.py $* $(PNR_DIR)/$*/flow | tee $(PNR_DIR)/$*/check.txt; \
 	[ $${PIPESTATUS[0]} -eq 0 ] || exit 1
