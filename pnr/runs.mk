@@ -14,6 +14,11 @@ PNR_UTILIZATION_dn := 20
 PNR_UTILIZATION_regs := 45
 PNR_UTILIZATION_mee_regs := 30
 
+# Halo of the macros in um, where their pins need more room than the default
+PNR_HALO_mee_rekey := 4 4
+PNR_HALO_mee_ctr := 4 4
+PNR_HALO_mee_tag := 4 4
+
 # Reduced sizes of the units past what one layout run takes
 PNR_PARAMS_meta := META_ENTRIES=128
 PNR_PARAMS_up := READ_TRACKERS=32 WRITE_TRACKERS=16
