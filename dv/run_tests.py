@@ -133,6 +133,9 @@ BLOCKS = {
 }
 BLOCK = BLOCKS["imc"]
 
+# Folders of test modules given by their file, searched before the block's own
+EXTRA_PYTHON_PATH = []
+
 # Verilator build of the top for line, branch and cover-point coverage
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", "Vtop",
@@ -206,7 +209,7 @@ def run_module(module, seed, variant, build, time_limit, simulator, seed_argumen
         COCOTB_RANDOM_SEED=str(seed),
         COCOTB_RESULTS_FILE=str(results),
         TOP_PARAMETERS=" ".join(f"{key}={value}" for key, value in parameters.items()),
-        PYTHONPATH=os.pathsep.join(BLOCK.python_path() + [environment.get("PYTHONPATH", "")]),
+        PYTHONPATH=os.pathsep.join(EXTRA_PYTHON_PATH + BLOCK.python_path() + [environment.get("PYTHONPATH", "")]),
     )
     if isinstance(simulator, pathlib.Path):
         # Verilator executable, with this build's parameters compiled in
@@ -284,7 +287,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--block", choices=sorted(BLOCKS), default="imc",
                         help="imc: the compression controller; mee: the memory encryption engine")
-    parser.add_argument("--only", action="append", help="run only this cocotb module (may be repeated); skips the model unit tests")
+    selection = parser.add_mutually_exclusive_group()
+    selection.add_argument("--only", action="append", help="run only this cocotb module (may be repeated); skips the model unit tests")
+    selection.add_argument("--module-file", help="run only the cocotb module in this file, on the default build; "
+                           "skips the model unit tests")
     parser.add_argument("--seed", type=int, help="override every module's seed")
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="output folder")
     parser.add_argument("--filelist", help="design file list (default: the block's own)")
@@ -309,7 +315,15 @@ def main():
     seed_arguments = os.environ.get("COCOTB_SIM_SEED_ARGS", "").strip()
 
     modules = BLOCK.modules + (BLOCK.long_modules if arguments.long else [])
-    if arguments.only:
+    if arguments.module_file:
+        module_file = pathlib.Path(arguments.module_file).resolve()
+        if module_file.suffix != ".py" or not module_file.is_file():
+            print(f"no cocotb module at {arguments.module_file}")
+            print("0 passed, 1 failed")
+            return 1
+        EXTRA_PYTHON_PATH.append(str(module_file.parent))
+        modules = [(module_file.stem, 1, "default")]
+    elif arguments.only:
         every = BLOCK.modules + BLOCK.long_modules
         modules = [entry for entry in every if entry[0] in arguments.only]
         unknown = set(arguments.only) - {entry[0] for entry in every}
@@ -321,7 +335,7 @@ def main():
         modules = [entry for entry in modules if entry[2] == arguments.variant]
     modules = [entry for entry in modules if entry[0] not in arguments.skip]
     for module, _, variant in BLOCK.long_modules:
-        if (module, variant) not in {(entry[0], entry[2]) for entry in modules}:
+        if not arguments.module_file and (module, variant) not in {(entry[0], entry[2]) for entry in modules}:
             print(f"{module}: not run, it takes an hour or more; run it with --long or --only {module}")
     if arguments.seed is not None:
         modules = sorted({(module, arguments.seed, variant) for module, _, variant in modules})
@@ -329,7 +343,7 @@ def main():
     build = pathlib.Path(arguments.build).resolve()
     passed = 0
     failed = 0
-    if not arguments.only and not arguments.skip_model_tests:
+    if not arguments.only and not arguments.module_file and not arguments.skip_model_tests:
         outcomes, log = run_model_tests(build)
         for name, ok, reason in outcomes:
             if ok:
