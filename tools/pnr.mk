@@ -40,25 +40,47 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	  $(SYNTH_COMMON) -f $(SYNTH_LIST_$*) | tee -a $(PNR_DIR)/$*/check.txt; \
 	exit $${PIPESTATUS[0]}
 
-# Gate-level checks of the synthesized top from unknown state: the system
-# smoke test, and every control output known after each reset
+# Gate-level checks of the synthesized tops from unknown state: for each
+# netlist a top-level test, and every control output known after each reset.
+# A check is netlist:file:top; a cocotb module (.py) runs through the engine's
+# test runner, without two-state start values, and a testbench runs alone.
 GATE_DIR ?= $(BUILD_DIR)/gate
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TESTS := dv/unit/system/tb_system.sv:tb_system dv/gate/tb_gate_reset.sv:tb_gate_reset
+GATE_NETLISTS := top mee_top
+GATE_TESTS := top:dv/unit/system/tb_system.sv:tb_system top:dv/gate/tb_gate_reset.sv:tb_gate_reset \
+	mee_top:dv/gate/tb_gate_mee_reset.sv:tb_gate_mee_reset \
+	mee_top:dv/gate/test_gate_mee_smoke.py:test_gate_mee_smoke
+GATE_TIME_LIMIT ?= 7200
+GATE_COCOTB_SIM = $(SIM) $(SIM_FLAGS) -nospecify -vpi $(COCOTB_VPI)
 
 gate:
 	@rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)
-	@$(SYNTH_MAKE) synth-top
-	@printf '%s\n' $(SYNTH_DIR)/top/netlist.v $(GATE_CELLS) $(wildcard rtl/macros/*.sv) > $(GATE_DIR)/netlist.f
 	@failed=0; \
+	for netlist in $(GATE_NETLISTS); do \
+	  if $(SYNTH_MAKE) synth-$$netlist; then \
+	    printf '%s\n' $(SYNTH_DIR)/$$netlist/netlist.v $(GATE_CELLS) $(wildcard rtl/macros/*.sv) > $(GATE_DIR)/$$netlist.f; \
+	  else echo "gate: $$netlist synthesis failed"; failed=1; fi; \
+	done; \
 	for test in $(GATE_TESTS); do \
-	  file=$${test%%:*}; top=$${test##*:}; log=$(GATE_DIR)/$$top.log; \
-	  echo "gate: $$top started"; \
-	  $(SIM) $(SIM_FLAGS) -nospecify -f $(GATE_DIR)/netlist.f $$file --top $$top --seed 1 > $$log 2>&1; \
-	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -Eq '^[[:space:]]*PASS[[:space:]]*$$' $$log && ! grep -Eq '^(ERROR|FATAL)' $$log; then \
+	  netlist=$${test%%:*}; rest=$${test#*:}; file=$${rest%%:*}; top=$${rest##*:}; log=$(GATE_DIR)/$$top.log; \
+	  echo "gate: $$top started on the $$netlist netlist"; \
+	  if [ ! -f $(GATE_DIR)/$$netlist.f ]; then \
+	    echo "no netlist of $$netlist" > $$log; status=1; \
+	  elif [ "$${file##*.}" = py ]; then \
+	    COCOTB_SIM='$(GATE_COCOTB_SIM)' COCOTB_SIM_SEED_ARGS='--seed {seed}' \
+	    python3 dv/run_tests.py --block mee --skip-model-tests --build $(GATE_DIR)/$$top \
+	      --module-file $$file --filelist $(GATE_DIR)/$$netlist.f --seed 1 --jobs 1 \
+	      --time-limit $(GATE_TIME_LIMIT) > $$log 2>&1; \
+	    status=$$?; \
+	    grep -Eq '^1 passed, 0 failed$$' $$log || status=1; \
+	  else \
+	    timeout $(GATE_TIME_LIMIT) $(SIM) $(SIM_FLAGS) -nospecify -f $(GATE_DIR)/$$netlist.f $$file --top $$top --seed 1 > $$log 2>&1; \
+	    status=$$?; \
+	    grep -Eq '^[[:space:]]*PASS[[:space:]]*$$' $$log || status=1; \
+	  fi; \
+	  if [ $$status -eq 0 ] && ! grep -Eq '^(ERROR|FATAL)' $$log; then \
 	    echo "gate: $$top PASS" | tee -a $(GATE_DIR)/check.txt; \
 	  else echo "gate: $$top FAIL, see $$log" | tee -a $(GATE_DIR)/check.txt; failed=1; fi; \
 	done; \
