@@ -93,6 +93,8 @@ module imc_mee_tag_cache
   logic s1_stall;
   logic s1_act;
   logic [SET_W-1:0] s1_set;
+  logic [SET_W-1:0] intake_set;
+  logic [SETS-1:0] s1_set_hot_r;
   logic [ADDR_TAG_W-1:0] s1_addr_tag;
   logic [WAYS-1:0][ADDR_TAG_W-1:0] ram_tags;
   logic [WAYS-1:0][ADDR_TAG_W-1:0] s1_tags;
@@ -277,14 +279,15 @@ module imc_mee_tag_cache
       s1_r.slot  <= chosen.line[SLOT_W-1:0];
       s1_r.mac   <= chosen.mac;
     end
+    if (accept) s1_set_hot_r <= SETS'(1) << intake_set;
     s1_tags_held_r <= s1_tags;
   end
 
   // Address tags, one RAM per way, read for the request that would be taken or for the flush
   // scan. Only the first cycle of a lookup uses the read.
+  assign intake_set = rk_first ? i_rk_req.line[SLOT_W+:SET_W] : i_req.line[SLOT_W+:SET_W];
   assign tag_re = i_req_valid || i_rk_req_valid || flush_pick;
-  assign tag_raddr = flush_pick ? scan_r[SET_W-1:0]
-                     : rk_first ? i_rk_req.line[SLOT_W+:SET_W] : i_req.line[SLOT_W+:SET_W];
+  assign tag_raddr = flush_pick ? scan_r[SET_W-1:0] : intake_set;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_tag_ram
     imc_ram_1r1w #(
@@ -336,17 +339,19 @@ module imc_mee_tag_cache
 
   // State of the set's ways
   // An allocation reaches the entry state a cycle late to keep the stall decision off the
-  // entry decoders, so the ways take it from its register until then.
+  // entry decoders, so the ways take it from its register until then. The set is also held
+  // decoded from intake, because a select by the encoded set reaches every entry and is too
+  // slow for the stall decision.
   for (genvar way = 0; way < WAYS; way++) begin : g_way
     entry_t entry;
     logic   taken;
 
     assign entry = entry_of(WAY_W'(way), s1_set);
     assign taken = alloc_late_r && alloc_late_entry_r == entry;
-    assign way_valid[way] = valid_r[entry] && !taken;
-    assign way_dirty[way] = dirty_r[entry] && !taken;
-    assign way_pending[way] = pending_r[entry] || taken;
-    assign way_flush[way] = flush_r[entry] && !taken;
+    assign way_valid[way] = |(valid_r[way*SETS+:SETS] & s1_set_hot_r) && !taken;
+    assign way_dirty[way] = |(dirty_r[way*SETS+:SETS] & s1_set_hot_r) && !taken;
+    assign way_pending[way] = |(pending_r[way*SETS+:SETS] & s1_set_hot_r) || taken;
+    assign way_flush[way] = |(flush_r[way*SETS+:SETS] & s1_set_hot_r) && !taken;
   end
 
   always_ff @(posedge i_clk) begin
@@ -781,6 +786,9 @@ module imc_mee_tag_cache
   a_rd_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && o_dn_rd_valid && !i_dn_rd_ready |=> o_dn_rd_valid && $stable(o_dn_rd))
     else $error("fill read changed while waiting");
+  a_set_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> s1_set_hot_r == SETS'(1) << s1_set)
+    else $error("decoded lookup set differs from its index");
   a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> $onehot0(way_hit))
     else $error("tag block present in two ways");
