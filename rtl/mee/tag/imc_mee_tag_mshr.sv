@@ -74,6 +74,7 @@ module imc_mee_tag_mshr
   logic alloc_late_r;
   logic [MSHR_W-1:0] alloc_late_index_r;
   logic [TAGBLK_W-1:0] alloc_late_block_r;
+  addr_t alloc_late_addr;
   logic rd_full;
   logic rd_empty;
   logic [$clog2(MSHRS+1)-1:0] rd_count;
@@ -175,10 +176,14 @@ module imc_mee_tag_mshr
       alloc_late_index_r <= o_free_index;
       alloc_late_block_r <= i_alloc_block;
     end
-    if (alloc_late_r) begin
-      addr_r[alloc_late_index_r] <= {i_tag_base + LINE_ADDR_W'(alloc_late_block_r), 6'h0};
-    end
+    if (alloc_late_r) addr_r[alloc_late_index_r] <= alloc_late_addr;
   end
+
+  imc_mee_tag_addr u_alloc_addr (
+    .i_base (i_tag_base),
+    .i_block(alloc_late_block_r),
+    .o_addr (alloc_late_addr)
+  );
 
   // Fill reads leave in allocation order
   imc_fifo #(

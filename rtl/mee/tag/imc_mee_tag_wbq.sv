@@ -112,21 +112,11 @@ module imc_mee_tag_wbq
     end
   end
 
-  // Add the block to the region base with a log-depth carry, because the sum has only the
-  // cycle of its allocation and a ripple through 34 bits does not fit
-  function automatic line_addr_t base_plus(line_addr_t base, line_addr_t offset);
-    line_addr_t carry_out;
-    line_addr_t pass;
-    carry_out = base & offset;
-    pass = base ^ offset;
-    for (int unsigned span = 1; span < LINE_ADDR_W; span = span * 2) begin
-      carry_out = carry_out | (pass & (carry_out << span));
-      pass = pass & (pass << span);
-    end
-    base_plus = base ^ offset ^ {carry_out[LINE_ADDR_W-2:0], 1'b0};
-  endfunction
-
-  assign alloc_addr = {base_plus(i_tag_base, LINE_ADDR_W'(i_alloc_block)), 6'h0};
+  imc_mee_tag_addr u_alloc_addr (
+    .i_base (i_tag_base),
+    .i_block(i_alloc_block),
+    .o_addr (alloc_addr)
+  );
 
   always_ff @(posedge i_clk) begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
