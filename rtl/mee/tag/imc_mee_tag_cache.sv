@@ -103,6 +103,9 @@ module imc_mee_tag_cache
   logic [SET_W-1:0] fwd_set_r;
   logic [WAY_W-1:0] fwd_way_r;
   logic [ADDR_TAG_W-1:0] fwd_tag_r;
+  logic [WAYS-1:0] fwd_hit_r;
+  logic [ADDR_TAG_W-1:0] fwd_prev_tag_r;
+  logic [WAYS-1:0] fwd_prev_hit_r;
   logic tag_re;
   logic [SET_W-1:0] tag_raddr;
 
@@ -298,14 +301,16 @@ module imc_mee_tag_cache
       .i_re(tag_re),
       .i_raddr(tag_raddr),
       .o_rdata(ram_tags[way]),
-      .i_we(alloc && victim_way == WAY_W'(way)),
-      .i_waddr(s1_set),
-      .i_wdata(s1_addr_tag)
+      .i_we(fwd_valid_r && fwd_way_r == WAY_W'(way)),
+      .i_waddr(fwd_set_r),
+      .i_wdata(fwd_tag_r)
     );
   end
 
-  // The RAM returns the old row when the previous lookup allocated in it, so take that
-  // allocation from its register. A stalled lookup keeps its own copy.
+  // An allocation writes its tag a cycle late from its register, to keep the stall decision
+  // off the RAM's row enables. A lookup's read then misses the last two allocations, so it
+  // takes them from their registers, matched with its set at intake. A stalled lookup keeps
+  // its own copy.
   assign s1_set = s1_r.block[SET_W-1:0];
   assign s1_addr_tag = s1_r.block[TAGBLK_W-1:SET_W];
 
@@ -313,8 +318,10 @@ module imc_mee_tag_cache
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (!s1_first_r) begin
         s1_tags[way] = s1_tags_held_r[way];
-      end else if (fwd_valid_r && fwd_set_r == s1_set && fwd_way_r == WAY_W'(way)) begin
+      end else if (fwd_hit_r[way]) begin
         s1_tags[way] = fwd_tag_r;
+      end else if (fwd_prev_hit_r[way]) begin
+        s1_tags[way] = fwd_prev_tag_r;
       end else begin
         s1_tags[way] = ram_tags[way];
       end
@@ -324,8 +331,14 @@ module imc_mee_tag_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_valid_r <= 1'b0;
+      fwd_hit_r <= '0;
+      fwd_prev_hit_r <= '0;
     end else begin
       fwd_valid_r <= alloc;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        fwd_hit_r[way] <= alloc && victim_way == WAY_W'(way) && s1_set == intake_set;
+        fwd_prev_hit_r[way] <= fwd_valid_r && fwd_way_r == WAY_W'(way) && fwd_set_r == intake_set;
+      end
     end
   end
 
@@ -335,19 +348,18 @@ module imc_mee_tag_cache
       fwd_way_r <= victim_way;
       fwd_tag_r <= s1_addr_tag;
     end
+    fwd_prev_tag_r <= fwd_tag_r;
   end
 
   // State of the set's ways
   // An allocation reaches the entry state a cycle late to keep the stall decision off the
-  // entry decoders, so the ways take it from its register until then. The set is also held
-  // decoded from intake, because a select by the encoded set reaches every entry and is too
-  // slow for the stall decision.
+  // entry decoders. Only the lookup taken in the same cycle can see it there, and its way
+  // is marked by the tag forward. The set is also held decoded from intake, because a
+  // select by the encoded set reaches every entry and is too slow for the stall decision.
   for (genvar way = 0; way < WAYS; way++) begin : g_way
-    entry_t entry;
-    logic   taken;
+    logic taken;
 
-    assign entry = entry_of(WAY_W'(way), s1_set);
-    assign taken = alloc_late_r && alloc_late_entry_r == entry;
+    assign taken = fwd_hit_r[way];
     assign way_valid[way] = |(valid_r[way*SETS+:SETS] & s1_set_hot_r) && !taken;
     assign way_dirty[way] = |(dirty_r[way*SETS+:SETS] & s1_set_hot_r) && !taken;
     assign way_pending[way] = |(pending_r[way*SETS+:SETS] & s1_set_hot_r) || taken;
@@ -789,6 +801,10 @@ module imc_mee_tag_cache
   a_set_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> s1_set_hot_r == SETS'(1) << s1_set)
     else $error("decoded lookup set differs from its index");
+  a_taken_late: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> fwd_hit_r == ({WAYS{alloc_late_r && alloc_late_entry_r[SET_W-1:0] == s1_set}}
+                                 & (WAYS'(1) << alloc_late_entry_r[ENTRY_W-1-:WAY_W])))
+    else $error("late allocation marked in the wrong way of the lookup's set");
   a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> $onehot0(way_hit))
     else $error("tag block present in two ways");
