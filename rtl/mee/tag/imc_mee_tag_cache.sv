@@ -86,6 +86,7 @@ module imc_mee_tag_cache
   logic rk_first;
   logic pick_rk;
   logic accept;
+  logic s1_load;
   tag_req_t chosen;
   logic s1_valid_r;
   logic s1_first_r;
@@ -244,7 +245,10 @@ module imc_mee_tag_cache
   assign o_req_ready = intake_ok && !port_blocked[PORT_UP] && !pick_rk;
   assign o_rk_req_ready = pick_rk;
   assign accept = (i_req_valid && o_req_ready) || pick_rk;
-  assign chosen = pick_rk ? i_rk_req : i_req;
+
+  // Steer the request by the port choice alone, which equals the grant whenever one is taken,
+  // so the stall reaches only the ready outputs and the enables
+  assign chosen = rk_first ? i_rk_req : i_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -252,7 +256,7 @@ module imc_mee_tag_cache
       prefer_rk_r <= 1'b0;
     end else begin
       running_r <= 1'b1;
-      if (accept) prefer_rk_r <= !pick_rk;
+      if (accept) prefer_rk_r <= !rk_first;
     end
   end
 
@@ -273,16 +277,20 @@ module imc_mee_tag_cache
     end
   end
 
+  // Load the lookup register whenever it is free, with or without a request, to keep the
+  // port handshake off its enables. A load that takes no request is left invalid.
+  assign s1_load = !s1_valid_r || !s1_stall;
+
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      s1_r.port  <= pick_rk;
+    if (s1_load) begin
+      s1_r.port  <= rk_first;
       s1_r.tag   <= chosen.tag;
       s1_r.kind  <= chosen.kind;
       s1_r.block <= block_t'(chosen.line >> SLOT_W);
       s1_r.slot  <= chosen.line[SLOT_W-1:0];
       s1_r.mac   <= chosen.mac;
     end
-    if (accept) s1_set_hot_r <= SETS'(1) << intake_set;
+    if (s1_load) s1_set_hot_r <= SETS'(1) << intake_set;
     s1_tags_held_r <= s1_tags;
   end
 
@@ -641,7 +649,8 @@ module imc_mee_tag_cache
       s2_slot_r <= s1_r.slot;
       s2_from_ram_r <= hit;
       s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1_r.slot]) ? TAG_FAIL_READ : TAG_OK;
-      s2_mac_r <= case_miss ? copy_data[MAC_W*s1_r.slot+:MAC_W] : mshr_data[MAC_W*s1_r.slot+:MAC_W];
+      // A hit answers from its bank, so the copy is chosen by the miss registers' match alone
+      s2_mac_r <= mshr_match ? mshr_data[MAC_W*s1_r.slot+:MAC_W] : copy_data[MAC_W*s1_r.slot+:MAC_W];
     end
   end
 
