@@ -80,6 +80,7 @@ module imc_mee_tag_cache
 
   // Intake and lookup stage
   logic [PORTS-1:0] port_blocked;
+  logic [PORTS-1:0] s1_read_r;
   logic intake_ok;
   logic running_r;
   logic prefer_rk_r;
@@ -87,10 +88,14 @@ module imc_mee_tag_cache
   logic pick_rk;
   logic accept;
   logic s1_load;
+  block_t intake_block;
   tag_req_t chosen;
   logic s1_valid_r;
   logic s1_first_r;
-  lookup_t s1_r;
+  logic s1_new_r;
+  lookup_t intake_r;
+  lookup_t s1_held_r;
+  lookup_t s1;
   logic s1_stall;
   logic s1_act;
   logic [SET_W-1:0] s1_set;
@@ -184,6 +189,9 @@ module imc_mee_tag_cache
   data_t copy_data;
   block_t push_block_r;
   logic push_flush_r;
+  logic push_same_r;
+  logic [WAYS-1:0] way_same;
+  logic flush_same;
   logic wbq_flush_busy;
   logic wbq_flush_fail;
   logic wbq_empty;
@@ -208,6 +216,7 @@ module imc_mee_tag_cache
   logic [SLOTS-1:0][MAC_W-1:0] bank_wdata;
   logic [SLOTS-1:0][MAC_W-1:0] bank_rdata;
   logic read_all;
+  logic read_all_early;
   entry_t read_all_entry;
 
   // Installation and flush slots
@@ -234,8 +243,7 @@ module imc_mee_tag_cache
   // A port with a waiting answer pauses while its lookup stage holds a read of its own, so
   // the answer finds a free cycle.
   for (genvar port = 0; port < PORTS; port++) begin : g_block
-    assign port_blocked[port] = wait_answer_valid[port] && s1_valid_r && s1_r.port == 1'(port)
-                                && s1_r.kind == TAG_READ;
+    assign port_blocked[port] = wait_answer_valid[port] && s1_read_r[port];
   end
 
   assign rk_first = !port_blocked[PORT_RK] && i_rk_req_valid
@@ -247,8 +255,9 @@ module imc_mee_tag_cache
   assign accept = (i_req_valid && o_req_ready) || pick_rk;
 
   // Steer the request by the port choice alone, which equals the grant whenever one is taken,
-  // so the stall reaches only the ready outputs and the enables
+  // to keep the stall off the request's path
   assign chosen = rk_first ? i_rk_req : i_req;
+  assign intake_block = block_t'(chosen.line >> SLOT_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,34 +274,50 @@ module imc_mee_tag_cache
     tag_base_r <= i_cfg.tag_base;
   end
 
-  // Lookup stage register
+  // Lookup stage register, with the port of a read it holds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_first_r <= 1'b0;
+      s1_read_r  <= '0;
     end else begin
       if (accept) s1_valid_r <= 1'b1;
       else if (s1_act) s1_valid_r <= 1'b0;
       s1_first_r <= accept;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (accept) s1_read_r[port] <= rk_first == 1'(port) && chosen.kind == TAG_READ;
+        else if (s1_act) s1_read_r[port] <= 1'b0;
+      end
     end
   end
 
-  // Load the lookup register whenever it is free, with or without a request, to keep the
-  // port handshake off its enables. A load that takes no request is left invalid.
+  // The lookup stage loads whenever it is free, with or without a request, and a load that
+  // takes no request is left invalid. The request is taken into a register in every cycle and
+  // the stage holds its own copy, so the stall reaches one select register instead of the
+  // enables of the whole request.
   assign s1_load = !s1_valid_r || !s1_stall;
 
   always_ff @(posedge i_clk) begin
-    if (s1_load) begin
-      s1_r.port  <= rk_first;
-      s1_r.tag   <= chosen.tag;
-      s1_r.kind  <= chosen.kind;
-      s1_r.block <= block_t'(chosen.line >> SLOT_W);
-      s1_r.slot  <= chosen.line[SLOT_W-1:0];
-      s1_r.mac   <= chosen.mac;
+    if (!i_rst_n) begin
+      s1_new_r <= 1'b0;
+    end else begin
+      s1_new_r <= s1_load;
     end
-    if (s1_load) s1_set_hot_r <= SETS'(1) << intake_set;
+  end
+
+  always_ff @(posedge i_clk) begin
+    intake_r.port  <= rk_first;
+    intake_r.tag   <= chosen.tag;
+    intake_r.kind  <= chosen.kind;
+    intake_r.block <= intake_block;
+    intake_r.slot  <= chosen.line[SLOT_W-1:0];
+    intake_r.mac   <= chosen.mac;
+    s1_held_r      <= s1;
+    s1_set_hot_r   <= SETS'(1) << (s1_load ? intake_set : s1_set);
     s1_tags_held_r <= s1_tags;
   end
+
+  assign s1 = s1_new_r ? intake_r : s1_held_r;
 
   // Address tags, one RAM per way, read for the request that would be taken or for the flush
   // scan. Only the first cycle of a lookup uses the read.
@@ -319,8 +344,8 @@ module imc_mee_tag_cache
   // off the RAM's row enables. A lookup's read then misses the last two allocations, so it
   // takes them from their registers, matched with its set at intake. A stalled lookup keeps
   // its own copy.
-  assign s1_set = s1_r.block[SET_W-1:0];
-  assign s1_addr_tag = s1_r.block[TAGBLK_W-1:SET_W];
+  assign s1_set = s1.block[SET_W-1:0];
+  assign s1_addr_tag = s1.block[TAGBLK_W-1:SET_W];
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
@@ -426,10 +451,10 @@ module imc_mee_tag_cache
   assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Decide the lookup: hit, merge into a miss register, or a new miss
-  assign is_read = (s1_r.kind == TAG_READ);
+  assign is_read = (s1.kind == TAG_READ);
   assign case_mshr = !hit && mshr_match;
   assign case_miss = !hit && !mshr_match;
-  assign mshr_answer = case_mshr && is_read && (mshr_filled || mshr_merged[s1_r.slot]);
+  assign mshr_answer = case_mshr && is_read && (mshr_filled || mshr_merged[s1.slot]);
   assign mshr_wait = case_mshr && is_read && !mshr_answer;
   assign miss_ready = mshr_free && victim_found && (!victim_dirty || wbq_space)
                       && (!is_read || copy_found || wait_room);
@@ -480,7 +505,9 @@ module imc_mee_tag_cache
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_tag_base(tag_base_r),
-    .i_lookup_block(s1_r.block),
+    .i_lookup_load(s1_load),
+    .i_intake_block(intake_block),
+    .i_lookup_block(s1.block),
     .o_match(mshr_match),
     .o_match_index(mshr_match_index),
     .o_match_filled(mshr_filled),
@@ -491,14 +518,14 @@ module imc_mee_tag_cache
     .o_free_index(mshr_free_index),
     .i_prepare(mshr_prepare),
     .i_alloc(alloc),
-    .i_alloc_block(s1_r.block),
+    .i_alloc_block(s1.block),
     .i_alloc_entry(victim_entry),
     .i_alloc_copy(copy_found),
     .i_alloc_data(copy_data),
     .i_write(mshr_write),
     .i_write_index(mshr_write_index),
-    .i_write_slot(s1_r.slot),
-    .i_write_mac(s1_r.mac),
+    .i_write_slot(s1.slot),
+    .i_write_mac(s1.mac),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
     .i_fill_data(fill_data),
@@ -542,10 +569,10 @@ module imc_mee_tag_cache
     .i_rst_n(i_rst_n),
     .o_room(wait_room),
     .i_add(wait_add),
-    .i_add_port(s1_r.port),
+    .i_add_port(s1.port),
     .i_add_mshr(case_mshr ? mshr_match_index : mshr_free_index),
-    .i_add_slot(s1_r.slot),
-    .i_add_tag(s1_r.tag),
+    .i_add_slot(s1.slot),
+    .i_add_tag(s1.tag),
     .i_fill_valid(fill_valid),
     .i_fill_index(fill_index),
     .i_fill_data(fill_data),
@@ -561,7 +588,7 @@ module imc_mee_tag_cache
   // DRAM. The copy installs dirty, so a write-back that fails is written again later.
   // An eviction or flush read enters the queue with its data in the next cycle, so a lookup
   // in that cycle finds the copy on its way in. One slot stays free for it.
-  assign push_match = s2_push_r && push_block_r == s1_r.block;
+  assign push_match = s2_push_r && push_same_r;
   assign copy_found = push_match || wbq_match;
   assign copy_data  = push_match ? bank_rdata : wbq_data;
   assign wbq_take   = alloc && wbq_match && !push_match;
@@ -571,9 +598,19 @@ module imc_mee_tag_cache
     if (read_all) begin
       push_block_r <= flush_now ? flush_block : {s1_tags[victim_way], s1_set};
       push_flush_r <= flush_now || i_flush_start || (flush_active_r && way_flush[victim_way]);
+      push_same_r  <= flush_now ? flush_same : way_same[victim_way];
     end
   end
   assign flush_block = {ram_tags[maint_entry_r[ENTRY_W-1-:WAY_W]], maint_entry_r[SET_W-1:0]};
+
+  // Compare the pushed block with the lookup of the next cycle while it is chosen, to keep
+  // the compare off the copy select. An eviction loads the next lookup from intake, and a
+  // flush read stalls the lookup stage, so it keeps its request if it holds one.
+  for (genvar way = 0; way < WAYS; way++) begin : g_same
+    assign way_same[way] = ({s1_tags[way], s1_set} == intake_block);
+  end
+
+  assign flush_same = (flush_block == (s1_valid_r ? s1.block : intake_block));
 
   imc_mee_tag_wbq #(
     .DEPTH(WB_DEPTH)
@@ -589,7 +626,9 @@ module imc_mee_tag_cache
     .i_alloc_current(!(alloc && push_match)),
     .i_alloc_data(bank_rdata),
     .i_flush_start(i_flush_start),
-    .i_lookup_block(s1_r.block),
+    .i_lookup_load(s1_load),
+    .i_intake_block(intake_block),
+    .i_lookup_block(s1.block),
     .o_match(wbq_match),
     .o_match_data(wbq_data),
     .i_take(wbq_take),
@@ -608,14 +647,18 @@ module imc_mee_tag_cache
   // writes all
   assign read_all = evict || flush_now;
   assign read_all_entry = flush_now ? maint_entry_r : victim_entry;
-  assign bank_raddr = read_all ? read_all_entry : hit_entry;
+  assign bank_raddr = read_all_early ? read_all_entry : hit_entry;
+
+  // Read the victim for a dirty miss before its stall is known, which keeps the stall off the
+  // bank enables. No one takes the data of a stalled read, and a dirty miss reads no hit.
+  assign read_all_early = flush_now || (s1_valid_r && !maint_now_r && case_miss && victim_dirty);
   assign bank_waddr = maint_now_r ? install_entry : hit_entry;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_bank
-    assign bank_re[slot] = read_all || (hit_read && s1_r.slot == SLOT_W'(slot));
+    assign bank_re[slot] = read_all_early || (hit_read && s1.slot == SLOT_W'(slot));
     assign bank_we[slot] = (maint_now_r && maint_install_r && !install_error)
-                           || (hit_write && s1_r.slot == SLOT_W'(slot));
-    assign bank_wdata[slot] = maint_now_r ? install_data[MAC_W*slot+:MAC_W] : s1_r.mac;
+                           || (hit_write && s1.slot == SLOT_W'(slot));
+    assign bank_wdata[slot] = maint_now_r ? install_data[MAC_W*slot+:MAC_W] : s1.mac;
 
     imc_ram_1r1w #(
       .WIDTH(MAC_W),
@@ -642,16 +685,16 @@ module imc_mee_tag_cache
     end
   end
 
+  // Load the answer fields in every cycle, because only a valid answer reads them, and the
+  // stall then reaches no enable here
   always_ff @(posedge i_clk) begin
-    if (s1_act) begin
-      s2_port_r <= s1_r.port;
-      s2_tag_r <= s1_r.tag;
-      s2_slot_r <= s1_r.slot;
-      s2_from_ram_r <= hit;
-      s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1_r.slot]) ? TAG_FAIL_READ : TAG_OK;
-      // A hit answers from its bank, so the copy is chosen by the miss registers' match alone
-      s2_mac_r <= mshr_match ? mshr_data[MAC_W*s1_r.slot+:MAC_W] : copy_data[MAC_W*s1_r.slot+:MAC_W];
-    end
+    s2_port_r <= s1.port;
+    s2_tag_r <= s1.tag;
+    s2_slot_r <= s1.slot;
+    s2_from_ram_r <= hit;
+    s2_status_r <= (case_mshr && mshr_error && !mshr_merged[s1.slot]) ? TAG_FAIL_READ : TAG_OK;
+    // A hit answers from its bank, so the copy is chosen by the miss registers' match alone
+    s2_mac_r <= mshr_match ? mshr_data[MAC_W*s1.slot+:MAC_W] : copy_data[MAC_W*s1.slot+:MAC_W];
   end
 
   always_comb begin
@@ -674,6 +717,7 @@ module imc_mee_tag_cache
 
   // Install a filled block, or write back a flushed entry, in a cycle without a lookup
   assign install_pick = !maint_now_r && install_valid;
+
   assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r]
                            && !(alloc_late_r && alloc_late_entry_r == scan_r);
   assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
@@ -814,6 +858,12 @@ module imc_mee_tag_cache
     s1_valid_r |-> fwd_hit_r == ({WAYS{alloc_late_r && alloc_late_entry_r[SET_W-1:0] == s1_set}}
                                  & (WAYS'(1) << alloc_late_entry_r[ENTRY_W-1-:WAY_W])))
     else $error("late allocation marked in the wrong way of the lookup's set");
+  a_push_same: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_push_r && s1_valid_r |-> push_same_r == (push_block_r == s1.block))
+    else $error("pushed block match differs from the lookup");
+  a_read_port: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_read_r == ({PORTS{s1_valid_r && s1.kind == TAG_READ}} & (PORTS'(1) << s1.port)))
+    else $error("port of the lookup's read differs from the lookup");
   a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> $onehot0(way_hit))
     else $error("tag block present in two ways");

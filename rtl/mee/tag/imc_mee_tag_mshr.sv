@@ -11,6 +11,8 @@ module imc_mee_tag_mshr
   input logic i_rst_n,
   input line_addr_t i_tag_base,
 
+  input logic i_lookup_load,
+  input logic [TAGBLK_W-1:0] i_intake_block,
   input logic [TAGBLK_W-1:0] i_lookup_block,
   output logic o_match,
   output logic [MSHR_W-1:0] o_match_index,
@@ -69,6 +71,7 @@ module imc_mee_tag_mshr
   logic [MSHRS-1:0][TAGS_PER_BLOCK-1:0] merged_r;
   logic [MSHRS-1:0][TAGS_PER_BLOCK-1:0][SLOT_W-1:0] data_r;
   logic [MSHRS-1:0] match;
+  logic [MSHRS-1:0] same_r;
   logic [MSHRS-1:0] arrive;
   addr_t [MSHRS-1:0] addr_r;
   logic alloc_late_r;
@@ -86,7 +89,7 @@ module imc_mee_tag_mshr
     o_free = 1'b0;
     o_free_index = '0;
     for (int unsigned index = 0; index < MSHRS; index++) begin
-      match[index]  = busy_r[index] && (block_r[index] == i_lookup_block);
+      match[index]  = busy_r[index] && same_r[index];
       arrive[index] = i_fill_valid && (i_fill_index == MSHR_W'(index));
       if (match[index]) begin
         o_match = 1'b1;
@@ -97,6 +100,20 @@ module imc_mee_tag_mshr
       if (!busy_r[index]) begin
         o_free = 1'b1;
         o_free_index = MSHR_W'(index);
+      end
+    end
+  end
+
+  // Compare each block with the next lookup as that is loaded, so a lookup finds its miss
+  // register without a compare. Blocks change only by an allocation, which loads a lookup.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned index = 0; index < MSHRS; index++) begin
+      if (i_lookup_load) begin
+        if (i_alloc && o_free_index == MSHR_W'(index)) begin
+          same_r[index] <= (i_alloc_block == i_intake_block);
+        end else begin
+          same_r[index] <= (block_r[index] == i_intake_block);
+        end
       end
     end
   end
@@ -234,6 +251,12 @@ module imc_mee_tag_mshr
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  for (genvar index = 0; index < MSHRS; index++) begin : g_same
+    a_same: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r[index] && !$isunknown(i_lookup_block)
+      |-> same_r[index] == (block_r[index] == i_lookup_block))
+      else $error("miss register match differs from its block");
+  end
   a_one_match: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(match))
     else $error("block held by two miss registers");

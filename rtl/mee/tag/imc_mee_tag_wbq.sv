@@ -19,6 +19,8 @@ module imc_mee_tag_wbq
   input data_t i_alloc_data,
   input logic i_flush_start,
 
+  input logic i_lookup_load,
+  input logic [TAGBLK_W-1:0] i_intake_block,
   input logic [TAGBLK_W-1:0] i_lookup_block,
   output logic o_match,
   output data_t o_match_data,
@@ -47,6 +49,7 @@ module imc_mee_tag_wbq
   logic [INDEX_W-1:0] alloc_index;
   logic [INDEX_W-1:0] match_index;
   logic [DEPTH-1:0] match;
+  logic [DEPTH-1:0] same_r;
   logic b_mine;
   logic [INDEX_W-1:0] b_index;
   logic send_full;
@@ -73,7 +76,7 @@ module imc_mee_tag_wbq
     o_match = 1'b0;
     match_index = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      match[index] = busy_r[index] && current_r[index] && (block_r[index] == i_lookup_block);
+      match[index] = busy_r[index] && current_r[index] && same_r[index];
       if (match[index]) begin
         o_match = 1'b1;
         match_index = INDEX_W'(index);
@@ -83,7 +86,23 @@ module imc_mee_tag_wbq
 
   assign o_match_data = data_r[match_index];
 
-  assign b_mine = i_b_valid && (i_b.src == DN_SRC_TAG);
+  // Compare each block with the next lookup as that is loaded, and a new entry with the
+  // lookup it meets, so a lookup finds its copy without a compare
+  always_ff @(posedge i_clk) begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      if (i_lookup_load) begin
+        if (i_alloc && alloc_index == INDEX_W'(index)) begin
+          same_r[index] <= (i_alloc_block == i_intake_block);
+        end else begin
+          same_r[index] <= (block_r[index] == i_intake_block);
+        end
+      end else if (i_alloc && alloc_index == INDEX_W'(index)) begin
+        same_r[index] <= (i_alloc_block == i_lookup_block);
+      end
+    end
+  end
+
+  assign b_mine  = i_b_valid && (i_b.src == DN_SRC_TAG);
   assign b_index = INDEX_W'(i_b.tag);
 
   // Entries live from allocation to their B; only the newest copy of a block is current.
@@ -186,6 +205,12 @@ module imc_mee_tag_wbq
   a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> o_room && !send_full)
     else $error("write-back queued with the queue full");
+  for (genvar index = 0; index < DEPTH; index++) begin : g_same
+    a_same: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r[index] && !$isunknown(i_lookup_block)
+      |-> same_r[index] == (block_r[index] == i_lookup_block))
+      else $error("write-back entry match differs from its block");
+  end
   a_one_current: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(match))
     else $error("two current copies of one tag block");
