@@ -231,6 +231,10 @@ module imc_mee_tag_cache
   logic flush_error_r;
   logic flush_done_r;
   entry_t scan_r;
+  logic scan_step;
+  logic [SETS-1:0] scan_set_hot_r;
+  logic [WAYS-1:0] scan_way_hot_r;
+  logic [WAYS-1:0] scan_way_candidate;
   logic flush_candidate;
   logic flush_now;
   block_t flush_block;
@@ -718,7 +722,15 @@ module imc_mee_tag_cache
   // Install a filled block, or write back a flushed entry, in a cycle without a lookup
   assign install_pick = !maint_now_r && install_valid;
 
-  assign flush_candidate = flush_active_r && flush_r[scan_r] && valid_r[scan_r] && dirty_r[scan_r]
+  // Find the scanned entry's state by its decoded way and set, because a select by the encoded
+  // entry is too slow for the tag RAM's read address
+  for (genvar way = 0; way < WAYS; way++) begin : g_scan
+    assign scan_way_candidate[way] = scan_way_hot_r[way]
+        && |(flush_r[way*SETS+:SETS] & valid_r[way*SETS+:SETS] & dirty_r[way*SETS+:SETS]
+             & scan_set_hot_r);
+  end
+
+  assign flush_candidate = flush_active_r && |scan_way_candidate
                            && !(alloc_late_r && alloc_late_entry_r == scan_r);
   assign flush_pick = !maint_now_r && !install_valid && flush_candidate;
   assign maint_next = install_pick || flush_pick;
@@ -796,11 +808,23 @@ module imc_mee_tag_cache
           flush_active_r <= 1'b0;
           flush_done_r   <= 1'b1;
         end
-        if ((maint_now_r && !maint_install_r) || (!maint_now_r && !install_valid && !flush_candidate))
-        begin
-          scan_r <= scan_r + 1'b1;
-        end
+        if (scan_step) scan_r <= scan_r + 1'b1;
       end
+    end
+  end
+
+  assign scan_step = (maint_now_r && !maint_install_r)
+                     || (!maint_now_r && !install_valid && !flush_candidate);
+
+  // Decoded copy of the scan position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_clear || i_flush_start) begin
+      scan_set_hot_r <= SETS'(1);
+      scan_way_hot_r <= WAYS'(1);
+    end else if (flush_active_r && scan_step) begin
+      scan_set_hot_r <= {scan_set_hot_r[SETS-2:0], scan_set_hot_r[SETS-1]};
+      if (scan_set_hot_r[SETS-1])
+        scan_way_hot_r <= {scan_way_hot_r[WAYS-2:0], scan_way_hot_r[WAYS-1]};
     end
   end
 
@@ -864,6 +888,10 @@ module imc_mee_tag_cache
   a_read_port: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_read_r == ({PORTS{s1_valid_r && s1.kind == TAG_READ}} & (PORTS'(1) << s1.port)))
     else $error("port of the lookup's read differs from the lookup");
+  a_scan_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scan_set_hot_r == SETS'(1) << scan_r[SET_W-1:0]
+    && scan_way_hot_r == WAYS'(1) << scan_r[ENTRY_W-1-:WAY_W])
+    else $error("decoded scan position differs from its index");
   a_one_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> $onehot0(way_hit))
     else $error("tag block present in two ways");
