@@ -41,16 +41,21 @@ module imc_mee_ctr_flush #(
   assign o_mark   = mark_r;
   assign o_active = active_r;
 
-  // Lowest marked entry
+  // Lowest marked entry, by a tree of pairs. Each level halves the nodes in place, and a node
+  // takes its lower half whenever that holds a mark.
   always_comb begin
-    found = 1'b0;
-    row   = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (mark_r[entry]) begin
-        found = 1'b1;
-        row   = ROW_W'(entry);
+    logic [ENTRIES-1:0] marked;
+    logic [ENTRIES-1:0][ROW_W-1:0] lowest;
+    marked = mark_r;
+    lowest = '0;
+    for (int level = 0; level < ROW_W; level++) begin
+      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
+        lowest[node] = marked[2*node] ? lowest[2*node] : lowest[2*node+1] | ROW_W'(1 << level);
+        marked[node] = marked[2*node] || marked[2*node+1];
       end
     end
+    found = marked[0];
+    row   = lowest[0];
   end
 
   // One write-back operation at a time from a registered pick. Its mark clears in the

@@ -161,6 +161,7 @@ module imc_mee_ctr_pipe
   logic c_wb_r;
   logic [WB_W-1:0] c_wb_slot_r;
   logic c_root_r;
+  logic c_same_row_r;
   logic [ENTRY_W-1:0] ram_rdata;
   logic [ENTRY_W-1:0] c_entry;
   node_body_t c_body;
@@ -175,7 +176,6 @@ module imc_mee_ctr_pipe
   node_ctr_t c_step_value;
   node_ctr_t step_value_r;
   logic wr_valid_r;
-  logic [ROW_W-1:0] wr_row_r;
   logic [ENTRY_W-1:0] wr_data_r;
   node_ctr_t root_value;
   node_ctr_t root_inc_value;
@@ -220,9 +220,19 @@ module imc_mee_ctr_pipe
     end
   end
 
-  assign a_set = (a_op.kind == PK_FLUSH) ? SET_W'(a_op.row >> WAY_W) : SET_W'(node_set(
-      a_op.node, SET_W
-  ));
+  // Pick the set straight from the sources, so the late walk valids only steer the last
+  // choices. The walks give the sets of their own operations, which they have before the nodes.
+  always_comb begin
+    node_id_t leaf;
+    leaf = '0;
+    leaf.index = (i_leaf_req_valid && i_room) ? i_leaf_req.page : i_req.page;
+    if (i_walk_valid) a_set = SET_W'(i_walk_op.set);
+    else if (i_install_valid) a_set = SET_W'(i_install_op.set);
+    else if (i_flush_valid) a_set = SET_W'(i_flush_row >> WAY_W);
+    else if (i_replay_valid) a_set = SET_W'(node_set(i_replay_op.node, SET_W));
+    else if ((i_leaf_req_valid || i_req_valid) && i_room) a_set = SET_W'(node_set(leaf, SET_W));
+    else a_set = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -462,6 +472,12 @@ module imc_mee_ctr_pipe
     end
   end
 
+  // Compare the rows a cycle early for the write forward. The last stage keeps its row while
+  // the decision stage is empty.
+  always_ff @(posedge i_clk) begin
+    c_same_row_r <= !b_valid_r || b_row == c_row_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
       c_client_r <= b_op_r.client;
@@ -492,7 +508,7 @@ module imc_mee_ctr_pipe
   );
 
   // Take the row written last cycle, which the read of that cycle missed
-  assign c_entry = (wr_valid_r && wr_row_r == c_row_r) ? wr_data_r : ram_rdata;
+  assign c_entry = (wr_valid_r && c_same_row_r) ? wr_data_r : ram_rdata;
   assign c_body = c_entry[BODY_W-1:0];
   assign c_leaf = c_entry[BODY_W-1:0];
   assign c_nonce = c_entry[ENTRY_W-1:BODY_W];
@@ -563,10 +579,7 @@ module imc_mee_ctr_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_we) begin
-      wr_row_r  <= c_row_r;
-      wr_data_r <= c_wdata;
-    end
+    if (c_we) wr_data_r <= c_wdata;
     if (c_action_r == ACT_STEP && c_top_r) step_value_r <= c_step_value;
   end
 
@@ -642,6 +655,17 @@ module imc_mee_ctr_pipe
       }
   ))
   else $error("two operations granted in one cycle");
+  a_walk_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_valid_r && b_op_r.kind inside {PK_PROBE, PK_STEP, PK_INSTALL}
+    |-> b_op_r.set == MAX_SET_W'(node_set(
+      b_op_r.node, MAX_SET_W
+  )))
+  else $error("set of a walk operation differs from its node's");
+  a_row_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_valid_r |-> b_row[ROW_W-1:WAY_W] == b_set_r)
+  else $error("decision stage row outside its set");
   a_step_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_valid_r && b_op_r.kind == PK_STEP && !b_is_root |-> b_hit && b_way_pinned[b_hit_way])
@@ -662,13 +686,18 @@ module imc_mee_ctr_pipe
   else $error("write-back without a free slot");
   // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_set_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n |=> b_valid_r == $past(a_valid) && (!b_valid_r || b_set_r == $past(a_set)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> b_valid_r == $past(
+      a_valid
+  ) && (!b_valid_r || b_set_r == $past(
+      a_set
+  )))
   else $error("decision stage holds a set that was not read");
   a_pin_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_walk_pin |-> b_valid_r && b_row[ROW_W-1:WAY_W] == b_set_r
-                   && (b_way_pinned[b_row[WAY_W-1:0]] || $countones(b_way_pinned) < WAYS - 1))
+                   && (b_way_pinned[b_row[WAY_W-1:0]] || $countones(
+      b_way_pinned
+  ) < WAYS - 1))
   else $error("pin granted in a set with three pinned ways");
 
   // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
@@ -731,6 +760,18 @@ module imc_mee_ctr_pipe
       end
     end
   end
+
+  // Row of the last write, for the forward check
+  logic [ROW_W-1:0] wr_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (c_we) wr_row_r <= c_row_r;
+  end
+
+  a_same_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid_r |-> c_same_row_r == (wr_row_r == c_row_r))
+  else $error("registered forward compare differs from the rows");
 
   // Every copy for the write-back queue is the entry's newest image, and a served change
   // never lands on a clean entry, so a FLUSH that cleared dirty cannot miss an increment

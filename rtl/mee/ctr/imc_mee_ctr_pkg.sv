@@ -7,6 +7,7 @@ package imc_mee_ctr_pkg;
   localparam int unsigned WAYS = 4;
   localparam int unsigned WAY_W = 2;
   localparam int unsigned MAX_ROW_W = 9;
+  localparam int unsigned MAX_SET_W = MAX_ROW_W - WAY_W;
   localparam int unsigned MAX_MSHR_W = 5;
   localparam int unsigned JOBS = 8;
   localparam int unsigned JOB_W = 3;
@@ -54,6 +55,7 @@ package imc_mee_ctr_pkg;
     node_ctr_t nonce;
     logic top;
     logic [MAX_ROW_W-1:0] row;
+    logic [MAX_SET_W-1:0] set;
   } pipe_op_t;
 
   // Outcome of an operation in the decision stage, for the walks
@@ -93,9 +95,27 @@ package imc_mee_ctr_pkg;
     return {bases[node.level] + LINE_ADDR_W'(node.index), 6'b0};
   endfunction
 
-  // Index of a leaf's ancestor at a level
+  // Index of a leaf's ancestor at a level, as a choice of fixed shifts
   function automatic page_t path_index(page_t page, level_t level);
-    return page >> (5'({level, 1'b0}) + 5'(level));
+    page_t index;
+    index = page;
+    for (int step = 1; step <= MAX_LEVELS; step++) begin
+      if (level == level_t'(step)) index = page >> (3 * step);
+    end
+    return index;
+  endfunction
+
+  // Set of a leaf's ancestor, picked from fixed shifts of the page, so that it is known soon
+  // after the level
+  function automatic logic [MAX_SET_W-1:0] path_set(page_t page, level_t level);
+    logic [MAX_SET_W-1:0] set;
+    set = '0;
+    for (int step = 0; step <= MAX_LEVELS; step++) begin
+      if (level == level_t'(step)) begin
+        set = MAX_SET_W'(node_set({level_t'(step), path_index(page, level_t'(step))}, MAX_SET_W));
+      end
+    end
+    return set;
   endfunction
 
 endpackage

@@ -69,6 +69,10 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] free_way;
   logic [WAY_W-1:0] start_way;
   logic tag_we;
+  logic same_set;
+  logic [WAYS-1:0] updated_valid;
+  logic [WAYS-1:0] updated_dirty;
+  logic [WAYS-1:0] updated_walk_pin;
   logic [WAYS-1:0] read_valid;
   logic [WAYS-1:0] read_dirty;
   logic [WAYS-1:0] read_walk_pin;
@@ -99,26 +103,40 @@ module imc_mee_ctr_tags
   // is known when the read goes
   assign row_nodes = tag_forward_r ? tag_wr_row_r : ram_row;
 
+  // Decision stage's copy of its set, with its updates applied
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      logic [ROW_W-1:0] row;
+      row = {i_set, WAY_W'(way)};
+      updated_valid[way] = set_valid_r[way];
+      updated_dirty[way] = set_dirty_r[way];
+      updated_walk_pin[way] = set_walk_pin_r[way];
+      if (i_install && i_install_way == WAY_W'(way)) begin
+        updated_valid[way] = 1'b1;
+        updated_dirty[way] = 1'b0;
+      end
+      if (i_clear_dirty && i_clear_dirty_row == row) updated_dirty[way] = 1'b0;
+      if (i_set_dirty && i_set_dirty_row == row) updated_dirty[way] = 1'b1;
+      if (i_walk_pin && i_walk_pin_row == row) updated_walk_pin[way] = 1'b1;
+    end
+  end
+
   // State of the set read in the first stage, with this cycle's updates applied, so the
-  // decision stage starts from registers
+  // decision stage starts from registers. Every update lies in the decision stage's set, so the
+  // late read set only picks between that stage's updated copy and the stored state.
+  assign same_set = i_valid && i_set == i_rd_set;
+
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       logic [ROW_W-1:0] row;
       row = {i_rd_set, WAY_W'(way)};
-      read_valid[way] = valid_r[row];
-      read_dirty[way] = dirty_r[row];
-      read_walk_pin[way] = walk_pin_r[row];
-      if (i_install && i_set == i_rd_set && i_install_way == WAY_W'(way)) begin
-        read_valid[way] = 1'b1;
-        read_dirty[way] = 1'b0;
-      end
-      if (i_clear_dirty && i_clear_dirty_row == row) read_dirty[way] = 1'b0;
-      if (i_set_dirty && i_set_dirty_row == row) read_dirty[way] = 1'b1;
+      read_valid[way] = same_set ? updated_valid[way] : valid_r[row];
+      read_dirty[way] = same_set ? updated_dirty[way] : dirty_r[row];
+      read_walk_pin[way] = same_set ? updated_walk_pin[way] : walk_pin_r[row];
       if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
-      else if (i_walk_pin && i_walk_pin_row == row) read_walk_pin[way] = 1'b1;
     end
     read_start_way = next_way_r[i_rd_set];
-    if (i_install && i_set == i_rd_set) read_start_way = i_install_way + 1'b1;
+    if (i_install && same_set) read_start_way = i_install_way + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin

@@ -111,6 +111,7 @@ module imc_mee_ctr_walk
   logic token_r;
   logic [JOB_W-1:0] token_job_r;
   logic [JOB_W-1:0] token_next_r;
+  page_t token_page_r;
   logic [PATH_NODES-1:0] cached_r;
   logic holder_busy;
   logic step_done;
@@ -125,12 +126,15 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] pick_job_r;
   logic token_grant;
   logic token_release;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_ok;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_bad;
   logic [JOBS-1:0] accept_bad;
   logic [JOBS-1:0] accept_ok;
   logic [JOBS-1:0] accept_skip;
   logic fail_found;
   logic [JOB_W-1:0] fail_job;
   logic install_found;
+  logic [JOBS-1:0][MAX_SET_W-1:0] job_set;
   logic [JOB_W-1:0] install_job;
   logic replay_found;
   logic [JOB_W-1:0] replay_job;
@@ -166,13 +170,10 @@ module imc_mee_ctr_walk
         o_free_job = JOB_W'(job);
       end
     end
-    free_waiters = '0;
+    free_waiters = (WAITER_W + 1)'($countones(~waiter_valid_r));
     free_waiter  = '0;
     for (int waiter = WAITERS - 1; waiter >= 0; waiter--) begin
-      if (!waiter_valid_r[waiter]) begin
-        free_waiters = free_waiters + 1'b1;
-        free_waiter  = WAITER_W'(waiter);
-      end
+      if (!waiter_valid_r[waiter]) free_waiter = WAITER_W'(waiter);
     end
   end
 
@@ -234,26 +235,37 @@ module imc_mee_ctr_walk
     o_walk_op.kind = (state == J_STEP || state == J_STEP_CHILD) ? PK_STEP : PK_PROBE;
     o_walk_op.job = token_job_r;
     o_walk_op.node.level = level;
-    o_walk_op.node.index = path_index(page_r[token_job_r], level);
-    o_walk_op.child = ROOT_IDX_W'(path_index(page_r[token_job_r], level - 1'b1));
+    o_walk_op.node.index = path_index(token_page_r, level);
+    o_walk_op.child = ROOT_IDX_W'(path_index(token_page_r, level - 1'b1));
     o_walk_op.pin = (state == J_PIN_TOP || state == J_PIN_CHILD);
     o_walk_op.alloc = (state == J_PROBE && (!pass_dirty_r[token_job_r] || level == '0))
                       || state == J_GET || state == J_PIN_CHILD;
     o_walk_op.top = (state == J_STEP);
+    o_walk_op.set = path_set(token_page_r, level);
+  end
+
+  // Verdicts of every node of every walk, ready before the level picks one
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      for (int node = 0; node < PATH_NODES; node++) begin
+        logic [MSHR_W-1:0] mshr;
+        mshr = mshr_r[job][node];
+        node_ok[job][node] = fetch_r[job][node] && i_resolved[mshr] && !i_read_error[mshr]
+                             && i_match[mshr];
+        node_bad[job][node] = fetch_r[job][node] && i_resolved[mshr]
+                              && (i_read_error[mshr] || !i_match[mshr]);
+      end
+    end
   end
 
   // Verdicts of the next node down each fetching walk
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
-      logic [MSHR_W-1:0] mshr;
       level_t level;
       level = level_r[job];
-      mshr = mshr_r[job][level];
       accept_skip[job] = state_r[job] == J_FETCH && !fetch_r[job][level];
-      accept_bad[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
-                        && (i_read_error[mshr] || !i_match[mshr]);
-      accept_ok[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
-                       && !i_read_error[mshr] && i_match[mshr] && !inflight_r[job];
+      accept_bad[job] = state_r[job] == J_FETCH && node_bad[job][level];
+      accept_ok[job] = state_r[job] == J_FETCH && node_ok[job][level] && !inflight_r[job];
     end
   end
 
@@ -311,6 +323,14 @@ module imc_mee_ctr_walk
     o_install_op.node.index = path_index(page_r[install_job], level);
     o_install_op.mshr = MAX_MSHR_W'(mshr_r[install_job][level]);
     o_install_op.nonce = pc_r[install_job][level];
+    o_install_op.set = job_set[install_job];
+  end
+
+  // Set of every walk's node, ready before the pick
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      job_set[job] = path_set(page_r[job], level_r[job]);
+    end
   end
 
   // Replays of waiting requests, one walk after another. The next replay is picked a cycle
@@ -386,6 +406,7 @@ module imc_mee_ctr_walk
       if (token_grant) begin
         token_r <= 1'b1;
         token_job_r <= pick_job_r;
+        token_page_r <= page_r[pick_job_r];
         token_next_r <= pick_job_r + 1'b1;
         state_r[pick_job_r] <= J_PROBE;
         level_r[pick_job_r] <= '0;
@@ -623,6 +644,10 @@ module imc_mee_ctr_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid |-> o_walk_op.node.level <= tree_top + 1'b1)
   else $error("walk above the root");
+  a_token_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> token_page_r == page_r[token_job_r])
+  else $error("page copy of the token holder differs from its walk");
   a_token_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_mine && (res_r.kind == PK_PROBE || res_r.kind == PK_STEP) |-> token_r
