@@ -97,6 +97,8 @@ module imc_mee_ctr_mshr
   logic [MSHR_W-1:0] aes_idx;
   logic [MSHRS-1:0] drained;
   logic [MSHRS-1:0] mask_ready;
+  logic [MSHRS-1:0] read_ready;
+  addr_t [MSHRS-1:0] node_address;
 
   assign o_resolved = done_r & (error_r | checked_r);
   assign o_read_error = error_r;
@@ -104,6 +106,31 @@ module imc_mee_ctr_mshr
   assign o_busy = |valid_r;
 
   assign mask_ready = valid_r & ~released_r & done_r & ~error_r & ~mask_sent_r;
+  assign read_ready = valid_r & ~sent_r & ~released_r;
+
+  // Lowest request, by a tree of pairs; the top bit tells whether there is one
+  function automatic logic [MSHR_W:0] lowest(logic [MSHRS-1:0] request);
+    logic [MSHRS-1:0] found;
+    logic [MSHRS-1:0][MSHR_W-1:0] index;
+    found = request;
+    index = '0;
+    for (int level = 0; level < MSHR_W; level++) begin
+      for (int node = 0; node < (MSHRS >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | MSHR_W'(1 << level);
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // First request in turn from a start: the lowest one at or above the start, else the lowest
+  function automatic logic [MSHR_W:0] in_turn(logic [MSHRS-1:0] request, logic [MSHR_W-1:0] start);
+    logic [MSHRS-1:0] upper;
+    logic [ MSHR_W:0] upper_pick;
+    for (int idx = 0; idx < MSHRS; idx++) upper[idx] = request[idx] && MSHR_W'(idx) >= start;
+    upper_pick = lowest(upper);
+    return upper_pick[MSHR_W] ? upper_pick : lowest(request);
+  endfunction
 
   // Free MSHRs
   always_comb begin
@@ -131,15 +158,7 @@ module imc_mee_ctr_mshr
 
   // Next read in turn; a stalled request keeps its MSHR
   always_comb begin
-    read_found = 1'b0;
-    read_idx   = '0;
-    for (int step = MSHRS - 1; step >= 0; step--) begin
-      if (valid_r[MSHR_W'(read_next_r + step)] && !sent_r[MSHR_W'(read_next_r + step)]
-          && !released_r[MSHR_W'(read_next_r + step)]) begin
-        read_found = 1'b1;
-        read_idx   = MSHR_W'(read_next_r + step);
-      end
-    end
+    {read_found, read_idx} = in_turn(read_ready, read_next_r);
     if (read_hold_r) begin
       read_found = 1'b1;
       read_idx   = read_hold_idx_r;
@@ -150,18 +169,16 @@ module imc_mee_ctr_mshr
   assign o_dn_rd_valid = read_found && !i_wb_cam_hit;
   assign o_dn_rd.tag   = REQ_TAG_W'(read_idx);
   assign o_dn_rd.kind  = DN_NODE;
-  assign o_dn_rd.addr  = node_addr(i_cfg, node_r[read_idx]);
+  assign o_dn_rd.addr  = node_address[read_idx];
+
+  // Address of every MSHR's node, ready before the pick
+  always_comb begin
+    for (int idx = 0; idx < MSHRS; idx++) node_address[idx] = node_addr(i_cfg, node_r[idx]);
+  end
 
   // Next mask request in turn; a stalled request keeps its MSHR
   always_comb begin
-    mask_found = 1'b0;
-    mask_idx   = '0;
-    for (int step = MSHRS - 1; step >= 0; step--) begin
-      if (mask_ready[MSHR_W'(mask_next_r+step)]) begin
-        mask_found = 1'b1;
-        mask_idx   = MSHR_W'(mask_next_r + step);
-      end
-    end
+    {mask_found, mask_idx} = in_turn(mask_ready, mask_next_r);
     if (mask_hold_r) begin
       mask_found = 1'b1;
       mask_idx   = mask_hold_idx_r;

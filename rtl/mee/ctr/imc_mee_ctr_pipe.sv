@@ -533,7 +533,7 @@ module imc_mee_ctr_pipe
   always_comb begin
     c_new_leaf = c_leaf;
     if (c_client_r.leaf_port) begin
-      c_new_leaf.major  = c_leaf.major + 1'b1;
+      c_new_leaf.major  = MAJOR_W'(count_up(COUNTER_W'(c_leaf.major)));
       c_new_leaf.minors = '0;
     end else begin
       c_new_leaf.minors[c_client_r.line] = c_minor + 1'b1;
@@ -544,7 +544,9 @@ module imc_mee_ctr_pipe
   // as its nonce with its body unchanged
   always_comb begin
     c_new_node = c_body;
-    if (c_top_r) c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
+    if (c_top_r) begin
+      c_new_node[c_child_r[2:0]] = NODE_CTR_W'(count_up(COUNTER_W'(c_body[c_child_r[2:0]])));
+    end
   end
 
   assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_child_r[2:0]];

@@ -80,6 +80,21 @@ package imc_mee_ctr_pkg;
     logic want_dirty;
   } pipe_result_t;
 
+  // Counter plus one. The carries come from a tree of prefix ANDs, because synthesis builds
+  // the adder of a plain increment as a slow chain here.
+  localparam int unsigned COUNTER_W = 64;
+
+  function automatic logic [COUNTER_W-1:0] count_up(logic [COUNTER_W-1:0] value);
+    logic [COUNTER_W-1:0] ones;
+    ones = value;
+    for (int span = 1; span < COUNTER_W; span = 2 * span) begin
+      for (int position = COUNTER_W - 1; position >= span; position--) begin
+        ones[position] = ones[position] && ones[position-span];
+      end
+    end
+    return value ^ {ones[COUNTER_W-2:0], 1'b1};
+  endfunction
+
   // Set of a node: the low index bits, spread by level
   function automatic logic [MAX_ROW_W-1:0] node_set(node_id_t node, int unsigned set_w);
     logic [MAX_ROW_W-1:0] spread;
@@ -87,12 +102,29 @@ package imc_mee_ctr_pkg;
     return (MAX_ROW_W'(node.index) ^ spread) & MAX_ROW_W'((1 << set_w) - 1);
   endfunction
 
+  // Sum of two line addresses, its carries from a tree of prefix terms. Synthesis would share
+  // a plain adder between the selected inputs of a multiplexer and so put it after the select.
+  function automatic line_addr_t line_sum(line_addr_t left, line_addr_t right);
+    line_addr_t carry_out;
+    line_addr_t carry_pass;
+    carry_out  = left & right;
+    carry_pass = left ^ right;
+    for (int span = 1; span < LINE_ADDR_W; span = 2 * span) begin
+      for (int position = LINE_ADDR_W - 1; position >= span; position--) begin
+        carry_out[position]  = carry_out[position]
+                               || (carry_pass[position] && carry_out[position-span]);
+        carry_pass[position] = carry_pass[position] && carry_pass[position-span];
+      end
+    end
+    return (left ^ right) ^ {carry_out[LINE_ADDR_W-2:0], 1'b0};
+  endfunction
+
   // Byte address of a node. The bases of every level sit in one array of eight, so that the
   // level never reads past its end.
   function automatic addr_t node_addr(mee_cfg_t cfg, node_id_t node);
     logic [MAX_LEVELS:0][LINE_ADDR_W-1:0] bases;
     bases = {cfg.level_base, cfg.ctr_base};
-    return {bases[node.level] + LINE_ADDR_W'(node.index), 6'b0};
+    return {line_sum(bases[node.level], LINE_ADDR_W'(node.index)), 6'b0};
   endfunction
 
   // Index of a leaf's ancestor at a level, as a choice of fixed shifts

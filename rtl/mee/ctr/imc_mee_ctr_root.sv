@@ -2,6 +2,7 @@
 
 module imc_mee_ctr_root
   import imc_mee_pkg::*;
+  import imc_mee_ctr_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -20,7 +21,7 @@ module imc_mee_ctr_root
 
   assign o_root = root_r;
   assign o_value = root_r[i_idx];
-  assign o_inc_value = root_r[i_idx] + 1'b1;
+  assign o_inc_value = NODE_CTR_W'(count_up(COUNTER_W'(o_value)));
 
   // Counters
   always_ff @(posedge i_clk) begin

@@ -70,6 +70,10 @@ module imc_mee_ctr_tags
   logic [WAY_W-1:0] start_way;
   logic tag_we;
   logic same_set;
+  logic [SETS-1:0] read_pick;
+  logic [WAYS-1:0] stored_valid;
+  logic [WAYS-1:0] stored_dirty;
+  logic [WAYS-1:0] stored_walk_pin;
   logic [WAYS-1:0] updated_valid;
   logic [WAYS-1:0] updated_dirty;
   logic [WAYS-1:0] updated_walk_pin;
@@ -126,13 +130,32 @@ module imc_mee_ctr_tags
   // late read set only picks between that stage's updated copy and the stored state.
   assign same_set = i_valid && i_set == i_rd_set;
 
+  // Select the stored state through a decoded set, so that each bit of the late set drives a
+  // few decoder gates rather than every multiplexer
+  always_comb begin
+    for (int set = 0; set < SETS; set++) read_pick[set] = (i_rd_set == SET_W'(set));
+  end
+
+  always_comb begin
+    stored_valid = '0;
+    stored_dirty = '0;
+    stored_walk_pin = '0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        logic [ROW_W-1:0] row;
+        row = {SET_W'(set), WAY_W'(way)};
+        stored_valid[way] = stored_valid[way] || (read_pick[set] && valid_r[row]);
+        stored_dirty[way] = stored_dirty[way] || (read_pick[set] && dirty_r[row]);
+        stored_walk_pin[way] = stored_walk_pin[way] || (read_pick[set] && walk_pin_r[row]);
+      end
+    end
+  end
+
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      logic [ROW_W-1:0] row;
-      row = {i_rd_set, WAY_W'(way)};
-      read_valid[way] = same_set ? updated_valid[way] : valid_r[row];
-      read_dirty[way] = same_set ? updated_dirty[way] : dirty_r[row];
-      read_walk_pin[way] = same_set ? updated_walk_pin[way] : walk_pin_r[row];
+      read_valid[way] = same_set ? updated_valid[way] : stored_valid[way];
+      read_dirty[way] = same_set ? updated_dirty[way] : stored_dirty[way];
+      read_walk_pin[way] = same_set ? updated_walk_pin[way] : stored_walk_pin[way];
       if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
     end
     read_start_way = next_way_r[i_rd_set];

@@ -112,6 +112,12 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] token_job_r;
   logic [JOB_W-1:0] token_next_r;
   page_t token_page_r;
+  logic [JOBS-1:0] token_onehot_r;
+  job_state_e holder_state;
+  level_t holder_level;
+  level_t holder_top;
+  logic holder_inflight;
+  logic holder_pass_dirty;
   logic [PATH_NODES-1:0] cached_r;
   logic holder_busy;
   logic step_done;
@@ -128,6 +134,9 @@ module imc_mee_ctr_walk
   logic token_release;
   logic [JOBS-1:0][PATH_NODES-1:0] node_ok;
   logic [JOBS-1:0][PATH_NODES-1:0] node_bad;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_read_error;
+  logic [JOBS-1:0] job_read_error;
+  addr_t [JOBS-1:0] job_addr;
   logic [JOBS-1:0] accept_bad;
   logic [JOBS-1:0] accept_ok;
   logic [JOBS-1:0] accept_skip;
@@ -136,6 +145,7 @@ module imc_mee_ctr_walk
   logic install_found;
   logic [JOBS-1:0][MAX_SET_W-1:0] job_set;
   logic [JOB_W-1:0] install_job;
+  logic [JOBS-1:0] replay_ready;
   logic replay_found;
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
@@ -222,15 +232,35 @@ module imc_mee_ctr_walk
   assign token_grant = !token_r && pick_valid_r && state_r[pick_job_r] == J_TOKEN && !i_path_busy
                        && i_mshr_free_count > COUNT_W'(tree_top);
 
+  // Registers of the token holder, picked through a one-hot copy of its number
+  always_comb begin
+    logic [$bits(job_state_e)-1:0] state_bits;
+    state_bits = '0;
+    holder_level = '0;
+    holder_top = '0;
+    holder_inflight = 1'b0;
+    holder_pass_dirty = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (token_onehot_r[job]) begin
+        state_bits = state_bits | state_r[job];
+        holder_level = holder_level | level_r[job];
+        holder_top = holder_top | top_r[job];
+        holder_inflight = holder_inflight || inflight_r[job];
+        holder_pass_dirty = holder_pass_dirty || pass_dirty_r[job];
+      end
+    end
+    holder_state = job_state_e'(state_bits);
+  end
+
   // Probe and step operations of the token holder
   always_comb begin
     job_state_e state;
     level_t level;
-    state = state_r[token_job_r];
-    level = (state == J_PIN_TOP || state == J_STEP) ? top_r[token_job_r] : level_r[token_job_r];
+    state = holder_state;
+    level = (state == J_PIN_TOP || state == J_STEP) ? holder_top : holder_level;
     holder_busy = state == J_PROBE || state == J_GET || state == J_PIN_TOP || state == J_PIN_CHILD
                   || state == J_STEP || state == J_STEP_CHILD;
-    o_walk_valid = token_r && !inflight_r[token_job_r] && holder_busy;
+    o_walk_valid = token_r && !holder_inflight && holder_busy;
     o_walk_op = '0;
     o_walk_op.kind = (state == J_STEP || state == J_STEP_CHILD) ? PK_STEP : PK_PROBE;
     o_walk_op.job = token_job_r;
@@ -238,7 +268,7 @@ module imc_mee_ctr_walk
     o_walk_op.node.index = path_index(token_page_r, level);
     o_walk_op.child = ROOT_IDX_W'(path_index(token_page_r, level - 1'b1));
     o_walk_op.pin = (state == J_PIN_TOP || state == J_PIN_CHILD);
-    o_walk_op.alloc = (state == J_PROBE && (!pass_dirty_r[token_job_r] || level == '0))
+    o_walk_op.alloc = (state == J_PROBE && (!holder_pass_dirty || level == '0))
                       || state == J_GET || state == J_PIN_CHILD;
     o_walk_op.top = (state == J_STEP);
     o_walk_op.set = path_set(token_page_r, level);
@@ -250,6 +280,7 @@ module imc_mee_ctr_walk
       for (int node = 0; node < PATH_NODES; node++) begin
         logic [MSHR_W-1:0] mshr;
         mshr = mshr_r[job][node];
+        node_read_error[job][node] = i_read_error[mshr];
         node_ok[job][node] = fetch_r[job][node] && i_resolved[mshr] && !i_read_error[mshr]
                              && i_match[mshr];
         node_bad[job][node] = fetch_r[job][node] && i_resolved[mshr]
@@ -281,15 +312,23 @@ module imc_mee_ctr_walk
     end
   end
 
+  // Address and read error of every walk's next node, ready before the failure pick
   always_comb begin
-    logic [MSHR_W-1:0] mshr;
+    for (int job = 0; job < JOBS; job++) begin
+      level_t level;
+      level = level_r[job];
+      job_addr[job] = node_addr(i_cfg, {level, path_index(page_r[job], level)});
+      job_read_error[job] = node_read_error[job][level];
+    end
+  end
+
+  always_comb begin
     level_t level;
     level = level_r[fail_job];
-    mshr = mshr_r[fail_job][level];
     o_err_rd = '0;
     o_err_rd.valid = fail_found;
-    o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
-    o_err_rd.addr = node_addr(i_cfg, {level, path_index(page_r[fail_job], level)});
+    o_err_rd.kind = job_read_error[fail_job] ? ERR_READ : ERR_NODE_TAG;
+    o_err_rd.addr = job_addr[fail_job];
     o_release_job = fail_job;
     // Nodes above the failed one are installed already and their MSHRs may serve other walks
     o_release = '0;
@@ -335,14 +374,23 @@ module imc_mee_ctr_walk
 
   // Replays of waiting requests, one walk after another. The next replay is picked a cycle
   // ahead into a register, and offered while its walk still waits to replay.
+  // Leave the registered pick out whenever there is one. The next pick is taken only while
+  // none is offered, and then the registered walk cannot replay anyway, or when the offered one
+  // goes; so the pick comes from registers, and the late grant just enables them.
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      replay_ready[job] = (state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
+                          && !inflight_r[job] && !(replay_valid_r && replay_job_r == JOB_W'(job));
+    end
+  end
+
   always_comb begin
     replay_found = 1'b0;
     replay_job   = '0;
     for (int step = JOBS - 1; step >= 0; step--) begin
       logic [JOB_W-1:0] job;
       job = replay_next_r + JOB_W'(step);
-      if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
-          && !inflight_r[job] && !(o_replay_valid && i_replay_grant && replay_job_r == job)) begin
+      if (replay_ready[job]) begin
         replay_found = 1'b1;
         replay_job   = job;
       end
@@ -406,6 +454,7 @@ module imc_mee_ctr_walk
       if (token_grant) begin
         token_r <= 1'b1;
         token_job_r <= pick_job_r;
+        token_onehot_r <= JOBS'(1) << pick_job_r;
         token_page_r <= page_r[pick_job_r];
         token_next_r <= pick_job_r + 1'b1;
         state_r[pick_job_r] <= J_PROBE;
@@ -521,8 +570,7 @@ module imc_mee_ctr_walk
       end
       if (fail_found) begin
         state_r[fail_job] <= J_FAIL;
-        fail_status_r[fail_job] <= i_read_error[mshr_r[fail_job][level_r[fail_job]]]
-                                   ? CTR_FAIL_READ : CTR_FAIL_TAG;
+        fail_status_r[fail_job] <= job_read_error[fail_job] ? CTR_FAIL_READ : CTR_FAIL_TAG;
       end
 
       // Replays
@@ -644,6 +692,10 @@ module imc_mee_ctr_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid |-> o_walk_op.node.level <= tree_top + 1'b1)
   else $error("walk above the root");
+  a_token_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    token_r |-> token_onehot_r == JOBS'(1) << token_job_r)
+  else $error("one-hot copy of the token holder differs from its number");
   a_token_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid |-> token_page_r == page_r[token_job_r])

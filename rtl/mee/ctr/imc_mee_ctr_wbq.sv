@@ -74,6 +74,7 @@ module imc_mee_ctr_wbq
   logic [WB_W-1:0] mask_slot;
   logic b_hit;
   logic [WB_W-1:0] b_slot;
+  addr_t [WB_SLOTS-1:0] slot_addr;
 
   assign o_space = (state_r[tail_r] == SLOT_FREE);
   assign o_alloc_slot = tail_r;
@@ -179,12 +180,17 @@ module imc_mee_ctr_wbq
   assign o_dn_wr.strb  = '1;
   assign o_dn_wr.mask  = mask_r[out_slot_r];
 
+  // Address of every slot's node, ready before the response picks one
+  always_comb begin
+    for (int slot = 0; slot < WB_SLOTS; slot++) slot_addr[slot] = node_addr(i_cfg, node_r[slot]);
+  end
+
   // Write-back errors. A write-back held back by lockdown fails a FLUSH but is not reported.
   always_comb begin
     o_err_wr = '0;
     o_err_wr.valid = b_hit && i_dn_b.error;
     o_err_wr.kind = ERR_WRITE;
-    o_err_wr.addr = node_addr(i_cfg, node_r[b_slot]);
+    o_err_wr.addr = slot_addr[b_slot];
   end
 
   assign o_flush_error = b_hit && (i_dn_b.error || i_dn_b.unsent) && flush_r[b_slot];
