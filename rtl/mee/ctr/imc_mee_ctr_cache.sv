@@ -112,8 +112,7 @@ module imc_mee_ctr_cache
   logic [JOB_W-1:0] arrive_job;
   level_t arrive_level;
   node_body_t arrive_body;
-  logic [JOB_W-1:0] pc_job;
-  level_t pc_level;
+  logic [JOBS-1:0][PATH_NODES-1:0] pc_pick;
   node_ctr_t pc;
   logic pc_valid;
   logic [MSHRS-1:0] resolved;
@@ -254,8 +253,7 @@ module imc_mee_ctr_cache
     .i_arrive_job(arrive_job),
     .i_arrive_level(arrive_level),
     .i_arrive_body(arrive_body),
-    .i_pc_job(pc_job),
-    .i_pc_level(pc_level),
+    .i_pc_pick(pc_pick),
     .o_pc(pc),
     .o_pc_valid(pc_valid),
     .i_mshr_free_count(mshr_free_count),
@@ -306,8 +304,7 @@ module imc_mee_ctr_cache
     .o_arrive_job(arrive_job),
     .o_arrive_level(arrive_level),
     .o_arrive_body(arrive_body),
-    .o_pc_job(pc_job),
-    .o_pc_level(pc_level),
+    .o_pc_pick(pc_pick),
     .i_pc(pc),
     .i_pc_valid(pc_valid),
     .o_aes_valid(fill_aes_valid),

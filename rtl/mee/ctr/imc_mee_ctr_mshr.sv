@@ -39,8 +39,7 @@ module imc_mee_ctr_mshr
   output node_body_t o_arrive_body,
 
   // Tag masks, requested once the node and its parent's counter are known
-  output logic [JOB_W-1:0] o_pc_job,
-  output level_t o_pc_level,
+  output logic [JOBS-1:0][PATH_NODES-1:0] o_pc_pick,
   input node_ctr_t i_pc,
   input logic i_pc_valid,
   output logic o_aes_valid,
@@ -98,7 +97,8 @@ module imc_mee_ctr_mshr
   logic [MSHRS-1:0] drained;
   logic [MSHRS-1:0] mask_ready;
   logic [MSHRS-1:0] read_ready;
-  addr_t [MSHRS-1:0] node_address;
+  logic [MSHRS-1:0] mask_pick;
+  addr_t [MSHRS-1:0] addr_r;
 
   assign o_resolved = done_r & (error_r | checked_r);
   assign o_read_error = error_r;
@@ -123,6 +123,16 @@ module imc_mee_ctr_mshr
     return {found[0], index[0]};
   endfunction
 
+  // Lowest request as a one-hot vector, from a tree of prefix ORs
+  function automatic logic [MSHRS-1:0] lowest_onehot(logic [MSHRS-1:0] request);
+    logic [MSHRS-1:0] seen;
+    seen = request;
+    for (int span = 1; span < MSHRS; span = 2 * span) begin
+      for (int idx = MSHRS - 1; idx >= span; idx--) seen[idx] = seen[idx] || seen[idx-span];
+    end
+    return request & ~{seen[MSHRS-2:0], 1'b0};
+  endfunction
+
   // First request in turn from a start: the lowest one at or above the start, else the lowest
   function automatic logic [MSHR_W:0] in_turn(logic [MSHRS-1:0] request, logic [MSHR_W-1:0] start);
     logic [MSHRS-1:0] upper;
@@ -132,15 +142,12 @@ module imc_mee_ctr_mshr
     return upper_pick[MSHR_W] ? upper_pick : lowest(request);
   endfunction
 
-  // Free MSHRs
+  // Free MSHRs, counted by a tree of adders
   always_comb begin
-    o_free_count = '0;
+    o_free_count = COUNT_W'($countones(~valid_r));
     o_free_idx   = '0;
     for (int idx = MSHRS - 1; idx >= 0; idx--) begin
-      if (!valid_r[idx]) begin
-        o_free_count = o_free_count + 1'b1;
-        o_free_idx   = MSHR_W'(idx);
-      end
+      if (!valid_r[idx]) o_free_idx = MSHR_W'(idx);
     end
   end
 
@@ -169,12 +176,7 @@ module imc_mee_ctr_mshr
   assign o_dn_rd_valid = read_found && !i_wb_cam_hit;
   assign o_dn_rd.tag   = REQ_TAG_W'(read_idx);
   assign o_dn_rd.kind  = DN_NODE;
-  assign o_dn_rd.addr  = node_address[read_idx];
-
-  // Address of every MSHR's node, ready before the pick
-  always_comb begin
-    for (int idx = 0; idx < MSHRS; idx++) node_address[idx] = node_addr(i_cfg, node_r[idx]);
-  end
+  assign o_dn_rd.addr  = addr_r[read_idx];
 
   // Next mask request in turn; a stalled request keeps its MSHR
   always_comb begin
@@ -185,8 +187,31 @@ module imc_mee_ctr_mshr
     end
   end
 
-  assign o_pc_job = job_r[mask_idx];
-  assign o_pc_level = node_r[mask_idx].level;
+  // One-hot copy of the mask pick, which selects the parent counter in the walks without a
+  // decoder after the pick
+  always_comb begin
+    logic [MSHRS-1:0] upper;
+    for (int idx = 0; idx < MSHRS; idx++) begin
+      upper[idx] = mask_ready[idx] && MSHR_W'(idx) >= mask_next_r;
+    end
+    mask_pick = (|upper) ? lowest_onehot(upper) : lowest_onehot(mask_ready);
+    if (mask_hold_r) mask_pick = MSHRS'(1) << mask_hold_idx_r;
+  end
+
+  always_comb begin
+    o_pc_pick = '0;
+    for (int idx = 0; idx < MSHRS; idx++) begin
+      for (int job = 0; job < JOBS; job++) begin
+        for (int level = 0; level < PATH_NODES; level++) begin
+          if (mask_pick[idx] && job_r[idx] == JOB_W'(job)
+              && node_r[idx].level == level_t'(level)) begin
+            o_pc_pick[job][level] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   assign o_aes_valid = mask_found && i_pc_valid;
 
   always_comb begin
@@ -296,9 +321,12 @@ module imc_mee_ctr_mshr
   always_ff @(posedge i_clk) begin
     read_hold_idx_r <= read_idx;
     mask_hold_idx_r <= mask_idx;
+    // Work out the address when the node is taken. The region registers change only while the
+    // engine is idle, so it holds for as long as the MSHR does.
     if (i_alloc) begin
       node_r[o_free_idx] <= i_alloc_node;
       job_r[o_free_idx]  <= i_alloc_job;
+      addr_r[o_free_idx] <= node_addr(i_cfg, i_alloc_node);
     end
     if (rsp_hit) hash_r[rsp_idx] <= rsp_hash;
   end
@@ -361,6 +389,23 @@ module imc_mee_ctr_mshr
   a_no_twin_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !alloc_twin)
   else $error("node fetched twice");
+
+  // Addresses taken at allocation, against the configuration of every cycle
+  logic [MSHRS-1:0] addr_stale;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHRS; idx++) begin
+      addr_stale[idx] = valid_r[idx] && addr_r[idx] != node_addr(i_cfg, node_r[idx]);
+    end
+  end
+
+  a_addr_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_stale == '0)
+  else $error("node address of an MSHR differs from its node under the configuration");
+  a_mask_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mask_pick == (mask_found ? MSHRS'(1) << mask_idx : '0))
+  else $error("one-hot mask pick differs from the pick");
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && o_aes_valid && !i_aes_grant |=> o_aes_valid)

@@ -10,7 +10,9 @@ module imc_mee_ctr_pipe
   localparam int unsigned SET_W = $clog2(SETS),
   localparam int unsigned ROW_W = SET_W + WAY_W,
   localparam int unsigned MSHR_W = $clog2(MSHRS),
-  localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
+  localparam int unsigned COUNT_W = $clog2(MSHRS + 1),
+  localparam int unsigned FORWARD_COPIES = 8,
+  localparam int unsigned FORWARD_SLICE = (ENTRY_W + FORWARD_COPIES - 1) / FORWARD_COPIES
 ) (
   input logic   i_clk,
   input logic   i_rst_n,
@@ -161,7 +163,7 @@ module imc_mee_ctr_pipe
   logic c_wb_r;
   logic [WB_W-1:0] c_wb_slot_r;
   logic c_root_r;
-  logic c_same_row_r;
+  logic [FORWARD_COPIES-1:0] c_forward_r;
   logic [ENTRY_W-1:0] ram_rdata;
   logic [ENTRY_W-1:0] c_entry;
   node_body_t c_body;
@@ -472,11 +474,6 @@ module imc_mee_ctr_pipe
     end
   end
 
-  // Compare the rows a cycle early for the write forward. The last stage keeps its row while
-  // the decision stage is empty.
-  always_ff @(posedge i_clk) begin
-    c_same_row_r <= !b_valid_r || b_row == c_row_r;
-  end
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
@@ -507,8 +504,23 @@ module imc_mee_ctr_pipe
     .i_wdata(c_wdata)
   );
 
-  // Take the row written last cycle, which the read of that cycle missed
-  assign c_entry = (wr_valid_r && c_same_row_r) ? wr_data_r : ram_rdata;
+  // Take the row written last cycle, which the read of that cycle missed. The choice is made a
+  // cycle early, as the last stage keeps its row while the decision stage is empty, and is held
+  // in copies that each steer a slice of the entry, to keep the select's load small.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_forward_r <= '0;
+    end else begin
+      c_forward_r <= {FORWARD_COPIES{c_we && (!b_valid_r || b_row == c_row_r)}};
+    end
+  end
+
+  always_comb begin
+    for (int position = 0; position < ENTRY_W; position++) begin
+      c_entry[position] = c_forward_r[position/FORWARD_SLICE] ? wr_data_r[position]
+                                                              : ram_rdata[position];
+    end
+  end
   assign c_body = c_entry[BODY_W-1:0];
   assign c_leaf = c_entry[BODY_W-1:0];
   assign c_nonce = c_entry[ENTRY_W-1:BODY_W];
@@ -772,7 +784,7 @@ module imc_mee_ctr_pipe
 
   a_same_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_valid_r |-> c_same_row_r == (wr_row_r == c_row_r))
+    c_forward_r == {FORWARD_COPIES{wr_valid_r && wr_row_r == c_row_r}})
   else $error("registered forward compare differs from the rows");
 
   // Every copy for the write-back queue is the entry's newest image, and a served change

@@ -69,22 +69,27 @@ module imc_mee_ctr_tags
   logic [WAYS-1:0] free_way;
   logic [WAY_W-1:0] start_way;
   logic tag_we;
-  logic same_set;
   logic [SETS-1:0] read_pick;
+  logic [WAY_W-1:0] updated_start_way;
+  logic same_set_r;
+  logic [WAYS-1:0] stored_valid_r;
+  logic [WAYS-1:0] stored_dirty_r;
+  logic [WAYS-1:0] stored_walk_pin_r;
+  logic [WAY_W-1:0] stored_start_way_r;
+  logic [WAYS-1:0] updated_valid_r;
+  logic [WAYS-1:0] updated_dirty_r;
+  logic [WAYS-1:0] updated_walk_pin_r;
+  logic [WAY_W-1:0] updated_start_way_r;
+  logic [WAYS-1:0] set_valid;
+  logic [WAYS-1:0] set_dirty;
+  logic [WAYS-1:0] set_walk_pin;
+  logic [WAY_W-1:0] set_start_way;
   logic [WAYS-1:0] stored_valid;
   logic [WAYS-1:0] stored_dirty;
   logic [WAYS-1:0] stored_walk_pin;
   logic [WAYS-1:0] updated_valid;
   logic [WAYS-1:0] updated_dirty;
   logic [WAYS-1:0] updated_walk_pin;
-  logic [WAYS-1:0] read_valid;
-  logic [WAYS-1:0] read_dirty;
-  logic [WAYS-1:0] read_walk_pin;
-  logic [WAY_W-1:0] read_start_way;
-  logic [WAYS-1:0] set_valid_r;
-  logic [WAYS-1:0] set_dirty_r;
-  logic [WAYS-1:0] set_walk_pin_r;
-  logic [WAY_W-1:0] set_start_way_r;
 
   assign o_valid = valid_r;
   assign o_dirty = dirty_r;
@@ -112,9 +117,9 @@ module imc_mee_ctr_tags
     for (int way = 0; way < WAYS; way++) begin
       logic [ROW_W-1:0] row;
       row = {i_set, WAY_W'(way)};
-      updated_valid[way] = set_valid_r[way];
-      updated_dirty[way] = set_dirty_r[way];
-      updated_walk_pin[way] = set_walk_pin_r[way];
+      updated_valid[way] = set_valid[way];
+      updated_dirty[way] = set_dirty[way];
+      updated_walk_pin[way] = set_walk_pin[way];
       if (i_install && i_install_way == WAY_W'(way)) begin
         updated_valid[way] = 1'b1;
         updated_dirty[way] = 1'b0;
@@ -122,13 +127,10 @@ module imc_mee_ctr_tags
       if (i_clear_dirty && i_clear_dirty_row == row) updated_dirty[way] = 1'b0;
       if (i_set_dirty && i_set_dirty_row == row) updated_dirty[way] = 1'b1;
       if (i_walk_pin && i_walk_pin_row == row) updated_walk_pin[way] = 1'b1;
+      if (i_walk_unpin_all) updated_walk_pin[way] = 1'b0;
     end
+    updated_start_way = i_install ? i_install_way + 1'b1 : next_way_r[i_set];
   end
-
-  // State of the set read in the first stage, with this cycle's updates applied, so the
-  // decision stage starts from registers. Every update lies in the decision stage's set, so the
-  // late read set only picks between that stage's updated copy and the stored state.
-  assign same_set = i_valid && i_set == i_rd_set;
 
   // Select the stored state through a decoded set, so that each bit of the late set drives a
   // few decoder gates rather than every multiplexer
@@ -149,41 +151,50 @@ module imc_mee_ctr_tags
         stored_walk_pin[way] = stored_walk_pin[way] || (read_pick[set] && walk_pin_r[row]);
       end
     end
+    if (i_walk_unpin_all) stored_walk_pin = '0;
   end
 
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      read_valid[way] = same_set ? updated_valid[way] : stored_valid[way];
-      read_dirty[way] = same_set ? updated_dirty[way] : stored_dirty[way];
-      read_walk_pin[way] = same_set ? updated_walk_pin[way] : stored_walk_pin[way];
-      if (i_walk_unpin_all) read_walk_pin[way] = 1'b0;
-    end
-    read_start_way = next_way_r[i_rd_set];
-    if (i_install && same_set) read_start_way = i_install_way + 1'b1;
-  end
-
+  // State of the set read in the first stage, so that the decision stage starts from registers.
+  // Every update lies in the decision stage's set, so a read of that same set takes the updated
+  // copy. Both copies are kept, and the decision stage picks one, which leaves the late read set
+  // only the stored state to select.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init_clear) begin
-      set_valid_r <= '0;
-      set_dirty_r <= '0;
-      set_walk_pin_r <= '0;
-      set_start_way_r <= '0;
+      same_set_r <= 1'b0;
+      stored_valid_r <= '0;
+      stored_dirty_r <= '0;
+      stored_walk_pin_r <= '0;
+      stored_start_way_r <= '0;
+      updated_valid_r <= '0;
+      updated_dirty_r <= '0;
+      updated_walk_pin_r <= '0;
+      updated_start_way_r <= '0;
     end else begin
-      set_valid_r <= read_valid;
-      set_dirty_r <= read_dirty;
-      set_walk_pin_r <= read_walk_pin;
-      set_start_way_r <= read_start_way;
+      same_set_r <= i_valid && i_set == i_rd_set;
+      stored_valid_r <= stored_valid;
+      stored_dirty_r <= stored_dirty;
+      stored_walk_pin_r <= stored_walk_pin;
+      stored_start_way_r <= next_way_r[i_rd_set];
+      updated_valid_r <= updated_valid;
+      updated_dirty_r <= updated_dirty;
+      updated_walk_pin_r <= updated_walk_pin;
+      updated_start_way_r <= updated_start_way;
     end
   end
+
+  assign set_valid = same_set_r ? updated_valid_r : stored_valid_r;
+  assign set_dirty = same_set_r ? updated_dirty_r : stored_dirty_r;
+  assign set_walk_pin = same_set_r ? updated_walk_pin_r : stored_walk_pin_r;
+  assign set_start_way = same_set_r ? updated_start_way_r : stored_start_way_r;
 
   // Ways of the set
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       o_way_node[way] = row_nodes[way];
-      o_way_valid[way] = set_valid_r[way];
-      o_way_dirty[way] = set_dirty_r[way];
-      o_way_pinned[way] = set_walk_pin_r[way];
-      way_hit[way] = set_valid_r[way] && row_nodes[way] == i_node;
+      o_way_valid[way] = set_valid[way];
+      o_way_dirty[way] = set_dirty[way];
+      o_way_pinned[way] = set_walk_pin[way];
+      way_hit[way] = set_valid[way] && row_nodes[way] == i_node;
     end
   end
 
@@ -201,7 +212,7 @@ module imc_mee_ctr_tags
   // Pick a victim: a free way first, else the next unpinned way in turn
   assign candidate = ~o_way_pinned;
   assign free_way  = candidate & ~o_way_valid;
-  assign start_way = set_start_way_r;
+  assign start_way = set_start_way;
 
   always_comb begin
     o_victim_found = |candidate;
@@ -278,9 +289,8 @@ module imc_mee_ctr_tags
 
   a_state_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> set_valid_r == live_valid && set_dirty_r == live_dirty
-                && set_walk_pin_r == live_walk_pin
-                && set_start_way_r == next_way_r[i_set])
+    i_valid |-> set_valid == live_valid && set_dirty == live_dirty
+                && set_walk_pin == live_walk_pin && set_start_way == next_way_r[i_set])
   else $error("registered set state differs from the entries");
 
   // Pins per set, counted over every set

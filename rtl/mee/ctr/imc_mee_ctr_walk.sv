@@ -39,8 +39,7 @@ module imc_mee_ctr_walk
   input logic [JOB_W-1:0] i_arrive_job,
   input level_t i_arrive_level,
   input node_body_t i_arrive_body,
-  input logic [JOB_W-1:0] i_pc_job,
-  input level_t i_pc_level,
+  input logic [JOBS-1:0][PATH_NODES-1:0] i_pc_pick,
   output node_ctr_t o_pc,
   output logic o_pc_valid,
 
@@ -144,6 +143,9 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] fail_job;
   logic install_found;
   logic [JOBS-1:0][MAX_SET_W-1:0] job_set;
+  page_t [JOBS-1:0] job_index;
+  logic [JOBS-1:0][MSHR_W-1:0] job_mshr;
+  node_ctr_t [JOBS-1:0] job_nonce;
   logic [JOB_W-1:0] install_job;
   logic [JOBS-1:0] replay_ready;
   logic replay_found;
@@ -198,8 +200,18 @@ module imc_mee_ctr_walk
   end
 
   // Parent counter for a mask request
-  assign o_pc = pc_r[i_pc_job][i_pc_level];
-  assign o_pc_valid = pc_valid_r[i_pc_job][i_pc_level];
+  always_comb begin
+    o_pc = '0;
+    o_pc_valid = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      for (int level = 0; level < PATH_NODES; level++) begin
+        if (i_pc_pick[job][level]) begin
+          o_pc = o_pc | pc_r[job][level];
+          o_pc_valid = o_pc_valid || pc_valid_r[job][level];
+        end
+      end
+    end
+  end
 
   // Next walk to take the token, checked against the fetches in flight
   always_comb begin
@@ -359,16 +371,19 @@ module imc_mee_ctr_walk
     o_install_op.kind = PK_INSTALL;
     o_install_op.job = install_job;
     o_install_op.node.level = level;
-    o_install_op.node.index = path_index(page_r[install_job], level);
-    o_install_op.mshr = MAX_MSHR_W'(mshr_r[install_job][level]);
-    o_install_op.nonce = pc_r[install_job][level];
+    o_install_op.node.index = job_index[install_job];
+    o_install_op.mshr = MAX_MSHR_W'(job_mshr[install_job]);
+    o_install_op.nonce = job_nonce[install_job];
     o_install_op.set = job_set[install_job];
   end
 
-  // Set of every walk's node, ready before the pick
+  // Node, set, MSHR and nonce of every walk's next node, ready before the pick
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
-      job_set[job] = path_set(page_r[job], level_r[job]);
+      job_index[job] = path_index(page_r[job], level_r[job]);
+      job_set[job]   = path_set(page_r[job], level_r[job]);
+      job_mshr[job]  = mshr_r[job][level_r[job]];
+      job_nonce[job] = pc_r[job][level_r[job]];
     end
   end
 

@@ -74,7 +74,9 @@ module imc_mee_ctr_wbq
   logic [WB_W-1:0] mask_slot;
   logic b_hit;
   logic [WB_W-1:0] b_slot;
-  addr_t [WB_SLOTS-1:0] slot_addr;
+  logic addr_due_r;
+  logic [WB_W-1:0] addr_slot_r;
+  addr_t [WB_SLOTS-1:0] addr_r;
 
   assign o_space = (state_r[tail_r] == SLOT_FREE);
   assign o_alloc_slot = tail_r;
@@ -151,6 +153,20 @@ module imc_mee_ctr_wbq
     end
   end
 
+  // Work out a node's address in the cycle after it is queued, long before its write goes. The
+  // region registers change only while the engine is idle, so it holds while the node is queued.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      addr_due_r <= 1'b0;
+    end else begin
+      addr_due_r <= i_alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) addr_slot_r <= tail_r;
+  end
+
   // Slot contents. A FLUSH also waits for every write-back queued when it starts.
   always_ff @(posedge i_clk) begin
     if (i_flush_start) begin
@@ -162,6 +178,7 @@ module imc_mee_ctr_wbq
       node_r[tail_r]  <= i_alloc_node;
       flush_r[tail_r] <= i_alloc_flush || i_flush_start;
     end
+    if (addr_due_r) addr_r[addr_slot_r] <= node_addr(i_cfg, node_r[addr_slot_r]);
     if (i_push) nonce_r[i_push_slot] <= i_push_nonce;
     if (mask_hit) mask_r[mask_slot] <= i_aes_rsp_mask;
     if (start_read) read_slot_r <= wr_ptr_r;
@@ -176,21 +193,16 @@ module imc_mee_ctr_wbq
   assign o_dn_wr.tag   = REQ_TAG_W'(out_slot_r);
   assign o_dn_wr.kind  = DN_NODE;
   assign o_dn_wr.data  = DATA_W'(out_body_r);
-  assign o_dn_wr.addr  = node_addr(i_cfg, node_r[out_slot_r]);
+  assign o_dn_wr.addr  = addr_r[out_slot_r];
   assign o_dn_wr.strb  = '1;
   assign o_dn_wr.mask  = mask_r[out_slot_r];
-
-  // Address of every slot's node, ready before the response picks one
-  always_comb begin
-    for (int slot = 0; slot < WB_SLOTS; slot++) slot_addr[slot] = node_addr(i_cfg, node_r[slot]);
-  end
 
   // Write-back errors. A write-back held back by lockdown fails a FLUSH but is not reported.
   always_comb begin
     o_err_wr = '0;
     o_err_wr.valid = b_hit && i_dn_b.error;
     o_err_wr.kind = ERR_WRITE;
-    o_err_wr.addr = slot_addr[b_slot];
+    o_err_wr.addr = addr_r[b_slot];
   end
 
   assign o_flush_error = b_hit && (i_dn_b.error || i_dn_b.unsent) && flush_r[b_slot];
@@ -222,6 +234,23 @@ module imc_mee_ctr_wbq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_hit |-> state_r[b_slot] == SLOT_B && !(out_valid_r && out_slot_r == b_slot))
   else $error("write-back response without its write");
+  logic [WB_SLOTS-1:0] addr_stale;
+
+  always_comb begin
+    for (int slot = 0; slot < WB_SLOTS; slot++) begin
+      addr_stale[slot] = state_r[slot] != SLOT_FREE && !(addr_due_r && addr_slot_r == WB_W'(slot))
+                         && addr_r[slot] != node_addr(i_cfg, node_r[slot]);
+    end
+  end
+
+  a_addr_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_stale == '0)
+  else $error("address of a queued write-back differs from its node under the configuration");
+  a_addr_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    addr_due_r |-> !(o_dn_wr_valid && out_slot_r == addr_slot_r)
+                   && !(b_hit && b_slot == addr_slot_r))
+  else $error("write-back address used before it was worked out");
   // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
