@@ -10,7 +10,9 @@ module imc_mee_ctr_pipe
   localparam int unsigned SET_W = $clog2(SETS),
   localparam int unsigned ROW_W = SET_W + WAY_W,
   localparam int unsigned MSHR_W = $clog2(MSHRS),
-  localparam int unsigned COUNT_W = $clog2(MSHRS + 1)
+  localparam int unsigned COUNT_W = $clog2(MSHRS + 1),
+  localparam int unsigned FORWARD_COPIES = 8,
+  localparam int unsigned FORWARD_SLICE = (ENTRY_W + FORWARD_COPIES - 1) / FORWARD_COPIES
 ) (
   input logic   i_clk,
   input logic   i_rst_n,
@@ -161,6 +163,7 @@ module imc_mee_ctr_pipe
   logic c_wb_r;
   logic [WB_W-1:0] c_wb_slot_r;
   logic c_root_r;
+  logic [FORWARD_COPIES-1:0] c_forward_r;
   logic [ENTRY_W-1:0] ram_rdata;
   logic [ENTRY_W-1:0] c_entry;
   node_body_t c_body;
@@ -175,7 +178,6 @@ module imc_mee_ctr_pipe
   node_ctr_t c_step_value;
   node_ctr_t step_value_r;
   logic wr_valid_r;
-  logic [ROW_W-1:0] wr_row_r;
   logic [ENTRY_W-1:0] wr_data_r;
   node_ctr_t root_value;
   node_ctr_t root_inc_value;
@@ -220,9 +222,19 @@ module imc_mee_ctr_pipe
     end
   end
 
-  assign a_set = (a_op.kind == PK_FLUSH) ? SET_W'(a_op.row >> WAY_W) : SET_W'(node_set(
-      a_op.node, SET_W
-  ));
+  // Pick the set straight from the sources, so the late walk valids only steer the last
+  // choices. The walks give the sets of their own operations, which they have before the nodes.
+  always_comb begin
+    node_id_t leaf;
+    leaf = '0;
+    leaf.index = (i_leaf_req_valid && i_room) ? i_leaf_req.page : i_req.page;
+    if (i_walk_valid) a_set = SET_W'(i_walk_op.set);
+    else if (i_install_valid) a_set = SET_W'(i_install_op.set);
+    else if (i_flush_valid) a_set = SET_W'(i_flush_row >> WAY_W);
+    else if (i_replay_valid) a_set = SET_W'(node_set(i_replay_op.node, SET_W));
+    else if ((i_leaf_req_valid || i_req_valid) && i_room) a_set = SET_W'(node_set(leaf, SET_W));
+    else a_set = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -462,6 +474,7 @@ module imc_mee_ctr_pipe
     end
   end
 
+
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
       c_client_r <= b_op_r.client;
@@ -491,8 +504,23 @@ module imc_mee_ctr_pipe
     .i_wdata(c_wdata)
   );
 
-  // Take the row written last cycle, which the read of that cycle missed
-  assign c_entry = (wr_valid_r && wr_row_r == c_row_r) ? wr_data_r : ram_rdata;
+  // Take the row written last cycle, which the read of that cycle missed. The choice is made a
+  // cycle early, as the last stage keeps its row while the decision stage is empty, and is held
+  // in copies that each steer a slice of the entry, to keep the select's load small.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_forward_r <= '0;
+    end else begin
+      c_forward_r <= {FORWARD_COPIES{c_we && (!b_valid_r || b_row == c_row_r)}};
+    end
+  end
+
+  always_comb begin
+    for (int position = 0; position < ENTRY_W; position++) begin
+      c_entry[position] = c_forward_r[position/FORWARD_SLICE] ? wr_data_r[position]
+                                                              : ram_rdata[position];
+    end
+  end
   assign c_body = c_entry[BODY_W-1:0];
   assign c_leaf = c_entry[BODY_W-1:0];
   assign c_nonce = c_entry[ENTRY_W-1:BODY_W];
@@ -517,7 +545,7 @@ module imc_mee_ctr_pipe
   always_comb begin
     c_new_leaf = c_leaf;
     if (c_client_r.leaf_port) begin
-      c_new_leaf.major  = c_leaf.major + 1'b1;
+      c_new_leaf.major  = MAJOR_W'(count_up(COUNTER_W'(c_leaf.major)));
       c_new_leaf.minors = '0;
     end else begin
       c_new_leaf.minors[c_client_r.line] = c_minor + 1'b1;
@@ -528,7 +556,9 @@ module imc_mee_ctr_pipe
   // as its nonce with its body unchanged
   always_comb begin
     c_new_node = c_body;
-    if (c_top_r) c_new_node[c_child_r[2:0]] = c_body[c_child_r[2:0]] + 1'b1;
+    if (c_top_r) begin
+      c_new_node[c_child_r[2:0]] = NODE_CTR_W'(count_up(COUNTER_W'(c_body[c_child_r[2:0]])));
+    end
   end
 
   assign c_step_value = c_root_r ? root_inc_value : c_new_node[c_child_r[2:0]];
@@ -563,10 +593,7 @@ module imc_mee_ctr_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_we) begin
-      wr_row_r  <= c_row_r;
-      wr_data_r <= c_wdata;
-    end
+    if (c_we) wr_data_r <= c_wdata;
     if (c_action_r == ACT_STEP && c_top_r) step_value_r <= c_step_value;
   end
 
@@ -642,6 +669,17 @@ module imc_mee_ctr_pipe
       }
   ))
   else $error("two operations granted in one cycle");
+  a_walk_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_valid_r && b_op_r.kind inside {PK_PROBE, PK_STEP, PK_INSTALL}
+    |-> b_op_r.set == MAX_SET_W'(node_set(
+      b_op_r.node, MAX_SET_W
+  )))
+  else $error("set of a walk operation differs from its node's");
+  a_row_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_valid_r |-> b_row[ROW_W-1:WAY_W] == b_set_r)
+  else $error("decision stage row outside its set");
   a_step_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_valid_r && b_op_r.kind == PK_STEP && !b_is_root |-> b_hit && b_way_pinned[b_hit_way])
@@ -662,13 +700,18 @@ module imc_mee_ctr_pipe
   else $error("write-back without a free slot");
   // Checks that look ahead start out of reset, because disable iff misses a reset of one edge
   a_set_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n |=> b_valid_r == $past(a_valid) && (!b_valid_r || b_set_r == $past(a_set)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> b_valid_r == $past(
+      a_valid
+  ) && (!b_valid_r || b_set_r == $past(
+      a_set
+  )))
   else $error("decision stage holds a set that was not read");
   a_pin_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_walk_pin |-> b_valid_r && b_row[ROW_W-1:WAY_W] == b_set_r
-                   && (b_way_pinned[b_row[WAY_W-1:0]] || $countones(b_way_pinned) < WAYS - 1))
+                   && (b_way_pinned[b_row[WAY_W-1:0]] || $countones(
+      b_way_pinned
+  ) < WAYS - 1))
   else $error("pin granted in a set with three pinned ways");
 
   // Shadow of the entries as the last stage leaves them. Outside a dirtying walk, every
@@ -731,6 +774,18 @@ module imc_mee_ctr_pipe
       end
     end
   end
+
+  // Row of the last write, for the forward check
+  logic [ROW_W-1:0] wr_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (c_we) wr_row_r <= c_row_r;
+  end
+
+  a_same_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_forward_r == {FORWARD_COPIES{wr_valid_r && wr_row_r == c_row_r}})
+  else $error("registered forward compare differs from the rows");
 
   // Every copy for the write-back queue is the entry's newest image, and a served change
   // never lands on a clean entry, so a FLUSH that cleared dirty cannot miss an increment

@@ -39,8 +39,7 @@ module imc_mee_ctr_walk
   input logic [JOB_W-1:0] i_arrive_job,
   input level_t i_arrive_level,
   input node_body_t i_arrive_body,
-  input logic [JOB_W-1:0] i_pc_job,
-  input level_t i_pc_level,
+  input logic [JOBS-1:0][PATH_NODES-1:0] i_pc_pick,
   output node_ctr_t o_pc,
   output logic o_pc_valid,
 
@@ -111,6 +110,13 @@ module imc_mee_ctr_walk
   logic token_r;
   logic [JOB_W-1:0] token_job_r;
   logic [JOB_W-1:0] token_next_r;
+  page_t token_page_r;
+  logic [JOBS-1:0] token_onehot_r;
+  job_state_e holder_state;
+  level_t holder_level;
+  level_t holder_top;
+  logic holder_inflight;
+  logic holder_pass_dirty;
   logic [PATH_NODES-1:0] cached_r;
   logic holder_busy;
   logic step_done;
@@ -125,13 +131,23 @@ module imc_mee_ctr_walk
   logic [JOB_W-1:0] pick_job_r;
   logic token_grant;
   logic token_release;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_ok;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_bad;
+  logic [JOBS-1:0][PATH_NODES-1:0] node_read_error;
+  logic [JOBS-1:0] job_read_error;
+  addr_t [JOBS-1:0] job_addr;
   logic [JOBS-1:0] accept_bad;
   logic [JOBS-1:0] accept_ok;
   logic [JOBS-1:0] accept_skip;
   logic fail_found;
   logic [JOB_W-1:0] fail_job;
   logic install_found;
+  logic [JOBS-1:0][MAX_SET_W-1:0] job_set;
+  page_t [JOBS-1:0] job_index;
+  logic [JOBS-1:0][MSHR_W-1:0] job_mshr;
+  node_ctr_t [JOBS-1:0] job_nonce;
   logic [JOB_W-1:0] install_job;
+  logic [JOBS-1:0] replay_ready;
   logic replay_found;
   logic [JOB_W-1:0] replay_job;
   logic [JOB_W-1:0] replay_next_r;
@@ -166,13 +182,10 @@ module imc_mee_ctr_walk
         o_free_job = JOB_W'(job);
       end
     end
-    free_waiters = '0;
+    free_waiters = (WAITER_W + 1)'($countones(~waiter_valid_r));
     free_waiter  = '0;
     for (int waiter = WAITERS - 1; waiter >= 0; waiter--) begin
-      if (!waiter_valid_r[waiter]) begin
-        free_waiters = free_waiters + 1'b1;
-        free_waiter  = WAITER_W'(waiter);
-      end
+      if (!waiter_valid_r[waiter]) free_waiter = WAITER_W'(waiter);
     end
   end
 
@@ -187,8 +200,18 @@ module imc_mee_ctr_walk
   end
 
   // Parent counter for a mask request
-  assign o_pc = pc_r[i_pc_job][i_pc_level];
-  assign o_pc_valid = pc_valid_r[i_pc_job][i_pc_level];
+  always_comb begin
+    o_pc = '0;
+    o_pc_valid = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      for (int level = 0; level < PATH_NODES; level++) begin
+        if (i_pc_pick[job][level]) begin
+          o_pc = o_pc | pc_r[job][level];
+          o_pc_valid = o_pc_valid || pc_valid_r[job][level];
+        end
+      end
+    end
+  end
 
   // Next walk to take the token, checked against the fetches in flight
   always_comb begin
@@ -221,39 +244,71 @@ module imc_mee_ctr_walk
   assign token_grant = !token_r && pick_valid_r && state_r[pick_job_r] == J_TOKEN && !i_path_busy
                        && i_mshr_free_count > COUNT_W'(tree_top);
 
+  // Registers of the token holder, picked through a one-hot copy of its number
+  always_comb begin
+    logic [$bits(job_state_e)-1:0] state_bits;
+    state_bits = '0;
+    holder_level = '0;
+    holder_top = '0;
+    holder_inflight = 1'b0;
+    holder_pass_dirty = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      if (token_onehot_r[job]) begin
+        state_bits = state_bits | state_r[job];
+        holder_level = holder_level | level_r[job];
+        holder_top = holder_top | top_r[job];
+        holder_inflight = holder_inflight || inflight_r[job];
+        holder_pass_dirty = holder_pass_dirty || pass_dirty_r[job];
+      end
+    end
+    holder_state = job_state_e'(state_bits);
+  end
+
   // Probe and step operations of the token holder
   always_comb begin
     job_state_e state;
     level_t level;
-    state = state_r[token_job_r];
-    level = (state == J_PIN_TOP || state == J_STEP) ? top_r[token_job_r] : level_r[token_job_r];
+    state = holder_state;
+    level = (state == J_PIN_TOP || state == J_STEP) ? holder_top : holder_level;
     holder_busy = state == J_PROBE || state == J_GET || state == J_PIN_TOP || state == J_PIN_CHILD
                   || state == J_STEP || state == J_STEP_CHILD;
-    o_walk_valid = token_r && !inflight_r[token_job_r] && holder_busy;
+    o_walk_valid = token_r && !holder_inflight && holder_busy;
     o_walk_op = '0;
     o_walk_op.kind = (state == J_STEP || state == J_STEP_CHILD) ? PK_STEP : PK_PROBE;
     o_walk_op.job = token_job_r;
     o_walk_op.node.level = level;
-    o_walk_op.node.index = path_index(page_r[token_job_r], level);
-    o_walk_op.child = ROOT_IDX_W'(path_index(page_r[token_job_r], level - 1'b1));
+    o_walk_op.node.index = path_index(token_page_r, level);
+    o_walk_op.child = ROOT_IDX_W'(path_index(token_page_r, level - 1'b1));
     o_walk_op.pin = (state == J_PIN_TOP || state == J_PIN_CHILD);
-    o_walk_op.alloc = (state == J_PROBE && (!pass_dirty_r[token_job_r] || level == '0))
+    o_walk_op.alloc = (state == J_PROBE && (!holder_pass_dirty || level == '0))
                       || state == J_GET || state == J_PIN_CHILD;
     o_walk_op.top = (state == J_STEP);
+    o_walk_op.set = path_set(token_page_r, level);
+  end
+
+  // Verdicts of every node of every walk, ready before the level picks one
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      for (int node = 0; node < PATH_NODES; node++) begin
+        logic [MSHR_W-1:0] mshr;
+        mshr = mshr_r[job][node];
+        node_read_error[job][node] = i_read_error[mshr];
+        node_ok[job][node] = fetch_r[job][node] && i_resolved[mshr] && !i_read_error[mshr]
+                             && i_match[mshr];
+        node_bad[job][node] = fetch_r[job][node] && i_resolved[mshr]
+                              && (i_read_error[mshr] || !i_match[mshr]);
+      end
+    end
   end
 
   // Verdicts of the next node down each fetching walk
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
-      logic [MSHR_W-1:0] mshr;
       level_t level;
       level = level_r[job];
-      mshr = mshr_r[job][level];
       accept_skip[job] = state_r[job] == J_FETCH && !fetch_r[job][level];
-      accept_bad[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
-                        && (i_read_error[mshr] || !i_match[mshr]);
-      accept_ok[job] = state_r[job] == J_FETCH && fetch_r[job][level] && i_resolved[mshr]
-                       && !i_read_error[mshr] && i_match[mshr] && !inflight_r[job];
+      accept_bad[job] = state_r[job] == J_FETCH && node_bad[job][level];
+      accept_ok[job] = state_r[job] == J_FETCH && node_ok[job][level] && !inflight_r[job];
     end
   end
 
@@ -269,15 +324,23 @@ module imc_mee_ctr_walk
     end
   end
 
+  // Address and read error of every walk's next node, ready before the failure pick
   always_comb begin
-    logic [MSHR_W-1:0] mshr;
+    for (int job = 0; job < JOBS; job++) begin
+      level_t level;
+      level = level_r[job];
+      job_addr[job] = node_addr(i_cfg, {level, path_index(page_r[job], level)});
+      job_read_error[job] = node_read_error[job][level];
+    end
+  end
+
+  always_comb begin
     level_t level;
     level = level_r[fail_job];
-    mshr = mshr_r[fail_job][level];
     o_err_rd = '0;
     o_err_rd.valid = fail_found;
-    o_err_rd.kind = i_read_error[mshr] ? ERR_READ : ERR_NODE_TAG;
-    o_err_rd.addr = node_addr(i_cfg, {level, path_index(page_r[fail_job], level)});
+    o_err_rd.kind = job_read_error[fail_job] ? ERR_READ : ERR_NODE_TAG;
+    o_err_rd.addr = job_addr[fail_job];
     o_release_job = fail_job;
     // Nodes above the failed one are installed already and their MSHRs may serve other walks
     o_release = '0;
@@ -308,21 +371,41 @@ module imc_mee_ctr_walk
     o_install_op.kind = PK_INSTALL;
     o_install_op.job = install_job;
     o_install_op.node.level = level;
-    o_install_op.node.index = path_index(page_r[install_job], level);
-    o_install_op.mshr = MAX_MSHR_W'(mshr_r[install_job][level]);
-    o_install_op.nonce = pc_r[install_job][level];
+    o_install_op.node.index = job_index[install_job];
+    o_install_op.mshr = MAX_MSHR_W'(job_mshr[install_job]);
+    o_install_op.nonce = job_nonce[install_job];
+    o_install_op.set = job_set[install_job];
+  end
+
+  // Node, set, MSHR and nonce of every walk's next node, ready before the pick
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      job_index[job] = path_index(page_r[job], level_r[job]);
+      job_set[job]   = path_set(page_r[job], level_r[job]);
+      job_mshr[job]  = mshr_r[job][level_r[job]];
+      job_nonce[job] = pc_r[job][level_r[job]];
+    end
   end
 
   // Replays of waiting requests, one walk after another. The next replay is picked a cycle
   // ahead into a register, and offered while its walk still waits to replay.
+  // Leave the registered pick out whenever there is one. The next pick is taken only while
+  // none is offered, and then the registered walk cannot replay anyway, or when the offered one
+  // goes; so the pick comes from registers, and the late grant just enables them.
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      replay_ready[job] = (state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
+                          && !inflight_r[job] && !(replay_valid_r && replay_job_r == JOB_W'(job));
+    end
+  end
+
   always_comb begin
     replay_found = 1'b0;
     replay_job   = '0;
     for (int step = JOBS - 1; step >= 0; step--) begin
       logic [JOB_W-1:0] job;
       job = replay_next_r + JOB_W'(step);
-      if ((state_r[job] == J_REPLAY || state_r[job] == J_FAIL) && count_r[job] != '0
-          && !inflight_r[job] && !(o_replay_valid && i_replay_grant && replay_job_r == job)) begin
+      if (replay_ready[job]) begin
         replay_found = 1'b1;
         replay_job   = job;
       end
@@ -386,6 +469,8 @@ module imc_mee_ctr_walk
       if (token_grant) begin
         token_r <= 1'b1;
         token_job_r <= pick_job_r;
+        token_onehot_r <= JOBS'(1) << pick_job_r;
+        token_page_r <= page_r[pick_job_r];
         token_next_r <= pick_job_r + 1'b1;
         state_r[pick_job_r] <= J_PROBE;
         level_r[pick_job_r] <= '0;
@@ -500,8 +585,7 @@ module imc_mee_ctr_walk
       end
       if (fail_found) begin
         state_r[fail_job] <= J_FAIL;
-        fail_status_r[fail_job] <= i_read_error[mshr_r[fail_job][level_r[fail_job]]]
-                                   ? CTR_FAIL_READ : CTR_FAIL_TAG;
+        fail_status_r[fail_job] <= job_read_error[fail_job] ? CTR_FAIL_READ : CTR_FAIL_TAG;
       end
 
       // Replays
@@ -623,6 +707,14 @@ module imc_mee_ctr_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid |-> o_walk_op.node.level <= tree_top + 1'b1)
   else $error("walk above the root");
+  a_token_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    token_r |-> token_onehot_r == JOBS'(1) << token_job_r)
+  else $error("one-hot copy of the token holder differs from its number");
+  a_token_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> token_page_r == page_r[token_job_r])
+  else $error("page copy of the token holder differs from its walk");
   a_token_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_mine && (res_r.kind == PK_PROBE || res_r.kind == PK_STEP) |-> token_r
