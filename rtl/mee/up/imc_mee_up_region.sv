@@ -26,12 +26,23 @@ module imc_mee_up_region
   logic [LINE_ADDR_W:0] ctr_end_r;
   logic [LINE_ADDR_W:0] tag_end_r;
   logic [LINE_ADDR_W:0] tree_end_r;
-  logic [LINE_ADDR_W:0] tree_end;
+  logic [PAGE_ADDR_W-1:0] data_base_r;
+  logic [PAGES_W-1:0] data_pages_r;
+  line_addr_t ctr_base_r;
+  line_addr_t tag_base_r;
   line_addr_t top_base_r;
   logic [PAGES_W-1:0] top_nodes_r;
 
-  // Take the top level's base and size a cycle ahead of the sum; the configuration
-  // changes only while the engine is disabled
+  // Take the bases and sizes a cycle ahead of the sums; the configuration changes only
+  // while the engine is disabled. The operands load during reset too, so the ends are
+  // right from the first cycle after it.
+  always_ff @(posedge i_clk) begin
+    data_base_r  <= i_cfg.data_base;
+    data_pages_r <= i_cfg.data_pages;
+    ctr_base_r   <= i_cfg.ctr_base;
+    tag_base_r   <= i_cfg.tag_base;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       top_base_r  <= '0;
@@ -48,8 +59,6 @@ module imc_mee_up_region
     end
   end
 
-  assign tree_end = {1'b0, top_base_r} + (LINE_ADDR_W + 1)'(top_nodes_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_end_r <= '0;
@@ -57,10 +66,10 @@ module imc_mee_up_region
       tag_end_r  <= '0;
       tree_end_r <= '0;
     end else begin
-      data_end_r <= {1'b0, i_cfg.data_base} + (PAGE_ADDR_W + 1)'(i_cfg.data_pages);
-      ctr_end_r  <= {1'b0, i_cfg.ctr_base} + (LINE_ADDR_W + 1)'(i_cfg.data_pages);
-      tag_end_r  <= {1'b0, i_cfg.tag_base} + ((LINE_ADDR_W + 1)'(i_cfg.data_pages) << TAG_SHIFT);
-      tree_end_r <= tree_end;
+      data_end_r <= {1'b0, data_base_r} + (PAGE_ADDR_W + 1)'(data_pages_r);
+      ctr_end_r  <= {1'b0, ctr_base_r} + (LINE_ADDR_W + 1)'(data_pages_r);
+      tag_end_r  <= {1'b0, tag_base_r} + ((LINE_ADDR_W + 1)'(data_pages_r) << TAG_SHIFT);
+      tree_end_r <= {1'b0, top_base_r} + (LINE_ADDR_W + 1)'(top_nodes_r);
     end
   end
 
