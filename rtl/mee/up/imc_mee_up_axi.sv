@@ -108,6 +108,7 @@ module imc_mee_up_axi
   line_addr_t line[OPS];
   logic [SLOT_W-1:0] src[OPS];
   logic [OPS-1:0] need_ctr;
+  logic [OPS-1:0] ctr_start;
   logic [OPS-1:0] ctr_inc;
   logic [OPS-1:0] need_tag;
   logic [OPS-1:0] need_dnr;
@@ -310,8 +311,7 @@ module imc_mee_up_axi
   );
 
   // Answers routed to their trackers
-  logic ctr_take;
-  logic [SLOT_W-1:0] ctr_slot;
+  logic [OPS-1:0] ctr_take;
   logic tag_take;
   logic [SLOT_W-1:0] tag_slot;
   logic dnr_take;
@@ -389,7 +389,6 @@ module imc_mee_up_axi
     .i_wdata_slot(wdata_slot),
     .i_wdata_full(wdata_full),
     .i_ctr_take(ctr_take),
-    .i_ctr_slot(ctr_slot),
     .i_tag_take(tag_take),
     .i_tag_slot(tag_slot),
     .i_dnr_take(dnr_take),
@@ -444,6 +443,7 @@ module imc_mee_up_axi
     .o_rline(rline),
     .o_src(src),
     .o_need_ctr(need_ctr),
+    .o_ctr_start(ctr_start),
     .o_ctr_inc(ctr_inc),
     .o_need_tag(need_tag),
     .o_need_dnr(need_dnr),
@@ -466,8 +466,22 @@ module imc_mee_up_axi
     .o_ctr_passed(ctr_passed)
   );
 
-  // Requests to the caches, the AES engine, DRAM and re-encryption
+  // Requests to the caches, the AES engine, DRAM and re-encryption. A read settling with no
+  // older operation of its line asks for its counter at once.
   logic issue_busy;
+  logic ctr_start_ok;
+  logic [OPS-1:0] rd_settle_onehot_r;
+  logic [OPS-1:0] rd_settle_below_r;
+
+  // Decode the slot of the read that settles next cycle, for the counter picker
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < OPS; i++) begin
+      rd_settle_onehot_r[i] <= (rd_slot == SLOT_W'(i));
+      rd_settle_below_r[i]  <= (SLOT_W'(i) < rd_slot);
+    end
+  end
+
+  assign ctr_start_ok = !rd_pred_valid && !rd_src_valid;
 
   imc_mee_up_issue #(
     .READ_TRACKERS (READ_TRACKERS),
@@ -479,13 +493,16 @@ module imc_mee_up_axi
     .i_rline(rline),
     .i_bypass(bypass),
     .i_need_ctr(need_ctr),
+    .i_ctr_start(ctr_start),
+    .i_ctr_start_onehot(rd_settle_onehot_r),
+    .i_ctr_start_below(rd_settle_below_r),
+    .i_ctr_start_ok(ctr_start_ok),
     .i_ctr_inc(ctr_inc),
     .i_need_tag(need_tag),
     .i_need_dnr(need_dnr),
     .i_need_aes(need_aes),
     .i_need_rk(need_rk),
     .o_ctr_take(ctr_take),
-    .o_ctr_slot(ctr_slot),
     .o_tag_take(tag_take),
     .o_tag_slot(tag_slot),
     .o_dnr_take(dnr_take),

@@ -18,6 +18,10 @@ module imc_mee_up_issue
   input rline_t i_rline[OPS],
   input logic [OPS-1:0] i_bypass,
   input logic [OPS-1:0] i_need_ctr,
+  input logic [OPS-1:0] i_ctr_start,
+  input logic [OPS-1:0] i_ctr_start_onehot,
+  input logic [OPS-1:0] i_ctr_start_below,
+  input logic i_ctr_start_ok,
   input logic [OPS-1:0] i_ctr_inc,
   input logic [OPS-1:0] i_need_tag,
   input logic [OPS-1:0] i_need_dnr,
@@ -25,8 +29,7 @@ module imc_mee_up_issue
   input logic [OPS-1:0] i_need_rk,
 
   // Grants
-  output logic o_ctr_take,
-  output logic [SLOT_W-1:0] o_ctr_slot,
+  output logic [OPS-1:0] o_ctr_take,
   output logic o_tag_take,
   output logic [SLOT_W-1:0] o_tag_slot,
   output logic o_dnr_take,
@@ -92,8 +95,6 @@ module imc_mee_up_issue
   localparam int unsigned SLOTS = 1 << SLOT_W;
   line_addr_t line_pad[SLOTS];
   rline_t rline_pad[SLOTS];
-  logic [SLOTS-1:0] bypass_pad;
-  logic [SLOTS-1:0] ctr_inc_pad;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_pad
     if (i < OPS) begin : g_used
@@ -105,33 +106,57 @@ module imc_mee_up_issue
     end
   end
 
-  assign bypass_pad  = SLOTS'(i_bypass);
-  assign ctr_inc_pad = SLOTS'(i_ctr_inc);
+  // Counter requests. A read that starts in its settle cycle learns late whether an older
+  // operation of its line is live, so it is offered apart and that test is applied last.
+  localparam int unsigned CTR_SEL_W = SLOT_W + $bits(ctr_req_t);
 
-  // Counter requests
   logic ctr_valid;
+  logic ctr_load;
+  logic ctr_take;
+  logic [OPS-1:0] ctr_grant;
+  logic [CTR_SEL_W-1:0] ctr_candidate[OPS];
+  logic [CTR_SEL_W-1:0] ctr_pick;
   logic [SLOT_W-1:0] ctr_slot;
+  ctr_req_t ctr_new;
 
-  imc_mee_up_pick #(
-    .WIDTH(OPS)
-  ) u_ctr_pick (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (i_need_ctr),
-    .i_take (o_ctr_take),
-    .o_valid(ctr_valid),
-    .o_index(ctr_slot)
+  for (genvar i = 0; i < OPS; i++) begin : g_ctr_candidate
+    ctr_req_t candidate;
+
+    assign candidate.op = slot_op(SLOT_W'(i));
+    assign candidate.kind = i_ctr_inc[i] ? CTR_INC : CTR_LOOKUP;
+    assign candidate.page = i_rline[i][RLINE_W-1:LINE_W];
+    assign candidate.line = i_rline[i][LINE_W-1:0];
+    assign ctr_candidate[i] = {SLOT_W'(i), candidate};
+  end
+
+  imc_mee_up_grant #(
+    .WIDTH (OPS),
+    .DATA_W(CTR_SEL_W)
+  ) u_ctr_grant (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_req        (i_need_ctr),
+    .i_data       (ctr_candidate),
+    .i_late_valid (|i_ctr_start),
+    .i_late_onehot(i_ctr_start_onehot),
+    .i_late_below (i_ctr_start_below),
+    .i_late_ok    (i_ctr_start_ok),
+    .i_take       (ctr_take),
+    .o_valid      (ctr_valid),
+    .o_grant      (ctr_grant),
+    .o_data       (ctr_pick)
   );
+
+  assign {ctr_slot, ctr_new} = ctr_pick;
 
   // Register the counter request, off the path into the counter cache's set lookup
   logic ctr_out_valid_r;
   ctr_req_t ctr_out_r;
   logic [SLOT_W-1:0] ctr_out_slot_r;
-  logic ctr_load;
 
-  assign ctr_load = !ctr_out_valid_r || i_ctr_req_ready;
-  assign o_ctr_take = ctr_valid && ctr_load;
-  assign o_ctr_slot = ctr_slot;
+  assign ctr_load   = !ctr_out_valid_r || i_ctr_req_ready;
+  assign ctr_take   = ctr_valid && ctr_load;
+  assign o_ctr_take = ctr_grant & {OPS{ctr_load}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,11 +167,8 @@ module imc_mee_up_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_ctr_take) begin
-      ctr_out_r.op <= slot_op(ctr_slot);
-      ctr_out_r.kind <= ctr_inc_pad[ctr_slot] ? CTR_INC : CTR_LOOKUP;
-      ctr_out_r.page <= rline_pad[ctr_slot][RLINE_W-1:LINE_W];
-      ctr_out_r.line <= rline_pad[ctr_slot][LINE_W-1:0];
+    if (ctr_take) begin
+      ctr_out_r <= ctr_new;
       ctr_out_slot_r <= ctr_slot;
     end
   end
@@ -221,19 +243,19 @@ module imc_mee_up_issue
 
   always_ff @(posedge i_clk) begin
     if (tw_pop) begin
-      tag_out_r.tag <= req_tag_t'(slot_op(tw_head_slot));
-      tag_out_r.kind <= TAG_WRITE;
-      tag_out_r.line <= tw_head_rline;
-      tag_out_r.mac <= tw_head_mac;
+      tag_out_r.tag   <= req_tag_t'(slot_op(tw_head_slot));
+      tag_out_r.kind  <= TAG_WRITE;
+      tag_out_r.line  <= tw_head_rline;
+      tag_out_r.mac   <= tw_head_mac;
       tag_out_write_r <= 1'b1;
-      tag_out_slot_r <= tw_head_slot;
+      tag_out_slot_r  <= tw_head_slot;
     end else if (tag_read_take) begin
-      tag_out_r.tag <= req_tag_t'(slot_op(tag_slot));
-      tag_out_r.kind <= TAG_READ;
-      tag_out_r.line <= rline_pad[tag_slot];
-      tag_out_r.mac <= '0;
+      tag_out_r.tag   <= req_tag_t'(slot_op(tag_slot));
+      tag_out_r.kind  <= TAG_READ;
+      tag_out_r.line  <= rline_pad[tag_slot];
+      tag_out_r.mac   <= '0;
       tag_out_write_r <= 1'b0;
-      tag_out_slot_r <= tag_slot;
+      tag_out_slot_r  <= tag_slot;
     end
   end
 
@@ -242,25 +264,44 @@ module imc_mee_up_issue
   assign o_tw_take = tag_out_valid_r && tag_out_write_r && i_tag_req_ready;
   assign o_tw_slot = tag_out_slot_r;
 
-  // Downstream reads
+  // Downstream reads, picked one-hot because the request leaves without a register
+  localparam int unsigned DNR_SEL_W = SLOT_W + $bits(dn_rd_req_t);
+
   logic dnr_valid;
   logic [SLOT_W-1:0] dnr_slot;
+  logic [OPS-1:0] dnr_grant;
+  logic [DNR_SEL_W-1:0] dnr_candidate[OPS];
+  logic [DNR_SEL_W-1:0] dnr_pick;
 
-  imc_mee_up_pick #(
-    .WIDTH(OPS)
-  ) u_dnr_pick (
-    .i_clk  (i_clk),
+  for (genvar i = 0; i < OPS; i++) begin : g_dnr_candidate
+    dn_rd_req_t candidate;
+
+    assign candidate.tag = req_tag_t'(slot_op(SLOT_W'(i)));
+    assign candidate.kind = i_bypass[i] ? DN_PLAIN : DN_DATA;
+    assign candidate.addr = {i_line[i], 6'b0};
+    assign dnr_candidate[i] = {SLOT_W'(i), candidate};
+  end
+
+  imc_mee_up_grant #(
+    .WIDTH (OPS),
+    .DATA_W(DNR_SEL_W)
+  ) u_dnr_grant (
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req  (i_need_dnr),
-    .i_take (o_dnr_take),
+    .i_req(i_need_dnr),
+    .i_data(dnr_candidate),
+    .i_late_valid(1'b0),
+    .i_late_onehot('0),
+    .i_late_below('0),
+    .i_late_ok(1'b0),
+    .i_take(o_dnr_take),
     .o_valid(dnr_valid),
-    .o_index(dnr_slot)
+    .o_grant(dnr_grant),
+    .o_data(dnr_pick)
   );
 
+  assign {dnr_slot, o_dn_rd} = dnr_pick;
   assign o_dn_rd_valid = dnr_valid;
-  assign o_dn_rd.tag = req_tag_t'(slot_op(dnr_slot));
-  assign o_dn_rd.kind = bypass_pad[dnr_slot] ? DN_PLAIN : DN_DATA;
-  assign o_dn_rd.addr = {line_pad[dnr_slot], 6'b0};
   assign o_dnr_take = dnr_valid && i_dn_rd_ready;
   assign o_dnr_slot = dnr_slot;
   assign o_dnr_wait = dnr_valid && !i_dn_rd_ready;
@@ -340,31 +381,57 @@ module imc_mee_up_issue
 
   assign o_aes_req_valid = !aes_fifo_empty;
 
-  // Re-encryption requests
+  // Re-encryption requests, picked one-hot because the request leaves without a register
+  localparam int unsigned RK_SEL_W = SLOT_W + $bits(rekey_req_t);
+
   logic rk_valid;
   logic [SLOT_W-1:0] rk_slot;
+  logic [OPS-1:0] rk_grant;
+  logic [RK_SEL_W-1:0] rk_candidate[OPS];
+  logic [RK_SEL_W-1:0] rk_pick;
 
-  imc_mee_up_pick #(
-    .WIDTH(OPS)
-  ) u_rk_pick (
-    .i_clk  (i_clk),
+  for (genvar i = 0; i < OPS; i++) begin : g_rk_candidate
+    rekey_req_t candidate;
+
+    assign candidate.op = slot_op(SLOT_W'(i));
+    assign candidate.page = i_rline[i][RLINE_W-1:LINE_W];
+    assign rk_candidate[i] = {SLOT_W'(i), candidate};
+  end
+
+  imc_mee_up_grant #(
+    .WIDTH (OPS),
+    .DATA_W(RK_SEL_W)
+  ) u_rk_grant (
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req  (i_need_rk),
-    .i_take (o_rk_take),
+    .i_req(i_need_rk),
+    .i_data(rk_candidate),
+    .i_late_valid(1'b0),
+    .i_late_onehot('0),
+    .i_late_below('0),
+    .i_late_ok(1'b0),
+    .i_take(o_rk_take),
     .o_valid(rk_valid),
-    .o_index(rk_slot)
+    .o_grant(rk_grant),
+    .o_data(rk_pick)
   );
 
+  assign {rk_slot, o_rekey_req} = rk_pick;
   assign o_rekey_req_valid = rk_valid;
-  assign o_rekey_req.op = slot_op(rk_slot);
-  assign o_rekey_req.page = rline_pad[rk_slot][RLINE_W-1:LINE_W];
   assign o_rk_take = rk_valid && i_rekey_req_ready;
   assign o_rk_slot = rk_slot;
   assign o_rk_wait = rk_valid && !i_rekey_req_ready;
 
+  // Only the counter grant goes to the trackers as a vector
+  logic unused_grants;
+  assign unused_grants = ^{dnr_grant, rk_grant};
+
   assign o_busy = !tw_empty || !aes_fifo_empty || aes_read_r || ctr_out_valid_r || tag_out_valid_r;
 
 `ifndef SYNTHESIS
+  a_start_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctr_start & ~i_ctr_start_onehot) == '0)
+  else $error("settling read offered away from its decoded slot");
   a_tw_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sig_valid |-> !tw_full)
   else $error("tag write queue overflow");

@@ -42,8 +42,7 @@ module imc_mee_up_track
   input logic i_wdata_full,
 
   // Grants
-  input logic i_ctr_take,
-  input logic [SLOT_W-1:0] i_ctr_slot,
+  input logic [OPS-1:0] i_ctr_take,
   input logic i_tag_take,
   input logic [SLOT_W-1:0] i_tag_slot,
   input logic i_dnr_take,
@@ -108,6 +107,7 @@ module imc_mee_up_track
   output rline_t o_rline[OPS],
   output logic [SLOT_W-1:0] o_src[OPS],
   output logic [OPS-1:0] o_need_ctr,
+  output logic [OPS-1:0] o_ctr_start,
   output logic [OPS-1:0] o_ctr_inc,
   output logic [OPS-1:0] o_need_tag,
   output logic [OPS-1:0] o_need_dnr,
@@ -341,7 +341,7 @@ module imc_mee_up_track
                        && ((settle_class == CLASS_BYPASS)
                            || ((settle_class == CLASS_PROT) && !settle_src_valid));
 
-    assign take_ctr = i_ctr_take && (i_ctr_slot == SLOT_W'(j));
+    assign take_ctr = i_ctr_take[j];
     assign take_tag = i_tag_take && (i_tag_slot == SLOT_W'(j));
     assign take_dnr = i_dnr_take && (i_dnr_slot == SLOT_W'(j));
     assign take_aes = i_aes_take && (i_aes_slot == SLOT_W'(j));
@@ -357,19 +357,20 @@ module imc_mee_up_track
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || new_op) begin
         wait_dnr_r <= 1'b0;
-        wait_rk_r <= 1'b0;
+        wait_rk_r  <= 1'b0;
       end else begin
         wait_dnr_r <= i_dnr_wait && (i_dnr_slot == SLOT_W'(j));
-        wait_rk_r <= i_rk_wait && (i_rk_slot == SLOT_W'(j));
+        wait_rk_r  <= i_rk_wait && (i_rk_slot == SLOT_W'(j));
       end
     end
 
-    // Requests
+    // Requests. The lookup of a read that may start in its settle cycle is offered apart,
+    // without the late test for an older operation of its line.
     assign o_need_ctr[j] = live_r && !held && (
         (phase_r == PH_READ && !bypass_r && !lookup_done_r)
-        || (start_now && (settle_class == CLASS_PROT))
         || (phase_r == PH_INC && settled_r && !inc_done_r && !out_ctr_r && !overflow_r
             && pred_ctr));
+    assign o_ctr_start[j] = !IS_WRITE && live_r && !held && settle && (settle_class == CLASS_PROT);
     assign ctr_inc = IS_WRITE && (phase_r == PH_INC);
     assign o_ctr_inc[j] = ctr_inc;
     // The tag read follows the counter lookup, so that both see the same side of a
@@ -621,17 +622,7 @@ module imc_mee_up_track
         end
         if ((phase_r == PH_FWD) && src_lost && !move_out_r && !take_move) phase_r <= PH_ORDER;
 
-        // Counter and tag requests
-        if (take_ctr) begin
-          out_ctr_r <= 1'b1;
-          if (ctr_inc) begin
-            inc_done_r <= 1'b1;
-          end else begin
-            lookup_done_r <= 1'b1;
-            accessed_r <= 1'b1;
-          end
-          if (start_now) phase_r <= PH_READ;
-        end
+        // Counter and tag requests; a counter grant is applied last, below
         if (i_ctr_acc && (i_ctr_acc_slot == SLOT_W'(j)) && lookup_done_r) lookup_acc_r <= 1'b1;
         if (take_tag) begin
           out_tag_r  <= 1'b1;
@@ -727,6 +718,18 @@ module imc_mee_up_track
             || (i_lockdown && !answered_r)) begin
           fail_r  <= 1'b1;
           phase_r <= PH_END;
+        end
+
+        // Take a counter grant last, because it comes late. An answer in the same cycle
+        // belongs to an earlier request and keeps its own effect.
+        if (take_ctr) begin
+          if (!(ctr_rsp && (i_ctr_rsp_status != CTR_MISS))) out_ctr_r <= 1'b1;
+          if (ctr_inc) begin
+            if (!(ctr_rsp && inc_done_r)) inc_done_r <= 1'b1;
+          end else begin
+            lookup_done_r <= 1'b1;
+            accessed_r <= 1'b1;
+          end
         end
 
         if ((i_rd_answer && !IS_WRITE && (i_rd_answer_slot == SLOT_W'(j)))

@@ -1,5 +1,7 @@
 rtl/mee/up/imc_mee_up_first.sv
+rtl/mee/up/imc_mee_up_below.sv
 rtl/mee/up/imc_mee_up_pick.sv
+rtl/mee/up/imc_mee_up_grant.sv
 rtl/mee/up/imc_mee_up_burst.sv
 rtl/mee/up/imc_mee_up_region.sv
 rtl/mee/up/imc_mee_up_hazard.sv
