@@ -34,7 +34,9 @@ for group in AO INVBUF OA SIMPLE SEQ; do
   libs+="${libs:+, }'$lib'"
 done
 
-# Write the job: the reference powers up as it must, an x in it may take any value
+# Write the job: the reference powers up as it must, an x in it may take any value.
+# The AES engine's flat reference is past the default largest design, so the
+# job allows four times that.
 cat > "$eq_dir/job.yaml" <<JOB
 input_paths:
   - ['ref/ref.v', 'ref/ref.v.boxes']
@@ -48,6 +50,7 @@ coarse_cells: true
 clock: ['i_clk']
 hints: ['stages']
 budget_wall_s: ${EQUIV_WALL:-1800}
+max_size: ${EQUIV_MAX_SIZE:-536870912}
 threads: ${EQUIV_THREADS:-2}
 JOB
 
