@@ -238,3 +238,8 @@ takes its parent's counter when it starts, from the cache, a queued
 write-back or the root, or from its parent as that is accepted, and keeps it,
 so the parent need not stay cached until the child arrives. FLUSH leaves each
 entry it writes back clean, so the entry's next change goes through rule 2.
+
+A fill buffer and a write-back slot work out the DRAM address of their node
+when they take it, and keep it. This holds because the region registers and
+DATA_PAGES change only while STATUS.IDLE is set, when the counter cache holds
+no fill or write-back.
